@@ -11,7 +11,7 @@ MODELS_F := rtl/sim_models.f
 TB_F := dv/tb/tb.f
 TB_DIR := $(BUILD)/tb_top
 TB_BIN := $(TB_DIR)/Vtb_top
-TOP_TESTS := $(shell sed -e 's/\#.*//' dv/tests/cases/top_tests.list 2>/dev/null)
+TOP_TESTS := $(shell sed -e 's/\#.*//' tests/cases/top_tests.list 2>/dev/null)
 UNIT_TBS := $(basename $(notdir $(wildcard dv/unit/*/tb_*.sv)))
 
 VERILATOR_TB_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal \
@@ -68,7 +68,9 @@ unit-%: unit-build-%
 	@$(BUILD)/unit/$*/V$* +verilator+rand+reset+2 +verilator+seed+1 > $(BUILD)/unit/$*/run.log 2>&1; \
 	python3 scripts/check_results.py $(BUILD)/unit/$*/run.log $*
 
-$(TB_BIN): $(shell cat $(RTL_F) $(TB_F) 2>/dev/null | grep -v '^[-+]') $(TB_F) $(RTL_F)
+TB_DEPS := $(wildcard rtl/*/*.v rtl/*/*.vh rtl/common/models/*.v dv/tb/* dv/checkers/*.sv dv/models/nand/*.sv dv/c/*)
+
+$(TB_BIN): $(TB_DEPS) $(TB_F) $(RTL_F)
 	mkdir -p $(TB_DIR)
 	verilator $(VERILATOR_TB_FLAGS) --Mdir $(TB_DIR) -o Vtb_top \
 		-f $(TB_F) --top-module tb_top > $(TB_DIR)/build.log 2>&1 \
@@ -81,7 +83,7 @@ top-one-%:
 	if $(TB_BIN) +test=$$name +seed=$$seed +verilator+rand+reset+2 \
 		+verilator+seed+$$seed > $$log 2>&1 && grep -q "^TEST $$name PASS" $$log; then \
 		echo "PASS $$name seed $$seed" | tee $$log.res; \
-	elif grep -q "^top:$$name\b" dv/tests/cases/known_failures.list; then \
+	elif grep -q "^top:$$name\b" tests/cases/known_failures.list; then \
 		echo "KNOWN FAIL top:$$name seed $$seed" | tee $$log.res; \
 	else \
 		echo "FAIL $$name seed $$seed" | tee $$log.res; tail -20 $$log; \
@@ -108,6 +110,23 @@ elab:
 # Mutants of the enabled units, each applied to a copy of the tree
 mutants:
 	python3 scripts/mutants.py run --jobs $(JOBS)
+
+# Full synthesis and pre-placement timing at the slow corner, outside CI
+SYN_DIR := $(abspath $(BUILD))/synth
+SYN_RESULTS := $(SYN_DIR)/results/asap7/mnf_top/base
+RTL_SRCS := $(addprefix $(CURDIR)/,$(shell grep -v '^+' $(RTL_F)))
+RTL_INCS := $(addprefix $(CURDIR)/,$(shell sed -n 's/^+incdir+//p' $(RTL_F)))
+
+synth:
+	mkdir -p $(SYN_DIR)
+	$(MAKE) -C $(SYN_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+		WORK_HOME=$(SYN_DIR) MNF_ROOT=$(CURDIR) NUM_CORES=$(JOBS) \
+		MNF_VERILOG_FILES="$(RTL_SRCS)" MNF_INCLUDE_DIRS="$(RTL_INCS)" synth
+	cd $(SYN_DIR) && MNF_ROOT=$(CURDIR) MNF_SYN_RESULTS=$(SYN_RESULTS) DESIGN_NAME=mnf_top \
+		MNF_WC_LIBS="$$(ls $(FLOW_HOME)/platforms/asap7/lib/NLDM/*RVT_SS*.lib* \
+			$(foreach m,fakeram7_256x256 fakeram7_64x256 fakeram7_256x32 fakeregfile_128x64,$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib))" \
+		sta -no_init -exit $(CURDIR)/syn/sta.tcl | tee $(SYN_DIR)/timing.rpt
+	grep -A40 "Cell type report\|Chip area" $(SYN_RESULTS)/../../../../reports/asap7/mnf_top/base/synth_stat.txt | head -60 || true
 
 # Murphi models, outside CI
 model:

@@ -27,7 +27,7 @@ File                           Content
 ``dv/tb/mnf_tb_if.sv``         APB interface used by the firmware model
 ``dv/checkers/mnf_top_chk.sv`` concurrent assertions bound to ``mnf_top``
 ``dv/c/mnf_dv.c``              LDPC encoder and syndrome, scrambler, zlib CRC
-``dv/tests/cases/*.list``      test names with fixed seeds, known failures
+``tests/cases/*.list``      test names with fixed seeds, known failures
 ============================== ====================================================
 
 The design starts from random state (Verilator ``--x-initial unique
@@ -185,7 +185,7 @@ Running
 =======
 
 ``make test-top`` builds the testbench from ``dv/tb/tb.f`` and runs every
-entry of ``dv/tests/cases/top_tests.list``. ``dv/run_test.sh`` does the same
+entry of ``tests/cases/top_tests.list``. ``dv/run_test.sh`` does the same
 into ``build/tb`` and takes test names, for example ``dv/run_test.sh -b
 read_preload``. A test prints ``TEST <name> PASS`` and exits with status zero,
 or prints ``TEST <name> FAIL`` and exits non-zero. The cycle watchdog,

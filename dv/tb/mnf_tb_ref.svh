@@ -1,0 +1,485 @@
+// Reference model and scoreboard, included into mnf_tb_pkg
+
+  // Transaction-level reference model of page contents
+  class ref_model;
+    page_state pages[int];
+    bit scramble;
+    int uncorr_error_bits = 2000;
+
+    static function int key(int lun, int row);
+      return (lun << 20) | (row & 32'hfffff);
+    endfunction
+
+    function page_state lookup(int lun, int row);
+      if (pages.exists(key(lun, row))) return pages[key(lun, row)];
+      return null;
+    endfunction
+
+    function void set_page(int lun, int row, page_state page);
+      pages[key(lun, row)] = page;
+    endfunction
+
+    function void forget_page(int lun, int row);
+      page_state page;
+      page = new();
+      page.kind = PAGE_UNKNOWN;
+      pages[key(lun, row)] = page;
+    endfunction
+
+    function void erase_block(int lun, int row, ref int erased_rows[$]);
+      int base;
+      base = row & 32'hfff00;
+      for (int p = 0; p < 256; p++) begin
+        if (pages.exists(key(lun, base + p))) begin
+          erased_rows.push_back(base + p);
+          pages.delete(key(lun, base + p));
+        end
+      end
+    endfunction
+
+    // Raw bit errors the die will return at the default read offset, per codeword
+    function void die_errors(nfc_cmd cmd, output int errors[4], output bit known);
+      int unsigned positions[$];
+      for (int k = 0; k < 4; k++) errors[k] = 0;
+      known = 1;
+      if (mnf_nand_pkg::nand_cfg().rber <= 0.0) return;
+      if (!mnf_nand_pkg::page_programmed(cmd.ch, cmd.tgt, cmd.lunsel, 20'(cmd.row))) begin
+        known = 0;
+        return;
+      end
+      mnf_nand_pkg::error_positions(cmd.ch, cmd.tgt, cmd.lunsel, 20'(cmd.row), 8'h00, positions);
+      foreach (positions[i]) if (positions[i] < 4 * CW_BYTES * 8) errors[positions[i]/(CW_BYTES*8)]++;
+    endfunction
+
+    // Expected outcome of one codeword read
+    function void predict_codeword(page_state page, int errors, bit errors_known, output bit must_fail,
+                                   output bit may_fail, output bit known);
+      must_fail = 0;
+      may_fail = 0;
+      known = 0;
+      if (page == null || page.kind == PAGE_ERASED) begin
+        // An erased page reads all ones, which is neither a codeword nor CRC clean
+        must_fail = 1;
+      end else if (page.kind == PAGE_UNKNOWN) begin
+        may_fail = 1;
+      end else if (errors >= uncorr_error_bits) begin
+        must_fail = 1;
+      end else begin
+        // Without a bit-exact decoder model a codeword with errors may go either way
+        known = 1;
+        if (errors != 0 || !errors_known) may_fail = 1;
+      end
+    endfunction
+
+    // Random page contents put straight into the die
+    function page_state preload(int ch, int tgt, int lunsel, int row);
+      page_state page;
+      byte unsigned data[];
+      byte unsigned raw[CW_BYTES];
+      page = new();
+      page.kind = PAGE_DATA;
+      page.scrambled = scramble;
+      data = new[mnf_nand_pkg::PAGE_BYTES];
+      for (int k = 0; k < 4; k++) begin
+        page.cw[k] = new();
+        page.cw[k].randomize_info();
+        page.cw[k].nand_image(scramble, row, k, raw);
+        for (int i = 0; i < CW_BYTES; i++) data[CW_BYTES*k+i] = raw[i];
+      end
+      mnf_nand_pkg::preload_page(ch, tgt, lunsel, 20'(row), data);
+      set_page(ch * 16 + tgt * 2 + lunsel, row, page);
+      return page;
+    endfunction
+
+    static function bit aligned(nfc_cmd cmd);
+      if (cmd.meta_ptr[4:0] != 0) return 0;
+      for (int k = 0; k < 4; k++) if (cmd.sg[k][4:0] != 0) return 0;
+      return 1;
+    endfunction
+
+    function void predict(nfc_cmd cmd);
+      page_state page;
+      bit must_fail;
+      bit may_fail;
+      bit known;
+      bit host_error;
+      int errors[4];
+      bit errors_known;
+      cmd.status_set = 0;
+      cmd.unc_must = 0;
+      cmd.unc_may = 0;
+      cmd.scramble = scramble;
+      for (int k = 0; k < 4; k++) begin
+        cmd.data_known[k] = 0;
+        cmd.lenient[k] = 0;
+        // A program brings its own codewords, a read takes them from the model
+        if (cmd.opcode != OP_PROGRAM) cmd.expect_cw[k] = null;
+      end
+
+      case (cmd.opcode)
+        OP_READ: begin
+          if (cmd.mask == 0 || !aligned(cmd)) begin
+            cmd.status_set[ST_INVALID] = 1;
+            return;
+          end
+          page = lookup(cmd.lun(), cmd.row);
+          die_errors(cmd, errors, errors_known);
+          host_error = 0;
+          for (int k = 0; k < 4; k++) begin
+            if (!cmd.mask[k]) continue;
+            predict_codeword(page, errors[k], errors_known, must_fail, may_fail, known);
+            cmd.unc_must[k] = must_fail;
+            cmd.unc_may[k] = may_fail;
+            cmd.data_known[k] = known;
+            if (known) cmd.expect_cw[k] = page.cw[k];
+            if (!must_fail && (axi_config::overlaps(cmd.sg[k], DATA_BYTES) ||
+                               axi_config::overlaps(cmd.meta_ptr, 4 * META_BYTES))) begin
+              host_error = 1;
+              cmd.lenient[k] = 1;
+            end
+          end
+          if (host_error) begin
+            cmd.status_set[ST_HOST_BUS] = 1;
+            if (cmd.unc_must != 0 || cmd.unc_may != 0) cmd.status_set[ST_UNCORR] = 1;
+          end else if (cmd.unc_must != 0) begin
+            cmd.status_set[ST_UNCORR] = 1;
+          end else begin
+            cmd.status_set[ST_OK] = 1;
+            if (cmd.unc_may != 0) cmd.status_set[ST_UNCORR] = 1;
+          end
+        end
+
+        OP_PROGRAM: begin
+          if (cmd.mask != 4'hf || !aligned(cmd)) begin
+            cmd.status_set[ST_INVALID] = 1;
+            return;
+          end
+          host_error = axi_config::overlaps(cmd.meta_ptr, 4 * META_BYTES);
+          for (int k = 0; k < 4; k++)
+            if (axi_config::overlaps(cmd.sg[k], DATA_BYTES)) host_error = 1;
+          cmd.check_inpar = 1;
+          cmd.exp_inpar = 0;
+          if (host_error) begin
+            cmd.status_set[ST_HOST_BUS] = 1;
+            page = lookup(cmd.lun(), cmd.row);
+            cmd.nand_expect_erased = (page == null);
+          end else begin
+            cmd.status_set[ST_OK] = 1;
+            cmd.exp_inpar = cmd.flags[FLAG_XOR];
+            page = new();
+            page.kind = PAGE_DATA;
+            page.scrambled = scramble;
+            for (int k = 0; k < 4; k++) begin
+              page.cw[k] = cmd.expect_cw[k];
+            end
+            set_page(cmd.lun(), cmd.row, page);
+          end
+        end
+
+        OP_ERASE: begin
+          cmd.status_set[ST_OK] = 1;
+          cmd.erased_rows.delete();
+          erase_block(cmd.lun(), cmd.row, cmd.erased_rows);
+        end
+
+        OP_RESET, OP_SET_FEAT, OP_MODE_SWITCH: begin
+          cmd.status_set[ST_OK] = 1;
+        end
+
+        default: begin
+          cmd.status_set[ST_INVALID] = 1;
+        end
+      endcase
+    endfunction
+  endclass
+
+  // Completion checks
+  class scoreboard;
+    int errors;
+    int checks;
+    int completed;
+    int lost;
+    int completed_at_reset;
+    int max_errors = 20;
+    bit trace;
+    nfc_cmd pending[int];
+    bit seen_cid[int];
+    longint unsigned cycle;
+
+    function void error(string message);
+      errors++;
+      $display("[%0t] ERROR %s", $time, message);
+      if (errors >= max_errors) begin
+        $display("TEST FAIL: stopped after %0d errors", errors);
+        $fatal(1, "too many errors");
+      end
+    endfunction
+
+    function void check(bit condition, string message);
+      checks++;
+      if (!condition) error(message);
+    endfunction
+
+    function new();
+      trace = $test$plusargs("fw_trace");
+    endfunction
+
+    function void expect_cmd(nfc_cmd cmd);
+      if (pending.exists(cmd.cid)) error($sformatf("CID %0d posted twice", cmd.cid));
+      pending[cmd.cid] = cmd;
+      allow_nand(cmd);
+    endfunction
+
+    // Global reset: commands in flight are gone without a completion
+    function void drop_pending(ref_model model);
+      foreach (pending[cid]) begin
+        nfc_cmd cmd;
+        cmd = pending[cid];
+        cmd.lost = 1;
+        lost++;
+        if (cmd.opcode == OP_PROGRAM) model.forget_page(cmd.lun(), cmd.row);
+        if (cmd.opcode == OP_ERASE) begin
+          for (int p = 0; p < 256; p++) model.forget_page(cmd.lun(), (cmd.row & 32'hfff00) + p);
+        end
+      end
+      pending.delete();
+    endfunction
+
+    function bit line_is_background(longint unsigned line);
+      return host_memory::read_line(line) == host_memory::background(line);
+    endfunction
+
+    function int untouched_errors(longint unsigned address, int length);
+      int bad;
+      bad = 0;
+      for (int offset = 0; offset < length; offset += 32) begin
+        longint unsigned line;
+        line = (address + offset) >> 5;
+        if (!line_is_background(line)) bad++;
+      end
+      return bad;
+    endfunction
+
+    // Compares host bytes with the expected codeword; lenient lines may be untouched
+    function int data_errors(longint unsigned address, int length, cw_image image, int offset,
+                             bit lenient);
+      int bad;
+      bad = 0;
+      for (int i = 0; i < length; i += 32) begin
+        bit [255:0] expected;
+        bit [255:0] seen;
+        longint unsigned line;
+        line = (address + i) >> 5;
+        seen = host_memory::read_line(line);
+        for (int b = 0; b < 32; b++) expected[8*b+:8] = image.bytes[offset+i+b];
+        if (seen != expected && !(lenient && seen == host_memory::background(line))) bad++;
+      end
+      return bad;
+    endfunction
+
+    // Sector CRCs of what landed in host memory, against zlib
+    function int host_crc_errors(longint unsigned data_address, longint unsigned meta_address);
+      byte unsigned image[CW_BYTES];
+      for (int i = 0; i < DATA_BYTES; i++) image[i] = host_memory::read_byte(data_address + i);
+      for (int i = 0; i < META_BYTES; i++)
+        image[DATA_BYTES+i] = host_memory::read_byte(meta_address + i);
+      for (int i = INFO_BYTES; i < CW_BYTES; i++) image[i] = 0;
+      return mnf_dv_crc_errors(image);
+    endfunction
+
+    function void check_read(nfc_cmd cmd, bit [3:0] unc);
+      for (int k = 0; k < 4; k++) begin
+        longint unsigned meta;
+        meta = cmd.meta_ptr + 128 * k;
+        if (!cmd.mask[k] || unc[k]) begin
+          check(!(unc[k] && !cmd.mask[k]), $sformatf("%s: unselected codeword %0d reported uncorrectable",
+                                                     cmd.describe(), k));
+          check(!(unc[k] && !cmd.unc_must[k] && !cmd.unc_may[k]),
+                $sformatf("%s: codeword %0d uncorrectable, model predicts a pass", cmd.describe(), k));
+          check(untouched_errors(cmd.sg[k], DATA_BYTES) == 0,
+                $sformatf("%s: data of codeword %0d written although %s", cmd.describe(), k,
+                          unc[k] ? "uncorrectable" : "not selected"));
+          check(untouched_errors(meta, META_BYTES) == 0,
+                $sformatf("%s: metadata of codeword %0d written although %s", cmd.describe(), k,
+                          unc[k] ? "uncorrectable" : "not selected"));
+          continue;
+        end
+        check(!cmd.unc_must[k], $sformatf("%s: codeword %0d passed, model predicts uncorrectable",
+                                          cmd.describe(), k));
+        if (cmd.lenient[k]) begin
+          if (cmd.data_known[k]) begin
+            check(data_errors(cmd.sg[k], DATA_BYTES, cmd.expect_cw[k], 0, 1) == 0,
+                  $sformatf("%s: codeword %0d data neither untouched nor correct", cmd.describe(), k));
+          end
+          continue;
+        end
+        if (cmd.data_known[k]) begin
+          int bad;
+          bad = data_errors(cmd.sg[k], DATA_BYTES, cmd.expect_cw[k], 0, 0);
+          check(bad == 0, $sformatf("%s: codeword %0d data differs from the model in %0d lines",
+                                    cmd.describe(), k, bad));
+          bad = data_errors(meta, META_BYTES, cmd.expect_cw[k], DATA_BYTES, 0);
+          check(bad == 0, $sformatf("%s: codeword %0d metadata differs from the model in %0d lines",
+                                    cmd.describe(), k, bad));
+        end
+        check(host_crc_errors(cmd.sg[k], meta) == 0,
+              $sformatf("%s: codeword %0d sector CRC mismatch in host memory", cmd.describe(), k));
+      end
+    endfunction
+
+    function void complete(bit [31:0] entry[8]);
+      nfc_cmd cmd;
+      int cid;
+      bit [7:0] status;
+      bit [3:0] unc;
+      bit [1:0] ring;
+      bit inpar;
+      int tag;
+      cid = int'(entry[0][15:0]);
+      status = entry[0][23:16];
+      inpar = entry[0][25];
+      ring = entry[0][27:26];
+      unc = entry[0][31:28];
+      tag = int'(entry[3][24:16]);
+      check(entry[3][15:7] == 0 && entry[3][31:25] == 0 &&
+            entry[4] == 0 && entry[5] == 0 && entry[6] == 0 && entry[7] == 0,
+            $sformatf("completion of CID %0d has nonzero reserved bits", cid));
+      if (!pending.exists(cid)) begin
+        error($sformatf("completion for CID %0d (tag %0d status %02h) %s", cid, tag, status,
+                        seen_cid.exists(cid) ? "arrived twice" : "was never posted"));
+        return;
+      end
+      if (trace) $display("[%0d] completion cid %0d status %02h ring %0d unc %h tag %0d", cycle, cid,
+                          status, ring, unc, tag);
+      cmd = pending[cid];
+      pending.delete(cid);
+      seen_cid[cid] = 1;
+      completed++;
+      cmd.got_status = status;
+      cmd.got_unc = unc;
+      cmd.done_cycle = cycle;
+      check(int'(ring) == cmd.ring, $sformatf("%s: completion names ring %0d", cmd.describe(), ring));
+      check(status < 16 && cmd.status_set[status[3:0]],
+            $sformatf("%s: status %02h, model allows %04h", cmd.describe(), status, cmd.status_set));
+
+      case (cmd.opcode)
+        OP_READ: begin
+          if (status != ST_INVALID) check_read(cmd, unc);
+          check((unc != 0) == (status == ST_UNCORR) || status == ST_HOST_BUS,
+                $sformatf("%s: uncorrectable mask %h with status %02h", cmd.describe(), unc, status));
+        end
+        OP_PROGRAM: begin
+          check(unc == 0, $sformatf("%s: program reports uncorrectable mask %h", cmd.describe(), unc));
+          if (cmd.check_inpar && status == ST_OK)
+            check(inpar == cmd.exp_inpar, $sformatf("%s: IN_PARITY %0d", cmd.describe(), inpar));
+          if (status == ST_OK || status == ST_HOST_BUS) check_nand_program(cmd);
+        end
+        OP_ERASE: begin
+          if (status == ST_OK) check_nand_erase(cmd);
+        end
+        default: begin
+          check(unc == 0, $sformatf("%s: uncorrectable mask %h", cmd.describe(), unc));
+        end
+      endcase
+    endfunction
+
+    // A programmed page as the die holds it, one codeword at a time
+    function void check_nand_codeword(nfc_cmd cmd, int k, byte unsigned raw[CW_BYTES]);
+      byte unsigned plain[CW_BYTES];
+      byte unsigned encoded[CW_BYTES];
+      int weight;
+      int bad;
+      if (cmd.scramble) mnf_dv_scramble(cmd.row, k, raw, plain);
+      else plain = raw;
+      weight = mnf_dv_syndrome_weight(plain);
+      check(weight == 0, $sformatf("%s: codeword %0d on the die has syndrome weight %0d",
+                                   cmd.describe(), k, weight));
+      check(mnf_dv_crc_errors(plain) == 0, $sformatf("%s: codeword %0d on the die has bad sector CRCs",
+                                                     cmd.describe(), k));
+      bad = 0;
+      for (int i = 0; i < INFO_BYTES; i++) if (plain[i] != cmd.expect_cw[k].bytes[i]) bad++;
+      check(bad == 0, $sformatf("%s: codeword %0d information on the die differs in %0d bytes",
+                                cmd.describe(), k, bad));
+      mnf_dv_encode(cmd.expect_cw[k].bytes, encoded);
+      bad = 0;
+      for (int i = INFO_BYTES; i < CW_BYTES; i++) if (plain[i] != encoded[i]) bad++;
+      check(bad == 0, $sformatf("%s: codeword %0d parity on the die differs from the C encoder in %0d bytes",
+                                cmd.describe(), k, bad));
+    endfunction
+
+    function void check_nand_program(nfc_cmd cmd);
+      byte unsigned page[];
+      byte unsigned raw[CW_BYTES];
+      bit programmed;
+      programmed = mnf_nand_pkg::peek_page(cmd.ch, cmd.tgt, cmd.lunsel, 20'(cmd.row), page);
+      if (cmd.nand_expect_erased || cmd.got_status != ST_OK) begin
+        check(!programmed || !cmd.nand_expect_erased,
+              $sformatf("%s: page programmed on the die although the command failed", cmd.describe()));
+        return;
+      end
+      check(programmed, $sformatf("%s: page not programmed on the die", cmd.describe()));
+      if (!programmed) return;
+      for (int k = 0; k < 4; k++) begin
+        for (int i = 0; i < CW_BYTES; i++) raw[i] = page[CW_BYTES*k+i];
+        check_nand_codeword(cmd, k, raw);
+      end
+    endfunction
+
+    // Die traces: every array program or erase must belong to a posted command
+    // that the model lets reach the NAND, and each is used once
+    int allowed_program[int];
+    int allowed_erase[int];
+    int traced_programs;
+    int traced_erases;
+
+    function void allow_nand(nfc_cmd cmd);
+      int key;
+      if (cmd.opcode == OP_PROGRAM && cmd.status_set[ST_OK]) begin
+        key = mnf_nand_pkg::page_key(cmd.ch, cmd.tgt, cmd.lunsel, 20'(cmd.row));
+        allowed_program[key] = allowed_program.exists(key) ? allowed_program[key] + 1 : 1;
+      end
+      if (cmd.opcode == OP_ERASE && cmd.status_set[ST_OK]) begin
+        key = mnf_nand_pkg::page_key(cmd.ch, cmd.tgt, cmd.lunsel, 20'(cmd.row & 32'hfff00));
+        allowed_erase[key] = allowed_erase.exists(key) ? allowed_erase[key] + 1 : 1;
+      end
+    endfunction
+
+    function void check_trace();
+      mnf_nand_pkg::mnf_nand_trace entries[$];
+      mnf_nand_pkg::get_trace(entries);
+      foreach (entries[i]) begin
+        mnf_nand_pkg::mnf_nand_trace entry;
+        int key;
+        entry = entries[i];
+        case (entry.kind)
+          mnf_nand_pkg::TR_PROGRAM, mnf_nand_pkg::TR_PROGRAM_MP, mnf_nand_pkg::TR_CACHE_PROGRAM: begin
+            traced_programs++;
+            key = mnf_nand_pkg::page_key(entry.channel, entry.target, entry.lun, entry.row);
+            if (!allowed_program.exists(key) || allowed_program[key] == 0)
+              error($sformatf("die ch%0d t%0d l%0d programs row %05h with no command for it",
+                              entry.channel, entry.target, entry.lun, entry.row));
+            else allowed_program[key]--;
+          end
+          mnf_nand_pkg::TR_ERASE, mnf_nand_pkg::TR_ERASE_MP: begin
+            traced_erases++;
+            key = mnf_nand_pkg::page_key(entry.channel, entry.target, entry.lun, entry.row & 20'hfff00);
+            if (!allowed_erase.exists(key) || allowed_erase[key] == 0)
+              error($sformatf("die ch%0d t%0d l%0d erases block of row %05h with no command for it",
+                              entry.channel, entry.target, entry.lun, entry.row));
+            else allowed_erase[key]--;
+          end
+          default: ;
+        endcase
+      end
+    endfunction
+
+    function void check_nand_erase(nfc_cmd cmd);
+      foreach (cmd.erased_rows[i]) begin
+        bit programmed;
+        programmed = mnf_nand_pkg::page_programmed(cmd.ch, cmd.tgt, cmd.lunsel, 20'(cmd.erased_rows[i]));
+        check(!programmed, $sformatf("%s: row %05h still programmed on the die after the erase",
+                                     cmd.describe(), cmd.erased_rows[i]));
+      end
+    endfunction
+  endclass
+

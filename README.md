@@ -66,13 +66,13 @@ make lint test elab mutants
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator -Wall and slang on the shipped build, and the bound checkers |
-| `make test` | LDPC table check, register header check, NAND model self-test, unit testbenches of mnf_bf, mnf_enc and mnf_sched, and the top-level tests of `dv/tests/cases/top_tests.list` |
+| `make test` | LDPC table check, register header check, NAND model self-test, unit testbenches of mnf_bf, mnf_enc and mnf_sched, and the top-level tests of `tests/cases/top_tests.list` |
 | `make elab` | Yosys elaboration, failing on latches, combinational loops, and undriven or multiply driven nets |
 | `make mutants` | the mutants of `dv/mutants/mutants.tsv` for the units in `dv/mutants/enabled.list` |
 | `make model` | the two Murphi models of the scheduler (outside CI, needs rumur) |
 
 Tests that fail on the design as it stands stay in the suite. They are listed
-in `dv/tests/cases/known_failures.list`, reported as `KNOWN FAIL`, and do not
+in `tests/cases/known_failures.list`, reported as `KNOWN FAIL`, and do not
 fail the run.
 
 ## Measured results
