@@ -1,0 +1,27 @@
+# One ORFS configuration for every block; the Makefile sets DESIGN_NAME and
+# MNF_VERILOG_FILES from the block's file list.
+export PLATFORM = asap7
+export DESIGN_NAME ?= mnf_top
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+export VERILOG_FILES = $(MNF_VERILOG_FILES)
+export VERILOG_INCLUDE_DIRS = $(MNF_INCLUDE_DIRS)
+export SDC_FILE = $(MNF_ROOT)/syn/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+export SYNTH_HIERARCHICAL = 1
+
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_256x32 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.55
