@@ -111,22 +111,27 @@ elab:
 mutants:
 	python3 scripts/mutants.py run --jobs $(JOBS)
 
-# Full synthesis and pre-placement timing at the slow corner, outside CI
-SYN_DIR := $(abspath $(BUILD))/synth
-SYN_RESULTS := $(SYN_DIR)/results/asap7/mnf_top/base
-RTL_SRCS := $(addprefix $(CURDIR)/,$(shell grep -v '^+' $(RTL_F)))
-RTL_INCS := $(addprefix $(CURDIR)/,$(shell sed -n 's/^+incdir+//p' $(RTL_F)))
+# Synthesis and pre-placement timing at the slow corner, outside CI. The
+# whole top by default; one block with SYN_TOP and SYN_F (make synth
+# SYN_TOP=mnf_bf SYN_F=rtl/bf/mnf_bf.f)
+SYN_TOP ?= mnf_top
+SYN_F ?= $(RTL_F)
+SYN_DIR := $(abspath $(BUILD))/synth$(if $(filter-out mnf_top,$(SYN_TOP)),-$(SYN_TOP))
+SYN_RESULTS := $(SYN_DIR)/results/asap7/$(SYN_TOP)/base
+SYN_MACROS := $(shell sed -n 's/^MACROS = //p' syn/config.mk)
+RTL_SRCS := $(addprefix $(CURDIR)/,$(shell grep -v '^+' $(SYN_F)))
+RTL_INCS := $(addprefix $(CURDIR)/,$(shell sed -n 's/^+incdir+//p' $(SYN_F)))
 
 synth:
 	mkdir -p $(SYN_DIR)
 	$(MAKE) -C $(SYN_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-		WORK_HOME=$(SYN_DIR) MNF_ROOT=$(CURDIR) NUM_CORES=$(JOBS) \
+		WORK_HOME=$(SYN_DIR) MNF_ROOT=$(CURDIR) NUM_CORES=$(JOBS) DESIGN_NAME=$(SYN_TOP) \
 		MNF_VERILOG_FILES="$(RTL_SRCS)" MNF_INCLUDE_DIRS="$(RTL_INCS)" synth
-	cd $(SYN_DIR) && MNF_ROOT=$(CURDIR) MNF_SYN_RESULTS=$(SYN_RESULTS) DESIGN_NAME=mnf_top \
+	cd $(SYN_DIR) && MNF_ROOT=$(CURDIR) MNF_SYN_RESULTS=$(SYN_RESULTS) DESIGN_NAME=$(SYN_TOP) \
 		MNF_WC_LIBS="$$(ls $(FLOW_HOME)/platforms/asap7/lib/NLDM/*RVT_SS*.lib* \
-			$(foreach m,fakeram7_256x256 fakeram7_64x256 fakeram7_256x32 fakeregfile_128x64,$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib))" \
+			$(foreach m,$(SYN_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib))" \
 		sta -no_init -exit $(CURDIR)/syn/sta.tcl | tee $(SYN_DIR)/timing.rpt
-	grep -A40 "Cell type report\|Chip area" $(SYN_RESULTS)/../../../../reports/asap7/mnf_top/base/synth_stat.txt | head -60 || true
+	grep -A40 "Cell type report\|Chip area" $(SYN_DIR)/reports/asap7/$(SYN_TOP)/base/synth_stat.txt | head -60 || true
 
 # Murphi models, outside CI
 model:

@@ -15,6 +15,7 @@ rtl/bf/mnf_bf_load.v
 rtl/bf/mnf_bf_mem.v
 rtl/bf/mnf_bf_popcount.v
 rtl/bf/mnf_bf_rot.v
+rtl/bf/mnf_bf_table.v
 rtl/bf/mnf_bf_wb.v
 rtl/buf/mnf_buf.v
 rtl/buf/mnf_buf_alloc.v

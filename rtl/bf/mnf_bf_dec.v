@@ -46,11 +46,6 @@ module mnf_bf_dec #(
     output wire [4*`MNF_CIRC-1:0] mem_wdata
 );
 
-  // The generated table also holds the encoder's constants
-  /* verilator lint_off UNUSEDPARAM */
-  `include "mnf_ldpc_tables.vh"
-  /* verilator lint_on UNUSEDPARAM */
-
   localparam ROWS = `MNF_BASE_ROWS;
   localparam CIRC = `MNF_CIRC;
   localparam LANES = 4;
@@ -167,14 +162,16 @@ module mnf_bf_dec #(
   assign mem_wdata = c_xnew_reg;
 
   // Group table
-  wire [GROUP_W-1:0] group_rom[0:LAST_GROUP];
+  wire [GROUP_W-1:0] group_entries;
 
-  genvar group;
-  generate
-    for (group = 0; group <= LAST_GROUP; group = group + 1) begin : g_rom
-      assign group_rom[group] = LDPC_COL[group*GROUP_W+:GROUP_W];
-    end
-  endgenerate
+  mnf_bf_table #(
+      .ENTRIES(LAST_GROUP + 1),
+      .WIDTH  (GROUP_W),
+      .INDEX_W(6)
+  ) u_table (
+      .index(phase_reg),
+      .entry(group_entries)
+  );
 
   // Iteration control
   always @(posedge clk) begin
@@ -292,7 +289,7 @@ module mnf_bf_dec #(
   // Stage A, table and memory read
   always @(posedge clk) begin
     a_group_reg   <= phase_reg;
-    a_entries_reg <= group_rom[phase_reg];
+    a_entries_reg <= group_entries;
     a_first_reg   <= (iter_reg == 8'd1);
     a_wmem_reg    <= odd_iter ? xa_mem_reg : xb_mem_reg;
   end

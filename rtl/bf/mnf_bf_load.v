@@ -39,11 +39,6 @@ module mnf_bf_load #(
     output wire [`MNF_CIRC-1:0] mem_wdata
 );
 
-  // The generated table also holds the encoder's constants
-  /* verilator lint_off UNUSEDPARAM */
-  `include "mnf_ldpc_tables.vh"
-  /* verilator lint_on UNUSEDPARAM */
-
   localparam ROWS = `MNF_BASE_ROWS;
   localparam CIRC = `MNF_CIRC;
   localparam WORDS = `MNF_CW_WORDS;
@@ -90,14 +85,16 @@ module mnf_bf_load #(
   assign mem_wdata = rd_rsp_data;
 
   // Column table
-  wire [COLUMN_W-1:0] column_rom[0:WORDS-1];
+  wire [COLUMN_W-1:0] column_entries;
 
-  genvar column;
-  generate
-    for (column = 0; column < WORDS; column = column + 1) begin : g_rom
-      assign column_rom[column] = LDPC_COL[column*COLUMN_W+:COLUMN_W];
-    end
-  endgenerate
+  mnf_bf_table #(
+      .ENTRIES(WORDS),
+      .WIDTH  (COLUMN_W),
+      .INDEX_W(8)
+  ) u_table (
+      .index(rsp_count_reg),
+      .entry(column_entries)
+  );
 
   // Control
   always @(posedge clk) begin
@@ -155,7 +152,7 @@ module mnf_bf_load #(
 
   always @(posedge clk) begin
     stage1_data_reg   <= rd_rsp_data;
-    stage1_column_reg <= column_rom[rsp_count_reg];
+    stage1_column_reg <= column_entries;
     stage2_column_reg <= stage1_column_reg;
   end
 
