@@ -71,6 +71,15 @@ fourth and fifth memories hold the codeword being loaded and the one being
 written back. A codeword whose decoding has ended keeps only the memory with
 its final decisions, and the other two go back to the pool.
 
+The load and decode engines look up the column table ``LDPC_COL`` every
+cycle, the load engine one column (52 bits) by word count and the decode
+engine one group of four columns (208 bits) by group. Both go through
+``mnf_bf_table``, which builds each output bit as an OR over the decoded
+index. An indexed array of the table would be inferred as a ROM of 64 x 194
+or 256 x 49 bits after constant trimming, and the synthesis flow refuses a
+memory over 4,096 bits. The table costs no cycle, since the lookup is
+registered in the same stage as before.
+
 Decoding rule
 =============
 
