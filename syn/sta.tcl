@@ -14,4 +14,3 @@ report_checks -path_delay max -group_path_count 20 -format end
 report_checks -path_delay max -group_path_count 5 -fields {fanout cap slew}
 report_wns
 report_tns
-report_design_area
