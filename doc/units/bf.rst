@@ -276,26 +276,23 @@ A codeword that fails costs far more, because it normally runs to
 Measured results
 ================
 
-The figures below come from a development harness, not from the unit
-testbench. It drives one ``mnf_bf`` with random valid codewords (random data,
-correct sector CRCs, parity from an independent dense-matrix encoder) and
-independent random bit errors, answers the buffer ports at once, and compares
-every result field and every written-back word with a C model written from
-this section. Cycles per codeword are counted from the first job to the last
-result and divided by the number of codewords. The last row is the C model
-alone.
+``make unit-tb_bf`` drives one ``mnf_bf`` with random valid codewords and
+independent random bit errors, answers the buffer ports at once, and checks
+every result and written-back word against the C model. Cycles per codeword
+are counted from the first job to the last result and divided by the number
+of codewords. The run fails if the figure at RBER 2e-3 exceeds 288. Because
+the buffer answers at once here, the use case 1 run must still show the
+figure with the real buffer behind the decoder.
 
 =============== ========= ============ ========= ===================
 RBER            Codewords Frame errors Mean ITER Cycles per codeword
 =============== ========= ============ ========= ===================
-1e-3            2,000     0            2.16      154.3
-2e-3            2,000     7            3.41      167.2
-2e-3 (C model)  4,000     23           3.44
+1e-3            1,000     0            2.17      154.4
+2e-3            1,000     5            3.42      167.2
 =============== ========= ============ ========= ===================
 
-Every mismatch count was zero. All frame errors ran to the iteration limit,
-with a few bits flipping back and forth. The runs had the bound checker on and
-started from random initial state. Shorter runs with random back-pressure on
-all ports, ``rst_n`` pulsed in mid-traffic, CRC checking off, wrong CRCs and
-``cfg_max_iter`` of 0 to 3 also matched the model exactly. The requirement of at most 288
-cycles per codeword at RBER 2e-3 must still be shown in the use case 1 run.
+Synthesized alone (``make synth SYN_TOP=mnf_bf SYN_F=rtl/bf/mnf_bf.f``), one
+decoder has 479,084 cells including its 20 macros and meets 400 MHz at the
+slow corner before placement with 1,097 ps of slack to spare. That figure
+has no wire load and no buffering of the wide select and shift nets, so it
+says little about timing after placement.
