@@ -159,21 +159,15 @@ about 12.4 GB/s, above the 11.02 GB/s write bus bound.
 Synthesis and timing
 ====================
 
-A trial synthesis of the unit with the ASAP7 flow, run by hand and not by a
-make target, gives about 215,000 cells, of which about 12,000 are flops. The
-row sums, work rows and parity words account for 9,216 of the flops, and the
-accumulator, the solver and the dense block hold most of the logic (about
-58,000, 62,000 and 42,000 cells).
-
-Static timing of that netlist at the slow corner, before placement and with
-ideal clocks, puts the worst register-to-register path in a solver step
-(source select, rotation and XOR into a work row) at 1,212 ps against the
-2,500 ps period. This result needs a CRC-32 module whose outputs are
-balanced XOR trees. The shared ``mnf_crc32`` as it stands unrolls its loop
-into a chain, and with it the 256-bit update in S1 takes 4,340 ps, so the
-unit does not meet 400 MHz until that module is changed. The figures above
-were taken with a balanced version of the module that has the same ports and
-is equivalent on all 288 basis inputs.
+``make synth SYN_TOP=mnf_enc SYN_F=rtl/enc/mnf_enc.f`` synthesizes the unit
+alone with the ASAP7 flow and times it at the slow corner before placement,
+with ideal clocks and the port delays of the shared constraints. It gives
+218,642 cells (26,500 square microns), and the accumulator, the solver and
+the dense block hold most of the logic. Every path meets the 2,500 ps period.
+The worst one runs from the solver's source index register through source
+select, rotation and XOR into a work row in 1,195 ps, which leaves 1,296 ps
+of slack. There is no wire load before placement, so the margin is what we
+keep for the wide select nets.
 
 Checker
 =======
