@@ -115,6 +115,11 @@ module mnf_sched_pipe (
   localparam SLOTS = 16;
   localparam SLOT_W = 4;
 
+  // Overflow marks wrap at 4,096, twice what 512 tags can need (see the
+  // read hold below). Write fetch times are in units of 256 cycles.
+  localparam MARK_W = 12;
+  localparam STAMP_W = 16;
+
   // Hazard row
   localparam HZ_ENTRIES = 8;
   localparam HZ_ENTRY_W = 48;
@@ -125,32 +130,42 @@ module mnf_sched_pipe (
   localparam [1:0] HZ_OP_ENTER = 2'd1;
   localparam [1:0] HZ_OP_LEAVE = 2'd2;
 
-  // LUN table row: head and tail of each class list at 18 * class
-  localparam LS_NE = 54;
-  localparam LS_RROW = 57;
-  localparam LS_WROW = 77;
-  localparam LS_WERASE = 97;
-  localparam LS_WNOENT = 98;
-  localparam LS_OBAR = 99;
-  localparam LS_OBARCH = 100;
-  localparam LS_OVF = 101;
-  localparam LS_OVF_W = 10;
-  localparam LS_GMASK = 111;
-  localparam LS_GCNT = 115;
-  localparam LS_HZ = 117;
+  // LUN table row
+  localparam LS_RHEAD = 0;
+  localparam LS_RTAIL = LS_RHEAD + TAG_W;
+  localparam LS_WHEAD = LS_RTAIL + TAG_W;
+  localparam LS_WTAIL = LS_WHEAD + TAG_W;
+  localparam LS_OHEAD = LS_WTAIL + TAG_W;
+  localparam LS_OTAIL = LS_OHEAD + TAG_W;
+  localparam LS_RNE = LS_OTAIL + TAG_W;
+  localparam LS_WNE = LS_RNE + 1;
+  localparam LS_ONE = LS_WNE + 1;
+  localparam LS_RROW = LS_ONE + 1;
+  localparam LS_WROW = LS_RROW + ROW_W;
+  localparam LS_WERASE = LS_WROW + ROW_W;
+  localparam LS_WNOENT = LS_WERASE + 1;
+  localparam LS_OBAR = LS_WNOENT + 1;
+  localparam LS_OBARCH = LS_OBAR + 1;
+  localparam LS_OVF_IN = LS_OBARCH + 1;
+  localparam LS_OVF_OUT = LS_OVF_IN + MARK_W;
+  localparam LS_RMARK = LS_OVF_OUT + MARK_W;
+  localparam LS_GMASK = LS_RMARK + MARK_W;
+  localparam LS_GCNT = LS_GMASK + 4;
+  localparam LS_HZ = LS_GCNT + 2;
   localparam LS_WSTAMP = LS_HZ + HZ_W;
-  localparam LS_WAGED = LS_WSTAMP + 16;
+  localparam LS_WAGED = LS_WSTAMP + STAMP_W;
   localparam LS_W = LS_WAGED + 1;
 
   // Link word: next tag and the fields of the next command
   localparam LK_NEXT = 0;
-  localparam LK_NROW = 9;
-  localparam LK_NERASE = 29;
-  localparam LK_NNOENT = 30;
-  localparam LK_NBAR = 31;
-  localparam LK_NBARCH = 32;
-  localparam LK_NSTAMP = 33;
-  localparam LK_W = 49;
+  localparam LK_NROW = LK_NEXT + TAG_W;
+  localparam LK_NERASE = LK_NROW + ROW_W;
+  localparam LK_NNOENT = LK_NERASE + 1;
+  localparam LK_NBAR = LK_NNOENT + 1;
+  localparam LK_NBARCH = LK_NBAR + 1;
+  localparam LK_NSTAMP = LK_NBARCH + 1;
+  localparam LK_NMARK = LK_NSTAMP + STAMP_W;
+  localparam LK_W = LK_NMARK + MARK_W;
 
   // Operation word
   localparam OP_LOPC = 0;
@@ -211,52 +226,52 @@ module mnf_sched_pipe (
   // ---------------------------------------------------------------------
   // Stage registers
 
-  reg               s1_valid_reg;
-  reg  [       2:0] s1_ev_reg;
-  reg  [ LUN_W-1:0] s1_lun_reg;
-  reg  [ TAG_W-1:0] s1_tag_reg;
-  reg  [       1:0] s1_cls_reg;
-  reg               s1_mk_lop_reg;
-  reg               s1_mk_stg_reg;
-  reg  [  OP_W-1:0] s1_opf_reg;
-  reg               s1_std_err_reg;
-  reg  [SLOT_W-1:0] s1_std_slot_reg;
-  reg               s1_std_more_reg;
-  reg               s1_held_reg;
-  reg  [SLOT_W-1:0] s1_held_slot_reg;
-  reg  [4*CW_W-1:0] s1_std_cw_reg;
+  reg                s1_valid_reg;
+  reg  [        2:0] s1_ev_reg;
+  reg  [  LUN_W-1:0] s1_lun_reg;
+  reg  [  TAG_W-1:0] s1_tag_reg;
+  reg  [        1:0] s1_cls_reg;
+  reg                s1_mk_lop_reg;
+  reg                s1_mk_stg_reg;
+  reg  [   OP_W-1:0] s1_opf_reg;
+  reg                s1_std_err_reg;
+  reg  [ SLOT_W-1:0] s1_std_slot_reg;
+  reg                s1_std_more_reg;
+  reg                s1_held_reg;
+  reg  [ SLOT_W-1:0] s1_held_slot_reg;
+  reg  [ 4*CW_W-1:0] s1_std_cw_reg;
 
-  reg               s2_valid_reg;
-  reg  [       2:0] s2_ev_reg;
-  reg  [ LUN_W-1:0] s2_lun_reg;
-  reg  [ TAG_W-1:0] s2_tag_reg;
-  reg  [       1:0] s2_cls_reg;
-  reg               s2_mk_lop_reg;
-  reg               s2_mk_stg_reg;
-  reg  [  OP_W-1:0] s2_opf_reg;
-  reg               s2_std_err_reg;
-  reg  [SLOT_W-1:0] s2_std_slot_reg;
-  reg               s2_std_more_reg;
-  reg               s2_held_reg;
-  reg  [SLOT_W-1:0] s2_held_slot_reg;
-  reg  [4*CW_W-1:0] s2_std_cw_reg;
-  reg  [  LS_W-1:0] s2_row_reg;
+  reg                s2_valid_reg;
+  reg  [        2:0] s2_ev_reg;
+  reg  [  LUN_W-1:0] s2_lun_reg;
+  reg  [  TAG_W-1:0] s2_tag_reg;
+  reg  [        1:0] s2_cls_reg;
+  reg                s2_mk_lop_reg;
+  reg                s2_mk_stg_reg;
+  reg  [   OP_W-1:0] s2_opf_reg;
+  reg                s2_std_err_reg;
+  reg  [ SLOT_W-1:0] s2_std_slot_reg;
+  reg                s2_std_more_reg;
+  reg                s2_held_reg;
+  reg  [ SLOT_W-1:0] s2_held_slot_reg;
+  reg  [ 4*CW_W-1:0] s2_std_cw_reg;
+  reg  [   LS_W-1:0] s2_row_reg;
 
-  reg               wb_valid_reg;
-  reg  [ LUN_W-1:0] wb_lun_reg;
-  reg  [  LS_W-1:0] wb_row_reg;
-  reg               lw_valid_reg;
-  reg  [ TAG_W-1:0] lw_addr_reg;
-  reg  [  LK_W-1:0] lw_data_reg;
+  reg                wb_valid_reg;
+  reg  [  LUN_W-1:0] wb_lun_reg;
+  reg  [   LS_W-1:0] wb_row_reg;
+  reg                lw_valid_reg;
+  reg  [  TAG_W-1:0] lw_addr_reg;
+  reg  [   LK_W-1:0] lw_data_reg;
 
-  reg               init_reg;
-  reg  [ LUN_W-1:0] init_addr_reg;
-  reg               turn_reg;
+  reg                init_reg;
+  reg  [  LUN_W-1:0] init_addr_reg;
+  reg                turn_reg;
 
   // Write aging in units of 256 cycles
-  reg  [      23:0] time_reg;
-  wire [      15:0] now = time_reg[23:8];
-  wire [      15:0] age_limit = (|cfg_aging[31:24]) ? 16'hffff : cfg_aging[23:8];
+  reg  [       23:0] time_reg;
+  wire [STAMP_W-1:0] now = time_reg[23:8];
+  wire [STAMP_W-1:0] age_limit = (|cfg_aging[31:24]) ? 16'hffff : cfg_aging[23:8];
 
   assign init_busy = init_reg;
 
@@ -586,9 +601,9 @@ module mnf_sched_pipe (
 
   always @* begin
     case (s1_cls_reg)
-      CLS_WRITE: head1 = row1[18+:TAG_W];
-      CLS_OTHER: head1 = row1[36+:TAG_W];
-      default:   head1 = row1[0+:TAG_W];
+      CLS_WRITE: head1 = row1[LS_WHEAD+:TAG_W];
+      CLS_OTHER: head1 = row1[LS_OHEAD+:TAG_W];
+      default:   head1 = row1[LS_RHEAD+:TAG_W];
     endcase
   end
 
@@ -603,13 +618,14 @@ module mnf_sched_pipe (
   wire [OP_W-1:0] opd = op_rdata;
   wire [ROW_W-1:0] op_row = opd[OP_ROW+:ROW_W];
 
-  wire cur_ne_read = cur[LS_NE];
-  wire cur_ne_write = cur[LS_NE+1];
-  wire cur_ne_other = cur[LS_NE+2];
-  wire [LS_OVF_W-1:0] cur_ovf = cur[LS_OVF+:LS_OVF_W];
-  wire [TAG_W-1:0] cur_tail_read = cur[9+:TAG_W];
-  wire [TAG_W-1:0] cur_tail_write = cur[27+:TAG_W];
-  wire [TAG_W-1:0] cur_tail_other = cur[45+:TAG_W];
+  wire cur_ne_read = cur[LS_RNE];
+  wire cur_ne_write = cur[LS_WNE];
+  wire cur_ne_other = cur[LS_ONE];
+  wire [MARK_W-1:0] cur_ovf_in = cur[LS_OVF_IN+:MARK_W];
+  wire [MARK_W-1:0] cur_ovf_out = cur[LS_OVF_OUT+:MARK_W];
+  wire [TAG_W-1:0] cur_tail_read = cur[LS_RTAIL+:TAG_W];
+  wire [TAG_W-1:0] cur_tail_write = cur[LS_WTAIL+:TAG_W];
+  wire [TAG_W-1:0] cur_tail_other = cur[LS_OTAIL+:TAG_W];
 
   wire ev_tok = s2_valid_reg && (s2_ev_reg == EV_TOK);
   wire ev_lev = s2_valid_reg && (s2_ev_reg == EV_LEV);
@@ -636,7 +652,7 @@ module mnf_sched_pipe (
     hz_op = HZ_OP_NONE;
     hz_erase = 1'b0;
     hz_row = s2_opf_reg[OP_ROW+:ROW_W];
-    if (tok_write && (cur_ovf == {LS_OVF_W{1'b0}})) begin
+    if (tok_write && (cur_ovf_in == cur_ovf_out)) begin
       hz_op = HZ_OP_ENTER;
       hz_erase = s2_opf_reg[OP_ERASE];
     end else if (claim_go) begin
@@ -682,25 +698,27 @@ module mnf_sched_pipe (
       case (s2_cls_reg)
         CLS_READ: begin
           if (!cur_ne_read) begin
-            mid[0+:TAG_W] = s2_tag_reg;
-            mid[LS_RROW+:ROW_W] = s2_opf_reg[OP_ROW+:ROW_W];
+            mid[LS_RHEAD+:TAG_W]  = s2_tag_reg;
+            mid[LS_RROW+:ROW_W]   = s2_opf_reg[OP_ROW+:ROW_W];
+            mid[LS_RMARK+:MARK_W] = cur_ovf_in;
           end else begin
             link_we = 1'b1;
             link_waddr = cur_tail_read;
             link_wdata[LK_NEXT+:TAG_W] = s2_tag_reg;
             link_wdata[LK_NROW+:ROW_W] = s2_opf_reg[OP_ROW+:ROW_W];
+            link_wdata[LK_NMARK+:MARK_W] = cur_ovf_in;
           end
-          mid[9+:TAG_W] = s2_tag_reg;
-          mid[LS_NE] = 1'b1;
+          mid[LS_RTAIL+:TAG_W] = s2_tag_reg;
+          mid[LS_RNE] = 1'b1;
         end
         CLS_WRITE: begin
-          if (tok_noent) mid[LS_OVF+:LS_OVF_W] = cur_ovf + 1'b1;
+          if (tok_noent) mid[LS_OVF_IN+:MARK_W] = cur_ovf_in + 1'b1;
           if (!cur_ne_write) begin
-            mid[18+:TAG_W] = s2_tag_reg;
+            mid[LS_WHEAD+:TAG_W] = s2_tag_reg;
             mid[LS_WROW+:ROW_W] = s2_opf_reg[OP_ROW+:ROW_W];
             mid[LS_WERASE] = s2_opf_reg[OP_ERASE];
             mid[LS_WNOENT] = tok_noent;
-            mid[LS_WSTAMP+:16] = now;
+            mid[LS_WSTAMP+:STAMP_W] = now;
             mid[LS_WAGED] = 1'b0;
           end else begin
             link_we = 1'b1;
@@ -709,15 +727,15 @@ module mnf_sched_pipe (
             link_wdata[LK_NROW+:ROW_W] = s2_opf_reg[OP_ROW+:ROW_W];
             link_wdata[LK_NERASE] = s2_opf_reg[OP_ERASE];
             link_wdata[LK_NNOENT] = tok_noent;
-            link_wdata[LK_NSTAMP+:16] = now;
+            link_wdata[LK_NSTAMP+:STAMP_W] = now;
           end
-          mid[27+:TAG_W] = s2_tag_reg;
-          mid[LS_NE+1]   = 1'b1;
+          mid[LS_WTAIL+:TAG_W] = s2_tag_reg;
+          mid[LS_WNE] = 1'b1;
         end
         default: begin
           if (!cur_ne_other) begin
-            mid[36+:TAG_W] = s2_tag_reg;
-            mid[LS_OBAR]   = s2_opf_reg[OP_BAR];
+            mid[LS_OHEAD+:TAG_W] = s2_tag_reg;
+            mid[LS_OBAR] = s2_opf_reg[OP_BAR];
             mid[LS_OBARCH] = s2_opf_reg[OP_BARCH];
           end else begin
             link_we = 1'b1;
@@ -726,8 +744,8 @@ module mnf_sched_pipe (
             link_wdata[LK_NBAR] = s2_opf_reg[OP_BAR];
             link_wdata[LK_NBARCH] = s2_opf_reg[OP_BARCH];
           end
-          mid[45+:TAG_W] = s2_tag_reg;
-          mid[LS_NE+2]   = 1'b1;
+          mid[LS_OTAIL+:TAG_W] = s2_tag_reg;
+          mid[LS_ONE] = 1'b1;
         end
       endcase
     end
@@ -737,29 +755,30 @@ module mnf_sched_pipe (
       case (s2_cls_reg)
         CLS_READ: begin
           pop_last = (cur_tail_read == s2_tag_reg);
-          mid[0+:TAG_W] = link2[LK_NEXT+:TAG_W];
+          mid[LS_RHEAD+:TAG_W] = link2[LK_NEXT+:TAG_W];
           mid[LS_RROW+:ROW_W] = link2[LK_NROW+:ROW_W];
-          if (pop_last) mid[LS_NE] = 1'b0;
+          mid[LS_RMARK+:MARK_W] = link2[LK_NMARK+:MARK_W];
+          if (pop_last) mid[LS_RNE] = 1'b0;
         end
         CLS_WRITE: begin
           pop_last = (cur_tail_write == s2_tag_reg);
-          mid[18+:TAG_W] = link2[LK_NEXT+:TAG_W];
+          mid[LS_WHEAD+:TAG_W] = link2[LK_NEXT+:TAG_W];
           mid[LS_WROW+:ROW_W] = link2[LK_NROW+:ROW_W];
           mid[LS_WERASE] = link2[LK_NERASE];
           mid[LS_WNOENT] = link2[LK_NNOENT];
-          mid[LS_WSTAMP+:16] = link2[LK_NSTAMP+:16];
+          mid[LS_WSTAMP+:STAMP_W] = link2[LK_NSTAMP+:STAMP_W];
           mid[LS_WAGED] = 1'b0;
           if (pop_last) begin
-            mid[LS_NE+1]   = 1'b0;
+            mid[LS_WNE] = 1'b0;
             mid[LS_WNOENT] = 1'b0;
           end
         end
         default: begin
           pop_last = (cur_tail_other == s2_tag_reg);
-          mid[36+:TAG_W] = link2[LK_NEXT+:TAG_W];
+          mid[LS_OHEAD+:TAG_W] = link2[LK_NEXT+:TAG_W];
           mid[LS_OBAR] = link2[LK_NBAR];
           mid[LS_OBARCH] = link2[LK_NBARCH];
-          if (pop_last) mid[LS_NE+2] = 1'b0;
+          if (pop_last) mid[LS_ONE] = 1'b0;
         end
       endcase
     end
@@ -767,7 +786,7 @@ module mnf_sched_pipe (
     // write head without an entry takes one
     if (claim_go && hz_ok) begin
       mid[LS_WNOENT] = 1'b0;
-      mid[LS_OVF+:LS_OVF_W] = cur_ovf - 1'b1;
+      mid[LS_OVF_OUT+:MARK_W] = cur_ovf_out + 1'b1;
     end
   end
 
@@ -799,10 +818,16 @@ module mnf_sched_pipe (
       .room(look_room)
   );
 
-  wire read_held = look_held || (mid[LS_OVF+:LS_OVF_W] != {LS_OVF_W{1'b0}});
-  wire mid_ne_read = mid[LS_NE];
-  wire mid_ne_write = mid[LS_NE+1];
-  wire mid_ne_other = mid[LS_NE+2];
+  // A read waits for the writes that overflowed the hazard row before it
+  // was fetched, until each of them has claimed an entry. The mark is the
+  // overflow count at its fetch. At most 512 writes are unclaimed, so the
+  // claim count trails a mark by at most 512 and the sign bit of the
+  // difference decides.
+  wire [MARK_W-1:0] claim_lead = mid[LS_OVF_OUT+:MARK_W] - mid[LS_RMARK+:MARK_W];
+  wire read_held = look_held || claim_lead[MARK_W-1];
+  wire mid_ne_read = mid[LS_RNE];
+  wire mid_ne_write = mid[LS_WNE];
+  wire mid_ne_other = mid[LS_ONE];
 
   // Multi-plane group: the next head joins when it hits another plane of
   // the same page (or block, for erases) and can go at once.
@@ -817,7 +842,7 @@ module mnf_sched_pipe (
   reg [LS_W-1:0] nxt;
 
   // A write head that has waited past the limit stays aged until it leaves.
-  wire [15:0] write_wait = now - mid[LS_WSTAMP+:16];
+  wire [STAMP_W-1:0] write_wait = now - mid[LS_WSTAMP+:STAMP_W];
   wire write_aged = mid_ne_write && (mid[LS_WAGED] || (write_wait >= age_limit));
 
   always @* begin

@@ -8,16 +8,18 @@
 // takes up to SUSP_READS plain reads, one at a time, and then, or as soon as
 // no read can go, a RESUME. seq answers every SUSPEND and RESUME, also after
 // the operation has finished, so the state here only moves on those answers.
+//
+// The minimum time is counted exactly with one deadline queue instead of a
+// timer per LUN. Every write start queues its LUN with the cycle at which it
+// may be suspended, and because all starts share one minimum and come at
+// most one per cycle, the deadlines leave the queue in order.
 module mnf_sched_susp (
     input wire clk,
     input wire rst_n,
 
     // configuration
     input wire        enable,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // the minimum time counts in units of 256 cycles
     input wire [23:0] min_time,
-    /* verilator lint_on UNUSEDSIGNAL */
     input wire [ 3:0] max_count,
     input wire [ 3:0] max_reads,
 
@@ -63,15 +65,18 @@ module mnf_sched_susp (
   localparam [1:0] ST_ON = 2'd2;
   localparam [1:0] ST_RES_SENT = 2'd3;
 
-  reg [23:0] time_reg;
-  wire [15:0] now = time_reg[23:8];
-  wire [15:0] min_units = {min_time[23:8]};
+  localparam LUN_W = `MNF_LUN_W;
+  localparam TIME_W = 25;
+  localparam QUEUE_DEPTH = 128;
+  localparam QUEUE_W = TIME_W + LUN_W;
 
   reg [1:0] state_reg[0:NLUN-1];
   reg [3:0] count_reg[0:NLUN-1];
   reg [3:0] reads_reg[0:NLUN-1];
-  reg [15:0] start_reg[0:NLUN-1];
   reg [TAG_W-1:0] tag_reg[0:NLUN-1];
+  reg [1:0] queued_reg[0:NLUN-1];
+  reg [NLUN-1:0] ripe_reg;
+  reg [NLUN-1:0] lost_reg;
   reg [NLUN-1:0] run_reg;
   reg [NLUN-1:0] rd_busy_reg;
   reg [NLUN-1:0] aged_reg;
@@ -82,14 +87,54 @@ module mnf_sched_susp (
   wire push_resume = (push_op == `MNF_LOPC_RESUME);
   integer i;
 
+  // Deadline queue
+  //
+  // A LUN may have up to three deadlines queued, because a write that ends
+  // early leaves its deadline behind. Only the LUN's newest deadline makes
+  // it ripe. A start that finds the queue or its LUN's count full is lost
+  // and its operation is never suspended.
+  reg [TIME_W-1:0] time_reg;
+  reg arm_valid_reg;
+  reg [LUN_W-1:0] arm_lun_reg;
+  reg [TIME_W-1:0] arm_time_reg;
+
+  wire [TIME_W-1:0] arm_deadline = arm_time_reg + {1'b0, min_time};
+  wire queue_in_ready;
+  wire arm_room = queue_in_ready && (queued_reg[arm_lun_reg] != 2'd3);
+  wire arm_push = arm_valid_reg && arm_room;
+  wire queue_valid;
+  wire [QUEUE_W-1:0] queue_head;
+  wire [LUN_W-1:0] head_lun = queue_head[TIME_W+:LUN_W];
+  wire [TIME_W-1:0] head_late = time_reg - queue_head[0+:TIME_W];
+  wire due = queue_valid && !head_late[TIME_W-1];
+  wire head_newest = (queued_reg[head_lun] == 2'd1) && !(arm_valid_reg && (arm_lun_reg == head_lun));
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [7:0] queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mnf_fifo #(
+      .WIDTH(QUEUE_W),
+      .DEPTH(QUEUE_DEPTH),
+      .CNT_W(8)
+  ) u_deadlines (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(arm_push),
+      .s_ready(queue_in_ready),
+      .s_data ({arm_lun_reg, arm_deadline}),
+      .m_valid(queue_valid),
+      .m_ready(due),
+      .m_data (queue_head),
+      .count  (queue_count)
+  );
+
   genvar gl;
   generate
     for (gl = 0; gl < NLUN; gl = gl + 1) begin : g_lun
-      wire [15:0] ran = now - start_reg[gl];
       wire idle_state = (state_reg[gl] == ST_NONE);
       wire on_state = (state_reg[gl] == ST_ON);
       assign suspend_ok[gl] = enable && idle_state && run_reg[gl] && read_ready[gl] &&
-                              no_stage[gl] && !barrier[gl] && (ran >= min_units) &&
+                              no_stage[gl] && !barrier[gl] && ripe_reg[gl] &&
                               (count_reg[gl] < max_count) && !aged_reg[gl];
       assign resume_ok[gl] = on_state && !rd_busy_reg[gl] &&
                              ((reads_reg[gl] >= max_reads) || !read_ready[gl] || barrier[gl]);
@@ -102,21 +147,38 @@ module mnf_sched_susp (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      time_reg <= 24'd0;
+      time_reg <= {TIME_W{1'b0}};
+      arm_valid_reg <= 1'b0;
       run_reg <= {NLUN{1'b0}};
+      ripe_reg <= {NLUN{1'b0}};
+      lost_reg <= {NLUN{1'b0}};
       rd_busy_reg <= {NLUN{1'b0}};
       aged_reg <= {NLUN{1'b0}};
       for (i = 0; i < NLUN; i = i + 1) begin
-        state_reg[i] <= ST_NONE;
-        count_reg[i] <= 4'd0;
-        reads_reg[i] <= 4'd0;
+        state_reg[i]  <= ST_NONE;
+        count_reg[i]  <= 4'd0;
+        reads_reg[i]  <= 4'd0;
+        queued_reg[i] <= 2'd0;
       end
     end else begin
       time_reg <= time_reg + 1'b1;
 
+      // deadlines
+      arm_valid_reg <= push && push_write && push_last;
+      if (arm_valid_reg) lost_reg[arm_lun_reg] <= !arm_room;
+      if (due && head_newest && run_reg[head_lun] && !lost_reg[head_lun])
+        ripe_reg[head_lun] <= 1'b1;
+      if (arm_push && !(due && head_lun == arm_lun_reg)) begin
+        queued_reg[arm_lun_reg] <= queued_reg[arm_lun_reg] + 1'b1;
+      end
+      if (due && !(arm_push && head_lun == arm_lun_reg)) begin
+        queued_reg[head_lun] <= queued_reg[head_lun] - 1'b1;
+      end
+
       // operations sent
       if (push && push_write && push_last) begin
         run_reg[push_lun]   <= 1'b1;
+        ripe_reg[push_lun]  <= 1'b0;
         count_reg[push_lun] <= 4'd0;
       end
       if (push && push_read && (state_reg[push_lun] == ST_ON)) begin
@@ -134,7 +196,10 @@ module mnf_sched_susp (
       if (take_write) aged_reg[take_lun] <= take_aged;
 
       // final events
-      if (final_valid && final_write) run_reg[final_lun] <= 1'b0;
+      if (final_valid && final_write) begin
+        run_reg[final_lun]  <= 1'b0;
+        ripe_reg[final_lun] <= 1'b0;
+      end
       if (final_valid && !final_write) rd_busy_reg[final_lun] <= 1'b0;
 
       // answers
@@ -146,10 +211,9 @@ module mnf_sched_susp (
   end
 
   always @(posedge clk) begin
-    if (push && push_write && push_last) begin
-      start_reg[push_lun] <= now;
-      tag_reg[push_lun]   <= push_tag;
-    end
+    arm_lun_reg  <= push_lun;
+    arm_time_reg <= time_reg;
+    if (push && push_write && push_last) tag_reg[push_lun] <= push_tag;
   end
 
 endmodule

@@ -717,7 +717,7 @@ module tb_sched;
             (cmd[tag].state == ST_FREE && cmd[tag].t_final + MARGIN < now))
           fail($sformatf("SUSPEND for LUN %0d names tag %0d, no running write", l, tag));
         else begin
-          if (now - cmd[tag].t_lop + 256 < longint'(cfg_sched[`MNF_SCFG_SUSP_MIN]))
+          if (now - cmd[tag].t_lop < longint'(cfg_sched[`MNF_SCFG_SUSP_MIN]))
             fail($sformatf("SUSPEND of tag %0d %0d cycles after its LUN operation (now %0d, fetched %0d, minimum %0d)",
                            tag, now - cmd[tag].t_lop, now, cmd[tag].t_fetch, cfg_sched[`MNF_SCFG_SUSP_MIN]));
           cmd[tag].susp_count++;
