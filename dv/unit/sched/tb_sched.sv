@@ -11,6 +11,8 @@ module tb_sched;
   localparam int LEVW = `MNF_LEV_W;
   localparam int MAX_REPORTS = 12;
   localparam int MARGIN = 32;
+  // Latest SUSPEND after the minimum time, with a read waiting and the unit idle
+  localparam int SUSP_SLACK = 8;
   localparam int FAIR_BOUND = 40;
   localparam int IDLE_WATCHDOG = 20000;
   localparam int RESET_DONE_BOUND = 4000;
@@ -1482,6 +1484,108 @@ module tb_sched;
     end_test(name);
   endtask
 
+  // First SUSPEND of a LUN, or -1
+  function automatic longint first_ctl(int lun, int op, longint after = 0);
+    foreach (lop_log[i])
+      if (lop_log[i].lun == lun && lop_log[i].op == op && lop_log[i].t >= after) return lop_log[i].t;
+    return -1;
+  endfunction
+
+  // The minimum time counts from the program's own LUN operation, also when
+  // an earlier short program of the LUN left its deadline behind.
+  task automatic test_u3();
+    int a, b, r;
+    longint t_b, t_s;
+    int min_time = 700;
+    begin_test("u3_exact_min_time", 54);
+    cfg_ctrl <= 32'h3;
+    set_sched(min_time, 2, 1, 32'h7fff_ffff, 1);
+    prog_min = 100;
+    prog_max = 100;
+    a = send(`MNF_OP_PROGRAM, 13, 20'h41000);
+    drain(5000);
+    prog_min = 3000;
+    prog_max = 3000;
+    b = send(`MNF_OP_PROGRAM, 13, 20'h41001);
+    wait_cycles(40);
+    r = send(`MNF_OP_READ, 13, 20'h07000);
+    drain(40000);
+    t_b = lop_time(b);
+    t_s = first_ctl(13, `MNF_LOPC_SUSPEND);
+    if (lop_time(a) < 0 || t_b < 0) fail("U3: a program never reached seq");
+    else if (t_b - lop_time(a) >= min_time) fail("U3: second program started after the first one's deadline");
+    else if (t_s < 0) fail("U3: no SUSPEND");
+    else if (t_s - t_b < min_time || t_s - t_b > min_time + SUSP_SLACK)
+      fail($sformatf("U3: SUSPEND %0d cycles after the program, expected %0d to %0d", t_s - t_b, min_time,
+                     min_time + SUSP_SLACK));
+    expect_after("U3", r, t_s, "the SUSPEND");
+    end_test("u3_exact_min_time");
+  endtask
+
+  // Held reads never trigger a suspend.
+  task automatic test_u4();
+    int p, e, rp, re;
+    begin_test("u4_held_read_no_suspend", 55);
+    cfg_ctrl <= 32'h3;
+    set_sched(0, 4, 4, 32'h7fff_ffff, 1);
+    prog_min = 3000;
+    prog_max = 3000;
+    erase_min = 3000;
+    erase_max = 3000;
+    p = send(`MNF_OP_PROGRAM, 14, 20'h42005);
+    e = send(`MNF_OP_ERASE, 15, 20'h43000);
+    wait_cycles(300);
+    rp = send(`MNF_OP_READ, 14, 20'h42005);
+    re = send(`MNF_OP_READ, 15, 20'h43007);
+    drain(40000);
+    if (first_ctl(14, `MNF_LOPC_SUSPEND) >= 0) fail("U4: read of the page under program suspended it");
+    if (first_ctl(15, `MNF_LOPC_SUSPEND) >= 0) fail("U4: read of the block under erase suspended it");
+    expect_after("U4", rp, final_time[p], "final event of the program");
+    expect_after("U4", re, final_time[e], "final event of the erase");
+    end_test("u4_held_read_no_suspend");
+  endtask
+
+  // A barrier on the channel resumes a suspended LUN at once and keeps it
+  // from being suspended again until the barrier has ended.
+  task automatic test_u5();
+    int p, m, r[6];
+    longint t_s, t_r, t_m;
+    int during = 0;
+    begin_test("u5_barrier_resumes", 56);
+    cfg_ctrl <= 32'h3;
+    set_sched(0, 4, 4, 32'h7fff_ffff, 1);
+    read_min = 200;
+    read_max = 200;
+    prog_min = 4000;
+    prog_max = 4000;
+    other_min = 300;
+    other_max = 300;
+    p = send(`MNF_OP_PROGRAM, 64, 20'h44000);
+    wait_cycles(300);
+    for (int i = 0; i < 6; i++) r[i] = send(`MNF_OP_READ, 64, 20'h08000 + (i << 8));
+    wait_cycles(100);
+    m = send(`MNF_OP_MODE_SWITCH, 65, 0);
+    drain(60000);
+    t_s = first_ctl(64, `MNF_LOPC_SUSPEND);
+    t_r = first_ctl(64, `MNF_LOPC_RESUME);
+    t_m = lop_time(m);
+    if (t_s < 0 || t_r < 0 || t_m < 0) fail("U5: SUSPEND, RESUME or MODE_SW missing");
+    else begin
+      foreach (r[i]) if (lop_time(r[i]) > t_s && lop_time(r[i]) < t_r) during++;
+      if (during == 0 || during >= 4)
+        fail($sformatf("U5: %0d reads while suspended, expected the barrier to cut the suspend short", during));
+      if (t_r > cmd[m].t_fetch + 200 + 3 * MARGIN)
+        fail($sformatf("U5: RESUME at %0d, the barrier was fetched at %0d", t_r, cmd[m].t_fetch));
+      if (first_ctl(64, `MNF_LOPC_SUSPEND, t_r) >= 0 && first_ctl(64, `MNF_LOPC_SUSPEND, t_r) < final_time[m])
+        fail("U5: SUSPEND while the barrier was active");
+      expect_after("U5", m, final_time[p], "final event of the program");
+      foreach (r[i])
+        if (lop_time(r[i]) > t_r && lop_time(r[i]) <= final_time[m])
+          fail($sformatf("U5: read tag %0d went during the barrier", r[i]));
+    end
+    end_test("u5_barrier_resumes");
+  endtask
+
   task automatic test_a2();
     int p, r[$];
     longint limit = 1024;
@@ -1748,6 +1852,9 @@ module tb_sched;
     if (want("r2")) test_r2();
     if (want("u1")) suspend_case("u1_suspend_resume", 0);
     if (want("u2")) suspend_case("u2_done_before_suspended", 1);
+    if (want("u3")) test_u3();
+    if (want("u4")) test_u4();
+    if (want("u5")) test_u5();
     if (want("a2")) test_a2();
     if (want("b1")) test_b1();
     if (want("p3")) test_p3();
