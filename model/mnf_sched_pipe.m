@@ -45,7 +45,14 @@ type
     whrow: row_t;
     whnoent: boolean;
     hz: array [hz_t] of hz_rec;
-    ovf: cnt_t;
+    ovf_in: cnt_t;
+    ovf_out: cnt_t;
+    rhmark: cnt_t;
+    rhseq: cnt_t;
+    wfetch: cnt_t;
+    wdisp: cnt_t;
+    wbase: cnt_t;
+    wflight: cnt_t;
   end;
 
   -- next pointer with the next command's fields
@@ -54,6 +61,8 @@ type
     nkind: kind_t;
     nrow: row_t;
     nnoent: boolean;
+    nmark: cnt_t;
+    nseq: cnt_t;
   end;
 
   op_rec: record
@@ -126,10 +135,22 @@ begin
   if r = 1 then return 1; else return 0; end;
 end;
 
-function held(st: lst_rec; r: row_t): boolean;
+-- A read waits for the overflowed writes fetched before it until they have
+-- claimed an entry, and for the hazard row only while a write fetched
+-- before it is still pending.
+function held(st: lst_rec; r: row_t; mark: cnt_t; seq: cnt_t): boolean;
+var oldest: cnt_t;
 begin
-  if st.ovf > 0 then
+  if st.ovf_out < mark then
     return true;
+  end;
+  if st.wflight > 0 then
+    oldest := st.wbase;
+  else
+    oldest := st.wdisp;
+  end;
+  if oldest >= seq then
+    return false;
   end;
   for e: hz_t do
     if st.hz[e].valid & st.hz[e].blk = blk_of(r)
@@ -244,6 +265,27 @@ begin
   end;
 end;
 
+-- A write of a LUN goes ahead of a queued read only while a write fetched
+-- before that read is pending (queued, in seq or with its final event not
+-- yet taken).
+
+procedure check_write_pick(l: lun_t);
+var pending: boolean;
+begin
+  for r: tag_t do
+    if cmd[r].st = C_QUEUED & cmd[r].kind = K_READ & cmd[r].lun = l then
+      pending := false;
+      for u: tag_t do
+        if u < r & cmd[u].lun = l & cmd[u].kind != K_READ
+           & (cmd[u].st = C_QUEUED | cmd[u].st = C_SEQ | cmd[u].st = C_DIE) then
+          pending := true;
+        end;
+      end;
+      assert pending "a read waited for a write fetched after it";
+    end;
+  end;
+end;
+
 -- One clock cycle. The firmware offers a token or not; a LUN event waiting
 -- goes first, then a dispatch, then the token.
 
@@ -285,25 +327,30 @@ begin
         if st.rt = NCMD then
           st.rh := s2.tag;
           st.rhrow := s2.row;
+          st.rhmark := st.ovf_in;
+          st.rhseq := st.wfetch;
         else
           link[st.rt].next := s2.tag;
           link[st.rt].nkind := K_READ;
           link[st.rt].nrow := s2.row;
           link[st.rt].nnoent := false;
+          link[st.rt].nmark := st.ovf_in;
+          link[st.rt].nseq := st.wfetch;
           lw.v := true;
           lw.addr := st.rt;
           lw.data := link[st.rt];
         end;
         st.rt := s2.tag;
       else
-        if st.ovf > 0 then
+        if st.ovf_in != st.ovf_out then
           ok := false;
         else
           ok := hz_enter(st, s2.kind, s2.row);
         end;
         if !ok then
-          st.ovf := st.ovf + 1;
+          st.ovf_in := st.ovf_in + 1;
         end;
+        st.wfetch := st.wfetch + 1;
         if st.wt = NCMD then
           st.wh := s2.tag;
           st.whkind := s2.kind;
@@ -314,6 +361,8 @@ begin
           link[st.wt].nkind := s2.kind;
           link[st.wt].nrow := s2.row;
           link[st.wt].nnoent := !ok;
+          undefine link[st.wt].nmark;
+          undefine link[st.wt].nseq;
           lw.v := true;
           lw.addr := st.wt;
           lw.data := link[st.wt];
@@ -322,8 +371,13 @@ begin
       end;
     case EV_LEV:
       busy[s2.lun] := false;
+      cmd[s2.tag].st := C_DONE;
       if s2.op.kind != K_READ then
         hz_leave(st, s2.op.kind, s2.op.row);
+        st.wflight := st.wflight - 1;
+        if st.wflight = 0 then
+          undefine st.wbase;
+        end;
       end;
     case EV_DISP:
       -- a link written by the previous event is forwarded
@@ -339,6 +393,11 @@ begin
       inseq[s2.lun] := s2.tag;
       if s2.wr then
         assert st.wh = s2.tag "write head moved under a dispatch";
+        if st.wflight = 0 then
+          st.wbase := st.wdisp;
+        end;
+        st.wflight := st.wflight + 1;
+        st.wdisp := st.wdisp + 1;
         if st.wt = s2.tag then
           st.wh := NCMD;
         else
@@ -364,8 +423,12 @@ begin
         if st.rh = NCMD then
           st.rt := NCMD;
           undefine st.rhrow;
+          undefine st.rhmark;
+          undefine st.rhseq;
         else
           st.rhrow := nl.nrow;
+          st.rhmark := nl.nmark;
+          st.rhseq := nl.nseq;
         end;
       end;
     end;
@@ -378,11 +441,11 @@ begin
     if st.wh != NCMD & st.whnoent then
       if hz_enter(st, st.whkind, st.whrow) then
         st.whnoent := false;
-        st.ovf := st.ovf - 1;
+        st.ovf_out := st.ovf_out + 1;
       end;
     end;
 
-    rdy_rd[s2.lun] := st.rh != NCMD & !held(st, st.rhrow);
+    rdy_rd[s2.lun] := st.rh != NCMD & !held(st, st.rhrow, st.rhmark, st.rhseq);
     rdy_wr[s2.lun] := st.wh != NCMD & !st.whnoent;
     lst[s2.lun] := st;
     wb.v := true;
@@ -448,6 +511,9 @@ begin
     n0.lun := dl;
     n0.wr := !rdy_rd_old[dl];
     busy[dl] := true;
+    if n0.wr then
+      check_write_pick(dl);
+    end;
   elsif tok_v then
     n0.v := true;
     n0.ev := EV_TOK;
@@ -536,7 +602,11 @@ begin
     for e: hz_t do
       lst[l].hz[e].valid := false;
     end;
-    lst[l].ovf := 0;
+    lst[l].ovf_in := 0;
+    lst[l].ovf_out := 0;
+    lst[l].wfetch := 0;
+    lst[l].wdisp := 0;
+    lst[l].wflight := 0;
     busy[l] := false;
     rdy_rd[l] := false;
     rdy_wr[l] := false;
@@ -562,7 +632,7 @@ end;
 
 rule "finished"
   nfetched = NCMD & levn = 0 & !s1.v & !s2.v
-  & forall t: tag_t do cmd[t].st = C_DIE end
+  & forall t: tag_t do cmd[t].st = C_DONE end
 ==>
 begin
   init();

@@ -119,6 +119,7 @@ module mnf_sched_pipe (
   // read hold below). Write fetch times are in units of 256 cycles.
   localparam MARK_W = 12;
   localparam STAMP_W = 16;
+  localparam FLIGHT_W = 3;
 
   // Hazard row
   localparam HZ_ENTRIES = 8;
@@ -149,7 +150,12 @@ module mnf_sched_pipe (
   localparam LS_OVF_IN = LS_OBARCH + 1;
   localparam LS_OVF_OUT = LS_OVF_IN + MARK_W;
   localparam LS_RMARK = LS_OVF_OUT + MARK_W;
-  localparam LS_GMASK = LS_RMARK + MARK_W;
+  localparam LS_RSEQ = LS_RMARK + MARK_W;
+  localparam LS_WFETCH = LS_RSEQ + MARK_W;
+  localparam LS_WDISP = LS_WFETCH + MARK_W;
+  localparam LS_WBASE = LS_WDISP + MARK_W;
+  localparam LS_WFLIGHT = LS_WBASE + MARK_W;
+  localparam LS_GMASK = LS_WFLIGHT + FLIGHT_W;
   localparam LS_GCNT = LS_GMASK + 4;
   localparam LS_HZ = LS_GCNT + 2;
   localparam LS_WSTAMP = LS_HZ + HZ_W;
@@ -166,6 +172,8 @@ module mnf_sched_pipe (
   localparam LK_NSTAMP = LK_NBARCH + 1;
   localparam LK_NMARK = LK_NSTAMP + STAMP_W;
   localparam LK_W = LK_NMARK + MARK_W;
+  // read lists keep the write mark where write lists keep the fetch time
+  localparam LK_NSEQ = LK_NSTAMP;
 
   // Operation word
   localparam OP_LOPC = 0;
@@ -623,6 +631,9 @@ module mnf_sched_pipe (
   wire cur_ne_other = cur[LS_ONE];
   wire [MARK_W-1:0] cur_ovf_in = cur[LS_OVF_IN+:MARK_W];
   wire [MARK_W-1:0] cur_ovf_out = cur[LS_OVF_OUT+:MARK_W];
+  wire [MARK_W-1:0] cur_wfetch = cur[LS_WFETCH+:MARK_W];
+  wire [MARK_W-1:0] cur_wdisp = cur[LS_WDISP+:MARK_W];
+  wire [FLIGHT_W-1:0] cur_wflight = cur[LS_WFLIGHT+:FLIGHT_W];
   wire [TAG_W-1:0] cur_tail_read = cur[LS_RTAIL+:TAG_W];
   wire [TAG_W-1:0] cur_tail_write = cur[LS_WTAIL+:TAG_W];
   wire [TAG_W-1:0] cur_tail_other = cur[LS_OTAIL+:TAG_W];
@@ -640,6 +651,7 @@ module mnf_sched_pipe (
 
   wire tok_write = ev_tok && (s2_cls_reg == CLS_WRITE);
   wire claim_go = ev_claim && cur_ne_write && cur[LS_WNOENT];
+  wire write_leave = (ev_lev && opd[OP_CLS+:2] == CLS_WRITE) || (ev_std && s2_std_err_reg);
 
   // Hazard row operation of this event
   reg [1:0] hz_op;
@@ -659,7 +671,7 @@ module mnf_sched_pipe (
       hz_op = HZ_OP_ENTER;
       hz_erase = cur[LS_WERASE];
       hz_row = cur[LS_WROW+:ROW_W];
-    end else if ((ev_lev && opd[OP_CLS+:2] == CLS_WRITE) || (ev_std && s2_std_err_reg)) begin
+    end else if (write_leave) begin
       hz_op = HZ_OP_LEAVE;
       hz_erase = opd[OP_ERASE];
       hz_row = op_row;
@@ -701,17 +713,20 @@ module mnf_sched_pipe (
             mid[LS_RHEAD+:TAG_W]  = s2_tag_reg;
             mid[LS_RROW+:ROW_W]   = s2_opf_reg[OP_ROW+:ROW_W];
             mid[LS_RMARK+:MARK_W] = cur_ovf_in;
+            mid[LS_RSEQ+:MARK_W]  = cur_wfetch;
           end else begin
             link_we = 1'b1;
             link_waddr = cur_tail_read;
             link_wdata[LK_NEXT+:TAG_W] = s2_tag_reg;
             link_wdata[LK_NROW+:ROW_W] = s2_opf_reg[OP_ROW+:ROW_W];
             link_wdata[LK_NMARK+:MARK_W] = cur_ovf_in;
+            link_wdata[LK_NSEQ+:MARK_W] = cur_wfetch;
           end
           mid[LS_RTAIL+:TAG_W] = s2_tag_reg;
           mid[LS_RNE] = 1'b1;
         end
         CLS_WRITE: begin
+          mid[LS_WFETCH+:MARK_W] = cur_wfetch + 1'b1;
           if (tok_noent) mid[LS_OVF_IN+:MARK_W] = cur_ovf_in + 1'b1;
           if (!cur_ne_write) begin
             mid[LS_WHEAD+:TAG_W] = s2_tag_reg;
@@ -758,10 +773,14 @@ module mnf_sched_pipe (
           mid[LS_RHEAD+:TAG_W] = link2[LK_NEXT+:TAG_W];
           mid[LS_RROW+:ROW_W] = link2[LK_NROW+:ROW_W];
           mid[LS_RMARK+:MARK_W] = link2[LK_NMARK+:MARK_W];
+          mid[LS_RSEQ+:MARK_W] = link2[LK_NSEQ+:MARK_W];
           if (pop_last) mid[LS_RNE] = 1'b0;
         end
         CLS_WRITE: begin
           pop_last = (cur_tail_write == s2_tag_reg);
+          mid[LS_WDISP+:MARK_W] = cur_wdisp + 1'b1;
+          mid[LS_WFLIGHT+:FLIGHT_W] = cur_wflight + 1'b1;
+          if (cur_wflight == {FLIGHT_W{1'b0}}) mid[LS_WBASE+:MARK_W] = cur_wdisp;
           mid[LS_WHEAD+:TAG_W] = link2[LK_NEXT+:TAG_W];
           mid[LS_WROW+:ROW_W] = link2[LK_NROW+:ROW_W];
           mid[LS_WERASE] = link2[LK_NERASE];
@@ -782,6 +801,9 @@ module mnf_sched_pipe (
         end
       endcase
     end
+
+    // write left the die or was dropped
+    if (write_leave) mid[LS_WFLIGHT+:FLIGHT_W] = cur_wflight - 1'b1;
 
     // write head without an entry takes one
     if (claim_go && hz_ok) begin
@@ -823,8 +845,17 @@ module mnf_sched_pipe (
   // overflow count at its fetch. At most 512 writes are unclaimed, so the
   // claim count trails a mark by at most 512 and the sign bit of the
   // difference decides.
+  //
+  // The hazard row cannot tell which of its writes were fetched before the
+  // read, so its hold only counts while a write fetched before the read is
+  // still pending. The oldest pending write is the first one of those in
+  // flight, or else the head of the write list.
   wire [MARK_W-1:0] claim_lead = mid[LS_OVF_OUT+:MARK_W] - mid[LS_RMARK+:MARK_W];
-  wire read_held = look_held || claim_lead[MARK_W-1];
+  wire [MARK_W-1:0] oldest_write = (mid[LS_WFLIGHT+:FLIGHT_W] != {FLIGHT_W{1'b0}}) ?
+      mid[LS_WBASE+:MARK_W] : mid[LS_WDISP+:MARK_W];
+  wire [MARK_W-1:0] write_lead = oldest_write - mid[LS_RSEQ+:MARK_W];
+  wire earlier_write = write_lead[MARK_W-1];
+  wire read_held = (look_held && earlier_write) || claim_lead[MARK_W-1];
   wire mid_ne_read = mid[LS_RNE];
   wire mid_ne_write = mid[LS_WNE];
   wire mid_ne_other = mid[LS_ONE];

@@ -505,6 +505,30 @@ module tb_sched;
                      what, tag, l, r, cmd[r].t_fetch, l_tfree[l]));
   endfunction
 
+  // A write that is not aged goes ahead of a queued read of its LUN only while
+  // a write fetched before that read is pending.
+  function automatic void check_read_not_behind(int tag, string what);
+    int l = cmd[tag].lun;
+    int c = l / 16;
+    bit pending = 0;
+    if (!check_order_free || cmd[tag].barrier != 0) return;
+    if (now - cmd[tag].t_fetch >= aging_limit() - 256) return;
+    foreach (recent[l][i]) if (recent[l][i].t + MARGIN >= now) pending = 1;
+    foreach (lunq[l][i]) begin
+      int r = lunq[l][i];
+      if (cmd[r].cls != CLS_READ || cmd[r].state != ST_QUEUED || cmd[r].seqno > cmd[tag].seqno) continue;
+      if (cmd[r].t_fetch + MARGIN > now || t_reset_last[c] + MARGIN >= cmd[r].t_fetch) continue;
+      foreach (lunq[l][j]) begin
+        int u = lunq[l][j];
+        if (cmd[u].cls == CLS_WRITE && u != tag && cmd[u].seqno < cmd[r].seqno) pending = 1;
+      end
+      if (!pending)
+        fail($sformatf("%s tag %0d LUN %0d went ahead of read tag %0d fetched before it, with no earlier write pending",
+                       what, tag, l, r));
+      return;
+    end
+  endfunction
+
   // Scope of an active barrier
   function automatic bit in_barrier(int l, output int btag);
     int c = l / 16;
@@ -561,6 +585,7 @@ module tb_sched;
         fail($sformatf("stg tag %0d for busy LUN %0d (ops %0d open %0d waiting %0d)", tag, l,
                        l_ops[l], l_open[l], l_waiting[l]));
       check_reads_first(tag, "program");
+      check_read_not_behind(tag, "program");
       count_dispatch(l, tag);
       pg_active[l] = 1;
       pg_page[l] = page;
@@ -805,6 +830,7 @@ module tb_sched;
     if (cmd[tag].opcode == `MNF_OP_ERASE) check_write_order(tag);
     if (!cont && !is_program(tag) && l_susp[l] == 0) begin
       if (cmd[tag].cls != CLS_READ) check_reads_first(tag, "lop");
+      if (cmd[tag].opcode == `MNF_OP_ERASE) check_read_not_behind(tag, "erase");
       count_dispatch(l, tag);
     end else if (in_barrier(l, btag))
       fail($sformatf("tag %0d LUN %0d sent while barrier tag %0d is in seq", tag, l, btag));
@@ -1285,6 +1311,41 @@ module tb_sched;
     expect_seen("S5", r0);
     expect_after("S5", r1, final_time[p[8]], "final event of the ninth program");
     end_test("s5_ninth_block");
+  endtask
+
+  // S6: a program fetched after the read, behind an erase of the read's block,
+  // must not hold the read once the erase is done.
+  task automatic test_s6();
+    int e, r, p;
+    begin_test("s6_later_program_of_block", 17);
+    e = send(`MNF_OP_ERASE, 9, 20'h03000);
+    r = send(`MNF_OP_READ, 9, 20'h03001);
+    p = send(`MNF_OP_PROGRAM, 9, 20'h03000);
+    drain(20000);
+    expect_after("S6", r, final_time[e], "final event of the erase");
+    if (stg_time[p] < 0) fail("S6: program never staged");
+    else if (lop_time(r) < 0 || lop_time(r) > stg_time[p])
+      fail($sformatf("S6: read went at %0d, after the later program was staged at %0d", lop_time(r), stg_time[p]));
+    end_test("s6_later_program_of_block");
+  endtask
+
+  // S7: as S6, with later programs of eight more blocks, the last of them
+  // without a hazard entry.
+  task automatic test_s7();
+    int e, r, p[9];
+    begin_test("s7_later_writes_overflow", 18);
+    e = send(`MNF_OP_ERASE, 10, 20'h03000);
+    r = send(`MNF_OP_READ, 10, 20'h03001);
+    p[0] = send(`MNF_OP_PROGRAM, 10, 20'h03000);
+    for (int i = 1; i < 9; i++) p[i] = send(`MNF_OP_PROGRAM, 10, ((12'h040 + 4 * i) << 8) | 8'h00);
+    drain(40000);
+    expect_after("S7", r, final_time[e], "final event of the erase");
+    foreach (p[i])
+      if (stg_time[p[i]] < 0) fail($sformatf("S7: program tag %0d never staged", p[i]));
+      else if (lop_time(r) < 0 || lop_time(r) > stg_time[p[i]])
+        fail($sformatf("S7: read went at %0d, after program tag %0d fetched after it was staged at %0d",
+                       lop_time(r), p[i], stg_time[p[i]]));
+    end_test("s7_later_writes_overflow");
   endtask
 
   // A read behind the ninth block while programs of new blocks keep coming.
@@ -1841,6 +1902,8 @@ module tb_sched;
     if (want("s3")) test_s3();
     if (want("s4")) test_s4();
     if (want("s5")) test_s5();
+    if (want("s6")) test_s6();
+    if (want("s7")) test_s7();
     if (want("n1")) test_n1();
     if (want("g1")) test_g1();
     if (want("g2")) test_g2();
