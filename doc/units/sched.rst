@@ -114,7 +114,9 @@ reset the LUN table is cleared in 128 cycles, during which no event is taken.
 Per-LUN state
 =============
 
-LUN table row (128 rows of 518 bits):
+LUN table row (128 rows of 595 bits). The field names are the ``LS_``
+localparams of ``mnf_sched_pipe``, and the link fields are its ``LK_``
+localparams.
 
 =================== ===== =====================================================
 Field               Bits  Meaning
@@ -126,7 +128,15 @@ write head row      20    row of the write at the head
 write head erase    1     head of the write list is an erase
 write head no entry 1     head of the write list has no hazard entry yet
 other head barrier  2     head of the other list is a barrier, channel scope
-no-entry count      10    writes queued without a hazard entry
+overflow in         12    writes fetched without a hazard entry, counted
+                          modulo 4,096
+overflow out        12    of those, the writes that have claimed an entry
+read head marks     24    overflow in and writes fetched, both taken when the
+                          read at the head was fetched
+writes fetched      12    every write token, modulo 4,096
+writes dispatched   12    every write sent to seq or buf
+write base          12    number of the first write in flight
+writes in flight    3     dispatched and not yet finished or dropped
 group planes        4     planes already sent in the open group
 group count         2     members already sent in the open group
 hazard row          384   eight entries, below
@@ -149,9 +159,11 @@ programs        9     fetched, uncompleted programs of the block
 erases          9     fetched, uncompleted erases of the block
 =============== ===== =========================================================
 
-Link word (512 x 49 bits): next tag, and the next command's row, erase bit,
-no-entry bit, barrier bits and fetch time, so that popping a head also yields
-the new head's fields without a second RAM read. Operation word (512 x 81 bits): the
+Link word (512 x 61 bits): next tag, and the next command's row, erase bit,
+no-entry bit, barrier bits, fetch time and overflow mark, so that popping a
+head also yields the new head's fields without a second RAM read. In the
+read lists the fetch time field holds the read's writes-fetched mark
+instead. Operation word (512 x 81 bits): the
 LUN operation code, row, codeword mask, feature address and data, staging
 source, ``XEN``, ``NOCRC``, XOR context, class and barrier bits.
 
@@ -160,8 +172,9 @@ group being formed and its class, group open at seq (last operation sent had
 ``LAST`` clear), staging outstanding, picked, ready per class, list not
 empty, write head is a program, write head aged, other head is a barrier and
 its scope, claim wanted. The suspend module keeps, per LUN, the suspend state,
-the suspend count of the running operation, its start time and tag, a write
-running flag, the reads taken while suspended and a read in flight.
+the suspend count of the running operation, its tag, a write running flag,
+the minimum-time flags (ripe, lost, deadlines queued), the reads taken while
+suspended and a read in flight.
 
 Sixteen staging slots hold the tag, LUN and row of each program sent to buf,
 because ``std`` carries only the tag. After ``std`` a group member keeps its
@@ -254,11 +267,33 @@ final event.
 After ``SUSPENDED`` the LUN takes up to ``SUSP_READS`` plain reads, one at a
 time and never grouped. It gets a RESUME when no read is in flight and it has
 taken them all, or no read can go, or a barrier covers it. After
-``RESUMED`` it is back to normal. The minimum time counts from the start of
-the operation in units of 256 cycles, so a second suspend can follow a
-resume at once. The state only moves on ``SUSPENDED`` and ``RESUMED``, which
+``RESUMED`` it is back to normal. A second suspend can follow a resume at
+once, because the minimum time counts from the start of the operation. The state only moves on ``SUSPENDED`` and ``RESUMED``, which
 is why seq must answer every SUSPEND and RESUME, also when the program has
 finished before the SUSPEND reached it (counterexample P2 below).
+
+``SUSP_MIN_TIME`` is counted exactly in cycles. We did not want a 25-bit timer
+and comparator for each of the 128 LUNs, so the unit keeps one deadline
+queue of 128 entries instead. When the last plane of a program or erase goes
+to seq, its LUN is queued with the cycle at which the operation may first be
+suspended (start plus ``SUSP_MIN_TIME``, from a 25-bit cycle counter). All
+writes share the register and start at most one per cycle, so deadlines
+leave the queue in order, and the head is compared with the counter every
+cycle. When the head's deadline is reached it is popped, and the LUN turns
+ripe if that was its newest deadline and the write is still running. A LUN
+may have three deadlines queued, because a write that ends before its
+deadline leaves it behind. The cost is one comparator, a 128 x 32 array and
+four bits per LUN.
+
+A SUSPEND goes out no earlier than ``SUSP_MIN_TIME`` cycles after the
+write's LUN operation. When a read has waited since before then and the unit
+has no other events, it goes no later than ``SUSP_MIN_TIME`` plus 8 cycles.
+Two limits follow from the queue. A write that starts while its LUN already
+has three deadlines queued, or while the queue is full, is never suspended,
+which needs more than 128 writes to start within ``SUSP_MIN_TIME``. A change
+of ``SUSP_MIN_TIME`` applies to writes that start afterwards, and while
+queued writes are still waiting under a larger old value, later ones wait
+behind them, so the register should be changed with no write running.
 
 For example, with ``SUSP_MIN_TIME`` 512, ``SUSP_MAX_COUNT`` 2 and
 ``SUSP_READS`` 2, a program with a 3,000-cycle tPROG and six reads of the same
@@ -289,12 +324,10 @@ Ordering
 The hazard row implements the Ordering table of the interface document. A
 read is held when its block has an entry with an erase outstanding, or a
 program outstanding with either the whole-block bit set or the read's page
-between the lowest and highest page. A read is also held while any write of
-its LUN is queued without a hazard entry. A program or erase books itself into
+between the lowest and highest page. A program or erase books itself into
 its block's entry when its token arrives, taking a free entry if the block has
-none. If all eight entries are taken it waits without one (the no-entry
-count), and every later write of the LUN waits without one too, so that the
-order stays simple. When the head of the write list has no entry and an entry
+none. If all eight entries are taken it waits without one (it overflows), and
+every later write of the LUN overflows too, so that the order stays simple. When the head of the write list has no entry and an entry
 could take it, the LUN asks for a claim event, which enters it. A completion
 decrements the counts, moves the lowest page past the completed page if it
 was the lowest, and frees the entry when both counts are zero.
@@ -303,10 +336,54 @@ Because programs and erases of a LUN share one list, a program always waits
 behind an earlier erase of its block, and the other way round, and programs
 of one block go to the die in fetch order.
 
-Holds are conservative in two ways, both allowed by the Ordering table. A
-read fetched before a program of its page may be held by it, and a held read
-at the head of its list also holds the reads behind it on the same LUN. The
-hold cannot deadlock because writes never wait for reads.
+The rule is that a read waits only for the programs and erases of its LUN
+that were fetched before it. Two marks are taken when a read is fetched, and
+both are compared modulo 4,096:
+
+* The overflow mark is the overflow-in count. The read is held while the
+  overflow-out count is behind its mark, that is until every write that
+  overflowed before it has claimed an entry and shows in the hazard row. At
+  most 512 writes wait unclaimed, so the sign bit of the difference decides.
+* The writes-fetched mark. The oldest pending write of the LUN is the write
+  base while writes are in flight, and otherwise the next write of the list
+  (writes dispatched). The hazard row holds the read only while the oldest
+  pending write is behind this mark, because the row cannot tell which of
+  its writes came after the read.
+
+For example, a read R of row 0x03001 fetched behind an erase of block 0x030,
+with a program of row 0x03000 fetched after R, is held by the erase. When the
+erase finishes, the program's entry still covers the whole block, but no
+write fetched before R is pending, so R goes ahead of the program
+(counterexample S6).
+
+Holds are still conservative in one way, which the Ordering table allows. A
+read may be held by a later write of its page or block while an earlier
+write of its LUN is pending, and a held read at the head of its list also
+holds the reads behind it. The hold cannot deadlock, because writes never
+wait for reads.
+
+Wait bound
+----------
+
+Take a read R of LUN L. Let W be the programs and erases of L that were
+fetched before R and had not finished when R was fetched, with a
+multi-plane group counted once, and let Q be the reads of L queued ahead of
+R. With suspend off and no barrier or channel reset on L, the LUN operation
+of R goes out within
+
+  T_wait <= T_run + sum over W of (t_W + T_stage) + |Q| x T_read + |W| x T_disp + T_disp
+
+after R's token is taken. T_run is the rest of the operation running on L at
+that point, t_W is tPROG for a program and tBERS for an erase, T_stage is the
+staging time of a program at buf, T_read is tR plus the data output of one
+read, and T_disp is the dispatch latency, 3 cycles in an idle unit and more
+when other events compete, since one event enters the pipeline per cycle
+for the whole unit. No write fetched after R can go first, because the
+writes of W are ahead of it in the write list and R is free to go once the
+last of them finishes. The one exception is aging. A write that has waited
+``AGING_LIMIT`` cycles goes ahead of reads, so when the bound is longer than
+``AGING_LIMIT`` each later write that ages while R waits adds its own t_W and
+T_stage. With suspend on, reads can run inside t_W and the bound still holds.
 
 Firmware must not program a page twice without erasing its block in between.
 If it does, the first completion moves the lowest page past the page and a
@@ -353,7 +430,11 @@ three commands (read, program or erase). seq finishes an operation at any
 time. It checks that every command is dispatched and finished exactly once,
 that a LUN never has two operations in seq, that no read passes an earlier
 program of its page or erase of its block, that no write passes an earlier
-write of its block, and that no state is stuck. It leaves out staging,
+write of its block, that a write goes ahead of a queued read only while a
+write fetched before that read is pending (its final event not yet taken),
+and that no state is stuck. Its write counts do not wrap, because it
+restarts from reset after every three or four commands, so the modulo
+compares of the RTL are not covered by it. It leaves out staging,
 groups, barriers, claims competing with dispatches on other channels and the
 round-robin order (the lowest ready LUN goes first). The staging slots,
 program groups, aging and the suspend rules (minimum time, counts) were added
@@ -371,8 +452,8 @@ threads, on a shared machine whose load changed the time between runs:
 Model                                States    Time
 ==================================== ========= ===========
 LUN protocol                         740,459   6 to 12 s
-pipeline, two LUNs, three commands   1,274,287 9 to 17 s
-pipeline, one LUN, four commands     1,821,476 11 s
+pipeline, two LUNs, three commands   1,338,531 17 s
+pipeline, one LUN, four commands     2,034,501 23 s
 ==================================== ========= ===========
 
 The pipeline model with two LUNs and four commands ran past five minutes and
@@ -414,16 +495,26 @@ dispatch finds an empty list  register too
 S4: no link forward, a token  stage 2 takes the link word from the link
 appended behind a head that   written one cycle earlier when the addresses
 is being dispatched is lost   match
-S5: without the no-entry      every read of a LUN is held while one of its
-hold, a read of a block whose writes is queued without a hazard entry
+S5: without the no-entry      a read is held while a write fetched before
+hold, a read of a block whose it is queued without a hazard entry
 program has no entry goes
 first
+S6: erase of a block, read of the hazard row holds a read only while a
+a page, program of another    write fetched before it is pending
+page of it; the program holds
+the read after the erase ends
+S7: as S6 plus a program of a the overflow hold counts only the writes that
+block without an entry; the   overflowed before the read, up to their claim
+read waits for the later
+program's claim
 ============================= ================================================
 
-S1's erase case (program, erase, program of one page) and S5 only show with
-four commands on one LUN. Removing the whole-block bit or the no-entry hold
-from the model makes that run fail, and removing either forward makes the
-two-LUN run fail.
+S1's erase case (program, erase, program of one page), S5 and S7 only show
+with four commands on one LUN. Removing the whole-block bit or the no-entry
+hold from the model makes that run fail, and removing either forward makes
+the two-LUN run fail. S6 came from the two-LUN run with the pending-write
+condition taken out of the hold, and S7 from the one-LUN run with the
+overflow hold counting every unclaimed write, as the RTL did before.
 
 Directed tests
 --------------
@@ -472,6 +563,16 @@ S5   one LUN with a read in seq: PROGRAM to nine different   read's LUN
                                                              after the ninth
                                                              program's final
                                                              event
+S6   LUN 9: ERASE row 0x03000, READ row 0x03001, PROGRAM    read after the
+     row 0x03000, back to back                               erase's final
+                                                             event and before
+                                                             the program is
+                                                             staged
+S7   as S6 on LUN 10, then PROGRAMs of eight more blocks     read before every
+                                                             program is staged
+N1   PROGRAMs of 40 new blocks on LUN 8, 100 cycles apart,   read before the
+     and a READ after the ninth                              tenth program is
+                                                             staged
 ==== ======================================================= ==================
 
 Further directed tests
@@ -529,6 +630,20 @@ U2   as U1, but seq sends the program's final event before   ``RESUME`` still
                                                              SUSPEND for a LUN
                                                              without a running
                                                              write
+U3   ``SUSP_MIN_TIME`` 700: PROGRAM A on LUN 13 with tPROG    SUSPEND 700 to 708
+     100, after it PROGRAM B with tPROG 3,000 and 40 cycles  cycles after B's
+     later a READ, so A's deadline is still queued           LUN operation
+U4   ``SUSP_MIN_TIME`` 0: PROGRAM row 0x42005 on LUN 14 and  no SUSPEND, each
+     ERASE of block 0x430 on LUN 15, then a READ of that     read after its
+     page and of row 0x43007                                 write's final
+                                                             event
+U5   ``SUSP_MIN_TIME`` 0, ``SUSP_READS`` 4: PROGRAM on LUN   RESUME after the
+     64 with tPROG 4,000, six READs of it, then a            read in flight,
+     MODE_SWITCH on LUN 65 while LUN 64 is suspended         fewer than four
+                                                             reads suspended,
+                                                             no read or
+                                                             SUSPEND until the
+                                                             barrier ends
 A2   ``SUSPEND_EN`` set, ``SUSP_MIN_TIME`` 0,                the program goes
      ``AGING_LIMIT`` 1,024: three READs, a PROGRAM with      aged and is never
      tPROG 3,000 cycles and 60 more READs, all on one LUN,   suspended
@@ -552,7 +667,8 @@ Writing the models fixed these choices, which the RTL follows:
   free when all of them are in.
 * A read group is started only when the next member can go at once, and an
   open group is always finished.
-* All reads of a LUN are held while a write of that LUN has no hazard entry,
-  not only the reads fetched after it.
+* A read waits only for writes fetched before it. It is held by the
+  overflowed writes fetched before it until they claim an entry, and by the
+  hazard row only while one of its earlier writes is pending.
 * ``std`` carries only a tag, so sched keeps its own table of outstanding
   staging jobs.

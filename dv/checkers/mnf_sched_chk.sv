@@ -183,3 +183,84 @@ bind mnf_sched mnf_sched_chk u_mnf_sched_chk (
     .pipe_lev_lun  (u_pipe.lun0),
     .pipe_s2_lun   (u_pipe.s2_lun_reg)
 );
+
+// Deadline queue of the suspend minimum time, and the write counts of the
+// read hold
+module mnf_sched_susp_chk (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  due,
+    input logic [           1:0] head_queued,
+    input logic                  arm_valid,
+    input logic                  arm_push,
+    input logic                  queue_in_ready,
+    input logic [`MNF_NLUN-1:0]  ripe,
+    input logic [`MNF_NLUN-1:0]  run
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Every deadline that leaves belongs to a LUN with one queued
+  assert property (due |-> head_queued != 2'd0);
+
+  // Only a start that finds room is queued
+  assert property (arm_push |-> arm_valid && queue_in_ready);
+
+  // Only a running write can be ripe
+  assert property ((ripe & ~run) == '0);
+
+endmodule
+
+module mnf_sched_pipe_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        row_valid,
+    input logic        write_dispatch,
+    input logic        write_leave,
+    input logic [ 2:0] write_flight,
+    input logic        claim,
+    input logic [11:0] overflow_in,
+    input logic [11:0] overflow_out
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Writes in flight never wrap, a group has at most four
+  assert property (write_leave |-> write_flight != 3'd0);
+  assert property (write_dispatch |-> write_flight < 3'd4);
+
+  // A claim takes an overflowed write, and no more than 512 wait
+  assert property (claim |-> overflow_in != overflow_out);
+  assert property (row_valid |-> overflow_in - overflow_out <= 12'd512);
+
+endmodule
+
+bind mnf_sched_susp mnf_sched_susp_chk u_mnf_sched_susp_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .due           (due),
+    .head_queued   (queued_reg[head_lun]),
+    .arm_valid     (arm_valid_reg),
+    .arm_push      (arm_push),
+    .queue_in_ready(queue_in_ready),
+    .ripe          (ripe_reg),
+    .run           (run_reg)
+);
+
+bind mnf_sched_pipe mnf_sched_pipe_chk u_mnf_sched_pipe_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .row_valid     (s2_valid_reg && (s2_ev_reg != EV_NONE)),
+    .write_dispatch(ev_disp && (s2_cls_reg == CLS_WRITE)),
+    .write_leave   (write_leave),
+    .write_flight  (cur_wflight),
+    .claim         (claim_go && hz_ok),
+    .overflow_in   (cur_ovf_in),
+    .overflow_out  (cur_ovf_out)
+);

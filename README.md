@@ -100,8 +100,6 @@ No synthesis, timing or layout run of the full design has been made.
 | Cache read and cache program | not built yet; a cache read runs as a plain read |
 | XOR context release and the member count | not built yet; contexts are never freed, and ACC runs at about 6.2 GB/s, below use case 2 |
 | Top-level test masks_all_luns | after the switch to NV-DDR3, programs and reads over all 128 LUNs stop completing and the cycle watchdog fires; the cause is not found yet |
-| Reads starve behind a stream of writes to new blocks on one LUN | `tb_sched` n1_read_behind_write_stream, random_reads_writes and random_reads_writes_2 fail |
-| SUSP_MIN_TIME is counted in 256-cycle units | `tb_sched` random_suspend fails: a suspend can come up to about 500 cycles early |
 | Top-level reference model | predicts exactly only error-free and erased codewords; a codeword with raw errors may pass or fail |
 | Use cases 1 to 6 | no throughput, latency or recovery run exists yet |
 | Simulation speed | the top-level testbench runs at about 4,000 cycles a second, too slow for the 2 ms use-case runs |
