@@ -452,7 +452,7 @@ threads, on a shared machine whose load changed the time between runs:
 Model                                States    Time
 ==================================== ========= ===========
 LUN protocol                         740,459   6 to 12 s
-pipeline, two LUNs, three commands   1,338,531 17 s
+pipeline, two LUNs, three commands   1,338,531 13 to 17 s
 pipeline, one LUN, four commands     2,034,501 23 s
 ==================================== ========= ===========
 

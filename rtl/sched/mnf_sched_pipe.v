@@ -115,8 +115,9 @@ module mnf_sched_pipe (
   localparam SLOTS = 16;
   localparam SLOT_W = 4;
 
-  // Overflow marks wrap at 4,096, twice what 512 tags can need (see the
-  // read hold below). Write fetch times are in units of 256 cycles.
+  // Write counts and read marks wrap at 4,096, far past the 512 tags one
+  // LUN can hold (see the read hold below). Write fetch times are in units
+  // of 256 cycles.
   localparam MARK_W = 12;
   localparam STAMP_W = 16;
   localparam FLIGHT_W = 3;
