@@ -15,6 +15,7 @@ module tb_sched;
   localparam int SUSP_SLACK = 8;
   localparam int FAIR_BOUND = 40;
   localparam int IDLE_WATCHDOG = 20000;
+  localparam longint RUN_WATCHDOG = 2000000;
   localparam int RESET_DONE_BOUND = 4000;
 
   // List classes
@@ -1884,6 +1885,15 @@ module tb_sched;
     drain(400000);
     end_test("random_resets");
   endtask
+
+  // Run watchdog. A full run takes about 500,000 cycles, and a unit that has
+  // gone wrong can keep every later test busy up to its own drain limit.
+  initial begin
+    wait (now > RUN_WATCHDOG);
+    $display("FAIL run_watchdog (the run passed %0d cycles)", RUN_WATCHDOG);
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "mnf_sched unit test stopped by the run watchdog");
+  end
 
   function automatic bit want(string name);
     return only == "" || only == name;
