@@ -121,7 +121,8 @@ barrier                          a MODE_SW or SET_FEAT goes only when every LUN
                                  event
 suspend                          a SUSPEND needs ``SUSPEND_EN``, names the
                                  running write, comes no earlier than
-                                 ``SUSP_MIN_TIME`` minus 256 cycles, at most
+                                 ``SUSP_MIN_TIME`` cycles after the write's
+                                 LUN operation, at most
                                  ``SUSP_MAX_COUNT`` times per write and never
                                  with staged data. The LUN then takes at most
                                  ``SUSP_READS`` plain reads, one at a time,
@@ -171,8 +172,10 @@ takes the reading below.
   The model fails a read only in the first case, and test N1 checks that a
   read is not held by writes fetched after it, because reads go first and a
   read's wait must stay bounded.
-* ``SUSP_MIN_TIME`` counts in units of 256 cycles, so a SUSPEND up to 256
-  cycles early is accepted. Anything earlier fails.
+* A program or erase that is not aged goes ahead of a queued read of its
+  LUN, fetched before it, only while a write fetched before that read is
+  pending or finished less than 32 cycles ago. This is checked at every
+  staging job and erase, so the random tests check the read-hold rule too.
 * "The program goes" in A1 and A2 means its staging job. The bound is
   ``AGING_LIMIT`` plus the read then running plus 32 cycles. Because A1 as
   written sends the program to an idle LUN, where it goes at once, A1 is also
@@ -192,15 +195,13 @@ starts with eight cycles of reset from the state the previous test left.
 ============================== ================================================
 Test                           Stimulus
 ============================== ================================================
-s1 to s5, g1 to g4, a1, r1,    the directed tests of the unit description, as
-r2, u1, u2, a2, b1             listed there, and a1 also as
+s1 to s7, n1, g1 to g4, a1,    the directed tests of the unit description, as
+r1, r2, u1 to u5, a2, b1       listed there, and a1 also as
                                ``a1_aging_busy_lun``
 p3                             sched's side of counterexample P3, with the
                                SUSPEND held in seq until a channel reset
                                answers ``ABORTED`` and ``SUSPENDED``, after
                                which a RESUME and four reads must follow
-n1                             forty programs of new blocks on one LUN, one
-                               every 100 cycles, and a read after the ninth
 rand1, rand5                   6,000 random reads, program groups, erases and
                                other commands on four LUNs per channel, seeds
                                71 and 75
@@ -211,6 +212,8 @@ random_resets                  traffic with two channel resets, then a unit
                                reset in mid-traffic followed by a token in the
                                first cycle after it, then more traffic
 reset_ports_quiet              the port check over every reset of the run
+run_watchdog                   reported only when the whole run passes
+                               2,000,000 cycles, which then stops
 ============================== ================================================
 
 Random traffic writes the pages of each block in order and erases a block
@@ -228,38 +231,14 @@ here checks them.
 Results
 =======
 
-Measured with ``make test-units`` (target ``unit-tb_sched``), Verilator
-5.052, seed 1. 21 tests pass and 5 fail.
+Measured with ``make unit-tb_sched``, Verilator 5.052, seed 1. All 31 tests
+pass, including ``reset_ports_quiet``.
 
-============================== ======= ========================================
-Test                           Result  Mismatch
-============================== ======= ========================================
-s1 to s5, g1 to g4, a1 (both), pass
-r1, r2, u1, u2, a2, b1, p3
-rand2, rand4, random_resets    pass
-n1                             fail    see known issue 3
-rand1, rand5                   fail    reads of one LUN wait more than 60,000
-                                       cycles (known issue 3)
-rand3                          fail    known issue 2
-reset_ports_quiet              fail    known issue 1
-============================== ======= ========================================
-
-Known issues
-------------
-
-1. ``tok_ready``, ``std_ready`` and every ``lev_ready`` are high while
-   ``rst_n`` is low, from the second reset cycle on. A port must not accept a
-   transfer while the logic behind it is in reset.
-2. With ``SUSP_MIN_TIME`` 300 a SUSPEND reaches seq 23 to 43 cycles after
-   the program it suspends. The operation must have run for the minimum time.
-   With 512 no SUSPEND came early, which suggests the minimum is rounded down
-   to whole 256-cycle units.
-3. While a LUN keeps getting writes to more than eight blocks, its reads are
-   held for as long as any write waits without a hazard entry, including
-   writes fetched after the read. In rand1 reads of LUN 99 waited about
-   63,000 cycles while its programs went on. This follows the unit
-   description's decision to hold every read of the LUN, but reads must go
-   first and their wait must stay bounded.
+S6 and S7 fail on the design before the pending-write condition of the read
+hold (the read goes about 330 cycles after the later program is staged), and
+u3 fails on the design that counted ``SUSP_MIN_TIME`` in 256-cycle units.
+With the new rule check, rand1 also fails on that earlier design with three
+writes that went ahead of a read with no earlier write pending.
 
 Not checked
 -----------
@@ -267,5 +246,12 @@ Not checked
 The fairness check arms rarely in the random tests (tens of times per run),
 because reads are mostly taken before the 32-cycle margin has passed. The
 suspend conditions that need the design's view of time (a read that could go
-at once, no aged write) are checked only in u1, u2 and a2. No fault was
-planted in a copy of the design to show that each check catches its fault.
+at once, no aged write) are checked only in u1 to u5 and a2. The wait bound
+of the unit description is not measured here.
+
+The mutant rows of sched (M12 to M15) were run with ``scripts/mutants.py run
+--only``, and all four are killed by this testbench. M14 (the other list's
+last-entry compare inverted) first ran past the script's 600-second
+wall-clock limit, because after the fault every later test ran to its own
+drain limit. The testbench now ends the run with ``FAIL run_watchdog`` once
+it passes 2,000,000 cycles (a full run takes about 500,000), which kills it.
