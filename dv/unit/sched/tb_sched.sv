@@ -11,8 +11,11 @@ module tb_sched;
   localparam int LEVW = `MNF_LEV_W;
   localparam int MAX_REPORTS = 12;
   localparam int MARGIN = 32;
+  // Latest SUSPEND after the minimum time, with a read waiting and the unit idle
+  localparam int SUSP_SLACK = 8;
   localparam int FAIR_BOUND = 40;
   localparam int IDLE_WATCHDOG = 20000;
+  localparam longint RUN_WATCHDOG = 2000000;
   localparam int RESET_DONE_BOUND = 4000;
 
   // List classes
@@ -503,6 +506,30 @@ module tb_sched;
                      what, tag, l, r, cmd[r].t_fetch, l_tfree[l]));
   endfunction
 
+  // A write that is not aged goes ahead of a queued read of its LUN only while
+  // a write fetched before that read is pending.
+  function automatic void check_read_not_behind(int tag, string what);
+    int l = cmd[tag].lun;
+    int c = l / 16;
+    bit pending = 0;
+    if (!check_order_free || cmd[tag].barrier != 0) return;
+    if (now - cmd[tag].t_fetch >= aging_limit() - 256) return;
+    foreach (recent[l][i]) if (recent[l][i].t + MARGIN >= now) pending = 1;
+    foreach (lunq[l][i]) begin
+      int r = lunq[l][i];
+      if (cmd[r].cls != CLS_READ || cmd[r].state != ST_QUEUED || cmd[r].seqno > cmd[tag].seqno) continue;
+      if (cmd[r].t_fetch + MARGIN > now || t_reset_last[c] + MARGIN >= cmd[r].t_fetch) continue;
+      foreach (lunq[l][j]) begin
+        int u = lunq[l][j];
+        if (cmd[u].cls == CLS_WRITE && u != tag && cmd[u].seqno < cmd[r].seqno) pending = 1;
+      end
+      if (!pending)
+        fail($sformatf("%s tag %0d LUN %0d went ahead of read tag %0d fetched before it, with no earlier write pending",
+                       what, tag, l, r));
+      return;
+    end
+  endfunction
+
   // Scope of an active barrier
   function automatic bit in_barrier(int l, output int btag);
     int c = l / 16;
@@ -559,6 +586,7 @@ module tb_sched;
         fail($sformatf("stg tag %0d for busy LUN %0d (ops %0d open %0d waiting %0d)", tag, l,
                        l_ops[l], l_open[l], l_waiting[l]));
       check_reads_first(tag, "program");
+      check_read_not_behind(tag, "program");
       count_dispatch(l, tag);
       pg_active[l] = 1;
       pg_page[l] = page;
@@ -717,7 +745,7 @@ module tb_sched;
             (cmd[tag].state == ST_FREE && cmd[tag].t_final + MARGIN < now))
           fail($sformatf("SUSPEND for LUN %0d names tag %0d, no running write", l, tag));
         else begin
-          if (now - cmd[tag].t_lop + 256 < longint'(cfg_sched[`MNF_SCFG_SUSP_MIN]))
+          if (now - cmd[tag].t_lop < longint'(cfg_sched[`MNF_SCFG_SUSP_MIN]))
             fail($sformatf("SUSPEND of tag %0d %0d cycles after its LUN operation (now %0d, fetched %0d, minimum %0d)",
                            tag, now - cmd[tag].t_lop, now, cmd[tag].t_fetch, cfg_sched[`MNF_SCFG_SUSP_MIN]));
           cmd[tag].susp_count++;
@@ -803,6 +831,7 @@ module tb_sched;
     if (cmd[tag].opcode == `MNF_OP_ERASE) check_write_order(tag);
     if (!cont && !is_program(tag) && l_susp[l] == 0) begin
       if (cmd[tag].cls != CLS_READ) check_reads_first(tag, "lop");
+      if (cmd[tag].opcode == `MNF_OP_ERASE) check_read_not_behind(tag, "erase");
       count_dispatch(l, tag);
     end else if (in_barrier(l, btag))
       fail($sformatf("tag %0d LUN %0d sent while barrier tag %0d is in seq", tag, l, btag));
@@ -1285,6 +1314,41 @@ module tb_sched;
     end_test("s5_ninth_block");
   endtask
 
+  // S6: a program fetched after the read, behind an erase of the read's block,
+  // must not hold the read once the erase is done.
+  task automatic test_s6();
+    int e, r, p;
+    begin_test("s6_later_program_of_block", 17);
+    e = send(`MNF_OP_ERASE, 9, 20'h03000);
+    r = send(`MNF_OP_READ, 9, 20'h03001);
+    p = send(`MNF_OP_PROGRAM, 9, 20'h03000);
+    drain(20000);
+    expect_after("S6", r, final_time[e], "final event of the erase");
+    if (stg_time[p] < 0) fail("S6: program never staged");
+    else if (lop_time(r) < 0 || lop_time(r) > stg_time[p])
+      fail($sformatf("S6: read went at %0d, after the later program was staged at %0d", lop_time(r), stg_time[p]));
+    end_test("s6_later_program_of_block");
+  endtask
+
+  // S7: as S6, with later programs of eight more blocks, the last of them
+  // without a hazard entry.
+  task automatic test_s7();
+    int e, r, p[9];
+    begin_test("s7_later_writes_overflow", 18);
+    e = send(`MNF_OP_ERASE, 10, 20'h03000);
+    r = send(`MNF_OP_READ, 10, 20'h03001);
+    p[0] = send(`MNF_OP_PROGRAM, 10, 20'h03000);
+    for (int i = 1; i < 9; i++) p[i] = send(`MNF_OP_PROGRAM, 10, ((12'h040 + 4 * i) << 8) | 8'h00);
+    drain(40000);
+    expect_after("S7", r, final_time[e], "final event of the erase");
+    foreach (p[i])
+      if (stg_time[p[i]] < 0) fail($sformatf("S7: program tag %0d never staged", p[i]));
+      else if (lop_time(r) < 0 || lop_time(r) > stg_time[p[i]])
+        fail($sformatf("S7: read went at %0d, after program tag %0d fetched after it was staged at %0d",
+                       lop_time(r), p[i], stg_time[p[i]]));
+    end_test("s7_later_writes_overflow");
+  endtask
+
   // A read behind the ninth block while programs of new blocks keep coming.
   // Only the nine writes fetched before the read may hold it, so it must go
   // before the tenth program is staged.
@@ -1480,6 +1544,108 @@ module tb_sched;
           fail("U2: SUSPEND after the program's final event was taken");
     end
     end_test(name);
+  endtask
+
+  // First SUSPEND of a LUN, or -1
+  function automatic longint first_ctl(int lun, int op, longint after = 0);
+    foreach (lop_log[i])
+      if (lop_log[i].lun == lun && lop_log[i].op == op && lop_log[i].t >= after) return lop_log[i].t;
+    return -1;
+  endfunction
+
+  // The minimum time counts from the program's own LUN operation, also when
+  // an earlier short program of the LUN left its deadline behind.
+  task automatic test_u3();
+    int a, b, r;
+    longint t_b, t_s;
+    int min_time = 700;
+    begin_test("u3_exact_min_time", 54);
+    cfg_ctrl <= 32'h3;
+    set_sched(min_time, 2, 1, 32'h7fff_ffff, 1);
+    prog_min = 100;
+    prog_max = 100;
+    a = send(`MNF_OP_PROGRAM, 13, 20'h41000);
+    drain(5000);
+    prog_min = 3000;
+    prog_max = 3000;
+    b = send(`MNF_OP_PROGRAM, 13, 20'h41001);
+    wait_cycles(40);
+    r = send(`MNF_OP_READ, 13, 20'h07000);
+    drain(40000);
+    t_b = lop_time(b);
+    t_s = first_ctl(13, `MNF_LOPC_SUSPEND);
+    if (lop_time(a) < 0 || t_b < 0) fail("U3: a program never reached seq");
+    else if (t_b - lop_time(a) >= min_time) fail("U3: second program started after the first one's deadline");
+    else if (t_s < 0) fail("U3: no SUSPEND");
+    else if (t_s - t_b < min_time || t_s - t_b > min_time + SUSP_SLACK)
+      fail($sformatf("U3: SUSPEND %0d cycles after the program, expected %0d to %0d", t_s - t_b, min_time,
+                     min_time + SUSP_SLACK));
+    expect_after("U3", r, t_s, "the SUSPEND");
+    end_test("u3_exact_min_time");
+  endtask
+
+  // Held reads never trigger a suspend.
+  task automatic test_u4();
+    int p, e, rp, re;
+    begin_test("u4_held_read_no_suspend", 55);
+    cfg_ctrl <= 32'h3;
+    set_sched(0, 4, 4, 32'h7fff_ffff, 1);
+    prog_min = 3000;
+    prog_max = 3000;
+    erase_min = 3000;
+    erase_max = 3000;
+    p = send(`MNF_OP_PROGRAM, 14, 20'h42005);
+    e = send(`MNF_OP_ERASE, 15, 20'h43000);
+    wait_cycles(300);
+    rp = send(`MNF_OP_READ, 14, 20'h42005);
+    re = send(`MNF_OP_READ, 15, 20'h43007);
+    drain(40000);
+    if (first_ctl(14, `MNF_LOPC_SUSPEND) >= 0) fail("U4: read of the page under program suspended it");
+    if (first_ctl(15, `MNF_LOPC_SUSPEND) >= 0) fail("U4: read of the block under erase suspended it");
+    expect_after("U4", rp, final_time[p], "final event of the program");
+    expect_after("U4", re, final_time[e], "final event of the erase");
+    end_test("u4_held_read_no_suspend");
+  endtask
+
+  // A barrier on the channel resumes a suspended LUN at once and keeps it
+  // from being suspended again until the barrier has ended.
+  task automatic test_u5();
+    int p, m, r[6];
+    longint t_s, t_r, t_m;
+    int during = 0;
+    begin_test("u5_barrier_resumes", 56);
+    cfg_ctrl <= 32'h3;
+    set_sched(0, 4, 4, 32'h7fff_ffff, 1);
+    read_min = 200;
+    read_max = 200;
+    prog_min = 4000;
+    prog_max = 4000;
+    other_min = 300;
+    other_max = 300;
+    p = send(`MNF_OP_PROGRAM, 64, 20'h44000);
+    wait_cycles(300);
+    for (int i = 0; i < 6; i++) r[i] = send(`MNF_OP_READ, 64, 20'h08000 + (i << 8));
+    wait_cycles(100);
+    m = send(`MNF_OP_MODE_SWITCH, 65, 0);
+    drain(60000);
+    t_s = first_ctl(64, `MNF_LOPC_SUSPEND);
+    t_r = first_ctl(64, `MNF_LOPC_RESUME);
+    t_m = lop_time(m);
+    if (t_s < 0 || t_r < 0 || t_m < 0) fail("U5: SUSPEND, RESUME or MODE_SW missing");
+    else begin
+      foreach (r[i]) if (lop_time(r[i]) > t_s && lop_time(r[i]) < t_r) during++;
+      if (during == 0 || during >= 4)
+        fail($sformatf("U5: %0d reads while suspended, expected the barrier to cut the suspend short", during));
+      if (t_r > cmd[m].t_fetch + 200 + 3 * MARGIN)
+        fail($sformatf("U5: RESUME at %0d, the barrier was fetched at %0d", t_r, cmd[m].t_fetch));
+      if (first_ctl(64, `MNF_LOPC_SUSPEND, t_r) >= 0 && first_ctl(64, `MNF_LOPC_SUSPEND, t_r) < final_time[m])
+        fail("U5: SUSPEND while the barrier was active");
+      expect_after("U5", m, final_time[p], "final event of the program");
+      foreach (r[i])
+        if (lop_time(r[i]) > t_r && lop_time(r[i]) <= final_time[m])
+          fail($sformatf("U5: read tag %0d went during the barrier", r[i]));
+    end
+    end_test("u5_barrier_resumes");
   endtask
 
   task automatic test_a2();
@@ -1720,6 +1886,15 @@ module tb_sched;
     end_test("random_resets");
   endtask
 
+  // Run watchdog. A full run takes about 500,000 cycles, and a unit that has
+  // gone wrong can keep every later test busy up to its own drain limit.
+  initial begin
+    wait (now > RUN_WATCHDOG);
+    $display("FAIL run_watchdog (the run passed %0d cycles)", RUN_WATCHDOG);
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "mnf_sched unit test stopped by the run watchdog");
+  end
+
   function automatic bit want(string name);
     return only == "" || only == name;
   endfunction
@@ -1737,6 +1912,8 @@ module tb_sched;
     if (want("s3")) test_s3();
     if (want("s4")) test_s4();
     if (want("s5")) test_s5();
+    if (want("s6")) test_s6();
+    if (want("s7")) test_s7();
     if (want("n1")) test_n1();
     if (want("g1")) test_g1();
     if (want("g2")) test_g2();
@@ -1748,6 +1925,9 @@ module tb_sched;
     if (want("r2")) test_r2();
     if (want("u1")) suspend_case("u1_suspend_resume", 0);
     if (want("u2")) suspend_case("u2_done_before_suspended", 1);
+    if (want("u3")) test_u3();
+    if (want("u4")) test_u4();
+    if (want("u5")) test_u5();
     if (want("a2")) test_a2();
     if (want("b1")) test_b1();
     if (want("p3")) test_p3();
