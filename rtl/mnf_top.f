@@ -56,6 +56,7 @@ rtl/seq/mnf_chan.v
 rtl/seq/mnf_seq.v
 rtl/seq/mnf_seq_land.v
 rtl/seq/mnf_seq_lun.v
+rtl/seq/mnf_seq_train.v
 rtl/seq/mnf_seq_opq.v
 rtl/seq/mnf_seq_phase.v
 rtl/xor/mnf_xor.v

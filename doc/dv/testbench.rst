@@ -66,7 +66,8 @@ faster than ONFI timing mode 0, and the SDR register set is programmed to the
 same values: ``tCS`` 4, ``tWP``, ``tWH``, ``tRP`` and ``tREH`` 2, ``tWHR``,
 ``tADL``, ``tWB`` and ``tRHW`` 8, ``tCCS`` 16, ``tRR`` 4, ``tCH`` 2. An SDR
 byte then takes four cycles. Tests that run with ``use_ddr`` first issue
-MODE_SWITCH to every channel and check ``CH_CTRL.DDR``. The dies take tR 2,000
+MODE_SWITCH to every channel and check ``CH_CTRL.DDR``, then issue TRAIN to
+target 0 of every channel and check that ``CH_TRAIN`` reads FFh. The dies take tR 2,000
 cycles, tPROG 6,000 and tBERS 12,000, and ``LTIM_TR``, ``LTIM_TPROG`` and
 ``LTIM_TBERS`` are set to the same values with a poll interval of 200 cycles.
 

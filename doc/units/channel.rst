@@ -27,6 +27,7 @@ Module                Job
 ``mnf_seq_opq``       two-entry operation queue of one LUN (16 instances)
 ``mnf_seq_lun``       one LUN context (16 instances)
 ``mnf_seq_phase``     phase arbiter and item generator
+``mnf_seq_train``     read DQ training windows and the delay taps
 ``mnf_seq_land``      matches read bytes to their destination, ``nwr`` and
                       ``cwl``
 ``mnf_if``            bus engine, chip select, timing, program data queue
@@ -71,6 +72,7 @@ features             EFh, EEh, D5h or D4h, the LUN address for D5h and D4h,
 raw read             a byte count of ID, feature or parameter page bytes
 suspend, resume      the opcode from ``SUSPEND_OPCODE`` or ``RESUME_OPCODE``
                      and three row cycles
+training             62h, the LUN address, 00h (no inversion), 55h, AAh
 mode                 no bus cycle, the engine changes its timing set
 ==================== ==========================================================
 
@@ -139,6 +141,10 @@ MODE_SW         EFh with ``MODE_FEAT_ADDR`` and ``MODE_FEAT_DATA`` to targets
                 0 to 7 in turn, tWB and ``LTIM_TITC`` after the last one,
                 then the channel changes to the NV-DDR3 set and raises
                 ``ch_ddr``
+TRAIN           for each tap from 0 to 15, a training phase, tWHR and eight
+                bytes into the part's data, then ``DONE`` with the trained
+                taps in bits 31:0 and the bits with a window in bits 39:32 of
+                the part's data
 =============== ===============================================================
 
 For example, a READ of codewords 0, 2 and 3 of row 0x01234 on target 5, LUN 1
@@ -163,6 +169,33 @@ finished, and a RESUME of a LUN that is not suspended, are answered with
 ``FAIL`` and no bus activity. We send the row cycles after both opcodes
 because the interface specification names only the opcodes, and the row
 selects the LUN on a target with two.
+
+Read DQ training
+----------------
+
+A sampling tap outside a DQ bit's window returns that bit wrong in NV-DDR3
+mode, and status bytes are read through the same taps. With the reset value
+of ``CH_DLY_TAP`` most bits of the die models sit outside their window, so
+every status poll after the mode switch reads garbage and no LUN operation
+ever sees RDY. Firmware therefore runs TRAIN on every channel after
+MODE_SWITCH and before any other NV-DDR3 traffic.
+
+TRAIN waits until every other context of the channel is idle, because each
+byte captured during the sweep sees the tap under test. It then owns the bus:
+the arbiter grants phases only to the training context until the sweep ends,
+and a second TRAIN on the channel waits for the first. For each tap value
+``t`` from 0 to 15 every DQ bit is driven at ``t``, the pattern 55h, AAh is
+read eight bytes long, and ``mnf_seq_train`` marks a bit as passing at ``t``
+when it is right in all eight bytes. Each bit keeps the longest run of passing
+taps, and the first such run wins a tie. After the last tap a bit with a
+window is driven at ``start + (length - 1) / 2`` of its run, which for a
+window of 7 to 9 gives 8. A bit without a window keeps its ``CH_DLY_TAP``
+value, and ``CH_TRAIN`` (``train_ok``) shows the bits that found one.
+
+The trained taps stay in force across a channel soft reset. A write that
+changes ``CH_DLY_TAP`` hands every bit back to the register, which is how
+firmware overrides training. The trained values themselves are not visible
+in ``CH_DLY_TAP``, only in the TRAIN completion's data.
 
 Status
 ------
@@ -304,7 +337,5 @@ Not built
 * Cache program. 15h is sent, but the context waits for ARDY as for 10h, so
   consecutive cache pages do not overlap.
 * Multi-plane reads. Each plane of a read group runs as its own read.
-* Read DQ training. TRAIN is answered with ``FAIL`` and an ``INVALID`` part,
-  ``train_ok`` is zero and ``phy_dly_tap`` follows ``CH_DLY_TAP``.
 * The ``LEVEL`` field of a read is not used, so a read-offset level must be
   set by a separate LUN Set Features.

@@ -51,7 +51,9 @@ module mnf_seq_chk (
     input logic [ 15:0] head_pop,
     input logic [ 15:0] next_pop,
     input logic         rd_valid,
-    input logic         rd_ready
+    input logic         rd_ready,
+    input logic [ 15:0] train_sweep,
+    input logic [ 15:0] train_go
 );
 
   default clocking cb @(posedge clk);
@@ -144,6 +146,14 @@ module mnf_seq_chk (
     end
   endgenerate
 
+  // One training sweep at a time, and it owns the bus
+  a_one_sweep :
+  assert property ($onehot0(train_sweep));
+  a_sweep_grant :
+  assert property (train_sweep != 16'h0 |-> (phase_grant & ~train_sweep) == 16'h0);
+  a_go_quiet :
+  assert property (train_go != 16'h0 |-> $onehot(train_go) && train_sweep == 16'h0);
+
   // A LUN queue gives up one entry at a time
   a_one_pop :
   assert property ((head_pop & next_pop) == 16'h0);
@@ -169,6 +179,8 @@ module mnf_seq_chk (
   cover property (rd_valid && rd_ready);
   c_reset_done :
   cover property (ch_reset_done);
+  c_sweep :
+  cover property (train_sweep != 16'h0);
 
 endmodule
 
@@ -223,5 +235,7 @@ bind mnf_chan mnf_seq_chk u_seq_chk (
     .head_pop     (u_seq.op_pop),
     .next_pop     (u_seq.next_pop),
     .rd_valid     (u_if.rd_valid),
-    .rd_ready     (u_if.rd_ready)
+    .rd_ready     (u_if.rd_ready),
+    .train_sweep  (u_seq.train_sweep),
+    .train_go     (u_seq.train_go)
 );

@@ -18,6 +18,7 @@ package mnf_tb_pkg;
   localparam byte unsigned OP_GET_FEAT = 8'h12;
   localparam byte unsigned OP_READ_ID = 8'h16;
   localparam byte unsigned OP_MODE_SWITCH = 8'h17;
+  localparam byte unsigned OP_TRAIN = 8'h18;
 
   localparam byte unsigned ST_OK = 8'h00;
   localparam byte unsigned ST_PROG_FAIL = 8'h01;

@@ -182,7 +182,7 @@
           erase_block(cmd.lun(), cmd.row, cmd.erased_rows);
         end
 
-        OP_RESET, OP_SET_FEAT, OP_MODE_SWITCH: begin
+        OP_RESET, OP_SET_FEAT, OP_MODE_SWITCH, OP_TRAIN: begin
           cmd.status_set[ST_OK] = 1;
         end
 
@@ -431,6 +431,9 @@
     int allowed_erase[int];
     int traced_programs;
     int traced_erases;
+    // A test that sets keep_trace gets every drained entry in kept_trace too
+    bit keep_trace;
+    mnf_nand_pkg::mnf_nand_trace kept_trace[$];
 
     function void allow_nand(nfc_cmd cmd);
       int key;
@@ -451,6 +454,7 @@
         mnf_nand_pkg::mnf_nand_trace entry;
         int key;
         entry = entries[i];
+        if (keep_trace) kept_trace.push_back(entry);
         case (entry.kind)
           mnf_nand_pkg::TR_PROGRAM, mnf_nand_pkg::TR_PROGRAM_MP, mnf_nand_pkg::TR_CACHE_PROGRAM: begin
             traced_programs++;

@@ -53,6 +53,18 @@
       fw.read_reg(R_CH0 + 16'(16 * c), value);
       sb.check(value[1], $sformatf("channel %0d not in NV-DDR3 after the mode switch", c));
     end
+
+    // Read DQ training before any NV-DDR3 data or status is read
+    for (int c = 0; c < 8; c++) begin
+      nfc_cmd cmd;
+      cmd = fw.new_cmd(OP_TRAIN, c, 0, 0, 0, 4'h0);
+      fw.submit(cmd);
+    end
+    fw.wait_idle(400_000);
+    for (int c = 0; c < 8; c++) begin
+      fw.read_reg(R_CH0 + 16'(16 * c + 12), value);
+      sb.check(value[7:0] == 8'hff, $sformatf("channel %0d trained bits %02h", c, value[7:0]));
+    end
   endtask
 
   // LUN i of a spread that touches every channel before reusing one

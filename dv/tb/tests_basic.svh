@@ -395,14 +395,27 @@
   function automatic bit basic_defaults(string name);
     case (name)
       "apb_regs": max_cycles = 200_000;
-      "invalid_desc": max_cycles = 300_000;
+      "invalid_desc": begin
+        max_cycles = 300_000;
+        use_ddr = 1;
+      end
       "masks_all_luns": begin
         max_cycles = 3_000_000;
         use_ddr = 1;
       end
-      "axi_errors", "global_reset": max_cycles = 2_000_000;
-      "program_read", "erase_read": max_cycles = 1_500_000;
-      "read_preload", "cq_wrap": max_cycles = 1_000_000;
+      "axi_errors", "global_reset": begin
+        max_cycles = 2_000_000;
+        use_ddr = 1;
+      end
+      "program_read", "erase_read": begin
+        max_cycles = 1_500_000;
+        use_ddr = 1;
+      end
+      "read_preload", "cq_wrap": begin
+        max_cycles = 1_000_000;
+        use_ddr = 1;
+      end
+      "sdr_program_read": max_cycles = 1_500_000;
       default: return 1'b0;
     endcase
     return 1'b1;
@@ -413,7 +426,7 @@
     case (name)
       "apb_regs": test_apb_regs();
       "read_preload": test_read_preload();
-      "program_read": test_program_read();
+      "program_read", "sdr_program_read": test_program_read();
       "erase_read": test_erase_read();
       "masks_all_luns": test_masks_all_luns();
       "axi_errors": test_axi_errors();

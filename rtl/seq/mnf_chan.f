@@ -11,5 +11,6 @@ rtl/seq/mnf_seq_opq.v
 rtl/seq/mnf_seq_phase.v
 rtl/seq/mnf_seq_land.v
 rtl/seq/mnf_seq_lun.v
+rtl/seq/mnf_seq_train.v
 rtl/seq/mnf_seq.v
 rtl/seq/mnf_chan.v

@@ -83,6 +83,7 @@ module mnf_chan #(
   wire [           31:0] rd_data;
   wire                   if_ddr;
   wire                   if_idle;
+  wire [           31:0] dly_tap;
 
   mnf_seq #(
       .CHANNEL(CHANNEL)
@@ -133,6 +134,8 @@ module mnf_chan #(
       .cfg_mode_faddr(cfg_mode_faddr),
       .cfg_mode_fdata(cfg_mode_fdata),
       .cfg_sched     (cfg_sched),
+      .cfg_dly_tap   (cfg_dly_tap),
+      .dly_tap       (dly_tap),
       .ch_reset_req  (ch_reset_req),
       .ch_reset_done (ch_reset_done),
       .lun_failed    (lun_failed),
@@ -157,7 +160,7 @@ module mnf_chan #(
       .rd_data        (rd_data),
       .cfg_tim_sdr    (cfg_tim_sdr),
       .cfg_tim_ddr    (cfg_tim_ddr),
-      .cfg_dly_tap    (cfg_dly_tap),
+      .cfg_dly_tap    (dly_tap),
       .phy_ce_n       (phy_ce_n),
       .phy_cle        (phy_cle),
       .phy_ale        (phy_ale),

@@ -63,6 +63,8 @@ module mnf_seq #(
     input  wire [             7:0] cfg_mode_faddr,
     input  wire [            31:0] cfg_mode_fdata,
     input  wire [ `MNF_SCFG_W-1:0] cfg_sched,
+    input  wire [            31:0] cfg_dly_tap,
+    output wire [            31:0] dly_tap,
     // channel reset and status
     input  wire                    ch_reset_req,
     output wire                    ch_reset_done,
@@ -118,6 +120,14 @@ module mnf_seq #(
   wire [           N-1:0] ctx_busy;
   wire [           N-1:0] internal_reset;
   reg  [           N-1:0] failed_reg;
+  wire [           N-1:0] train_wait;
+  wire [           N-1:0] train_go;
+  wire [           N-1:0] train_sweep;
+  wire [         N*4-1:0] train_tap;
+  wire [           N-1:0] train_step;
+  wire [        N*64-1:0] train_sample;
+  wire [            31:0] train_taps;
+  wire [             7:0] train_found;
 
   // Landing outputs
   wire                    stat_valid;
@@ -184,6 +194,7 @@ module mnf_seq #(
           .lock          (ph_lock[lun]),
           .params        (ph_params[lun*`MNF_PH_W+:`MNF_PH_W]),
           .grant         (ph_grant[lun]),
+          .sibling_grant (ph_grant[lun^1]),
           .done_valid    (done_valid),
           .done_id       (done_id),
           .stat_valid    (stat_valid),
@@ -202,6 +213,14 @@ module mnf_seq #(
           .prt_req       (prt_req[lun]),
           .prt_data      (prt_words[lun*`MNF_PRT_W+:`MNF_PRT_W]),
           .prt_ack       (prt_ack[lun]),
+          .train_wait    (train_wait[lun]),
+          .train_go      (train_go[lun]),
+          .train_sweep   (train_sweep[lun]),
+          .train_tap     (train_tap[lun*4+:4]),
+          .train_step    (train_step[lun]),
+          .train_sample  (train_sample[lun*64+:64]),
+          .train_taps    (train_taps),
+          .train_found   (train_found),
           .failed        (failed_reg[lun]),
           .fail_set      (fail_set[lun]),
           .target_clear  (target_clear[lun]),
@@ -220,6 +239,44 @@ module mnf_seq #(
     end
   endgenerate
 
+  // Read DQ training
+  // A sweep starts only on a quiet channel and then owns the bus, because
+  // every byte captured meanwhile sees the tap under test. Waiting sweeps go
+  // one at a time, lowest LUN first.
+  wire          sweep_any = (train_sweep != {N{1'b0}});
+  wire          quiet = ((ctx_busy & ~train_wait) == {N{1'b0}}) && !sweep_any && phase_idle &&
+                        if_idle && land_idle && (reset_state_reg == CR_IDLE);
+  wire [N-1:0]  train_first = train_wait & ~(train_wait - {{(N - 1) {1'b0}}, 1'b1});
+  wire [N-1:0]  phase_allow = sweep_any ? train_sweep : {N{1'b1}};
+  reg  [   3:0] sweep_tap;
+  reg  [  63:0] sweep_sample;
+  integer       owner;
+  always @* begin
+    sweep_tap    = 4'd0;
+    sweep_sample = 64'd0;
+    for (owner = 0; owner < N; owner = owner + 1) begin
+      if (train_sweep[owner]) sweep_tap = train_tap[owner*4+:4];
+      if (train_step[owner]) sweep_sample = train_sample[owner*64+:64];
+    end
+  end
+
+  assign train_go = quiet ? train_first : {N{1'b0}};
+
+  mnf_seq_train u_train (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (train_go != {N{1'b0}}),
+      .sweep      (sweep_any),
+      .tap        (sweep_tap),
+      .step       (train_step != {N{1'b0}}),
+      .sample     (sweep_sample),
+      .cfg_dly_tap(cfg_dly_tap),
+      .dly_tap    (dly_tap),
+      .taps       (train_taps),
+      .found      (train_found),
+      .train_ok   (train_ok)
+  );
+
   // Phase arbiter and generator
   wire                 land_valid;
   wire                 land_ready;
@@ -233,7 +290,7 @@ module mnf_seq #(
   ) u_phase (
       .clk          (clk),
       .rst_n        (rst_n),
-      .req          (ph_req),
+      .req          (ph_req & phase_allow),
       .req_pair     (ph_pair),
       .lock         (ph_lock),
       .params       (ph_params),
@@ -439,8 +496,6 @@ module mnf_seq #(
 
   assign ch_reset_done = (reset_state_reg == CR_DONE);
   assign lun_failed    = failed_reg;
-  // Read DQ training is not built, so no bit reports a window
-  assign train_ok      = 8'd0;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the opcodes of cfg_sched and the scramble bit of CTRL are used here

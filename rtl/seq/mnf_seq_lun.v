@@ -27,6 +27,7 @@ module mnf_seq_lun #(
     output wire                    lock,
     output reg  [   `MNF_PH_W-1:0] params,
     input  wire                    grant,
+    input  wire                    sibling_grant,
     input  wire                    done_valid,
     input  wire [             4:0] done_id,
     // landed bytes
@@ -49,6 +50,15 @@ module mnf_seq_lun #(
     output wire                    prt_req,
     output wire [  `MNF_PRT_W-1:0] prt_data,
     input  wire                    prt_ack,
+    // read DQ training
+    output wire                    train_wait,
+    input  wire                    train_go,
+    output wire                    train_sweep,
+    output wire [             3:0] train_tap,
+    output wire                    train_step,
+    output wire [            63:0] train_sample,
+    input  wire [            31:0] train_taps,
+    input  wire [             7:0] train_found,
     // failure state
     input  wire                    failed,
     output wire                    fail_set,
@@ -95,6 +105,11 @@ module mnf_seq_lun #(
   localparam [4:0] L_REPORT = 5'd20;
   localparam [4:0] L_SUSP_REQ = 5'd21;
   localparam [4:0] L_SUSP_INFL = 5'd22;
+  localparam [4:0] L_TRAIN_WAIT = 5'd23;
+  localparam [4:0] L_TRAIN_STEP = 5'd24;
+  localparam [4:0] L_TRAIN_END = 5'd25;
+
+  localparam [3:0] TRAIN_LAST_TAP = 4'd15;
 
   localparam [1:0] SUSP_NONE = 2'd0;
   localparam [1:0] SUSP_ENTER = 2'd1;
@@ -130,6 +145,9 @@ module mnf_seq_lun #(
   reg [1:0] susp_step_reg;
   reg [31:0] saved_elapsed_reg;
   reg rep_next_reg;
+  reg [3:0] tap_reg;
+  reg reselect_reg;
+  reg out_change_reg;
 
   // While the head is suspended, the context runs the second entry
   wire op_valid = suspended_reg ? next_valid : head_valid;
@@ -150,6 +168,7 @@ module mnf_seq_lun #(
   wire is_param = (op_code == `MNF_LOPC_PARAM);
   wire is_id = (op_code == `MNF_LOPC_READ_ID);
   wire is_mode = (op_code == `MNF_LOPC_MODE_SW);
+  wire is_train = (op_code == `MNF_LOPC_TRAIN);
   wire is_getf = (op_code == `MNF_LOPC_GET_FEAT) || (op_code == `MNF_LOPC_LGET_FEAT);
   wire is_lun_level = is_read || is_prog || is_erase ||
                       (op_code == `MNF_LOPC_LSET_FEAT) || (op_code == `MNF_LOPC_LGET_FEAT);
@@ -162,6 +181,7 @@ module mnf_seq_lun #(
   wire [7:0] t_ccs = tim[`MNF_TIM_TCCS];
   wire [7:0] t_wb = tim[`MNF_TIM_TWB];
   wire [7:0] t_out = (t_whr > t_rr) ? t_whr : t_rr;
+  wire [7:0] t_out_change = (t_out > t_ccs) ? t_out : t_ccs;
 
   reg [31:0] array_time;
   always @* begin
@@ -217,6 +237,11 @@ module mnf_seq_lun #(
   wire sr_ready = sr_byte[`MNF_SR_RDY] && (read_like || plane_step || sr_byte[`MNF_SR_ARDY]);
   wire timed_out = (elapsed_reg >= ltim[`MNF_LTIM_TIMEOUT]);
 
+  // The other LUN of the target may have taken the die's LUN selection
+  // since our poll, and a plain 00h would then return its data. The first
+  // output of a read goes through 06h-E0h with our row in that case.
+  wire out_plain = first_out_reg && !(is_read && reselect_reg);
+
   // Phase requests
   assign req = (state_reg == L_CMD_REQ) || (state_reg == L_POLL_REQ) || (state_reg == L_SUSP_REQ) ||
                (state_reg == L_STAT_REQ) || (state_reg == L_OCMD_REQ) ||
@@ -225,7 +250,7 @@ module mnf_seq_lun #(
   assign lock = group_lock_reg || (state_reg == L_POLL_INFL) || (state_reg == L_POLL_GAP) ||
                 (state_reg == L_STAT_REQ) || (state_reg == L_OCMD_INFL) ||
                 (state_reg == L_OUT_GAP) || (state_reg == L_OUT_REQ) ||
-                (is_id && (state_reg == L_CMD_INFL));
+                ((is_id || is_train) && (state_reg == L_CMD_INFL));
 
   always @* begin
     params                  = {`MNF_PH_W{1'b0}};
@@ -277,6 +302,10 @@ module mnf_seq_lun #(
             params[`MNF_PH_CMD]   = is_param ? `MNF_ONFI_PARAM : `MNF_ONFI_READ_ID;
             params[`MNF_PH_FADDR] = 8'h00;
           end
+          `MNF_LOPC_TRAIN: begin
+            params[`MNF_PH_TYPE] = `MNF_PHT_TRAIN;
+            params[`MNF_PH_CMD]  = `MNF_ONFI_TRAIN_RD;
+          end
           `MNF_LOPC_MODE_SW: begin
             params[`MNF_PH_TYPE]  = `MNF_PHT_SETF;
             params[`MNF_PH_CMD]   = `MNF_ONFI_SET_FEAT;
@@ -298,7 +327,7 @@ module mnf_seq_lun #(
         params[`MNF_PH_ROW]  = head_data[`MNF_LOP_ROW];
       end
       L_OCMD_REQ: begin
-        params[`MNF_PH_TYPE] = first_out_reg ? `MNF_PHT_CMD : `MNF_PHT_CHGCOL;
+        params[`MNF_PH_TYPE] = out_plain ? `MNF_PHT_CMD : `MNF_PHT_CHGCOL;
         params[`MNF_PH_CMD]  = `MNF_ONFI_READ1;
       end
       L_OUT_REQ: begin
@@ -307,7 +336,7 @@ module mnf_seq_lun #(
         end else begin
           params[`MNF_PH_TYPE]  = `MNF_PHT_RAW;
           params[`MNF_PH_LAND]  = is_param ? `MNF_LDK_RAW : `MNF_LDK_DATA;
-          params[`MNF_PH_BYTES] = is_param ? 15'd768 : is_id ? 15'd8 : 15'd4;
+          params[`MNF_PH_BYTES] = is_param ? 15'd768 : (is_id || is_train) ? 15'd8 : 15'd4;
         end
       end
       L_MODE_REQ: begin
@@ -377,10 +406,6 @@ module mnf_seq_lun #(
       start_code   = `MNF_ST_LUN_FAILED;
     end else begin
       case (op_code)
-        `MNF_LOPC_TRAIN: begin
-          start_report = 1'b1;
-          start_code   = `MNF_ST_INVALID;
-        end
         `MNF_LOPC_CACHE_END: begin
           start_report = 1'b1;
           start_event  = `MNF_EVT_DONE;
@@ -439,7 +464,14 @@ module mnf_seq_lun #(
       susp_step_reg     <= SUSP_NONE;
       saved_elapsed_reg <= 32'd0;
       rep_next_reg      <= 1'b0;
+      tap_reg           <= 4'd0;
+      reselect_reg      <= 1'b0;
+      out_change_reg    <= 1'b0;
     end else begin
+      if (sibling_grant) reselect_reg <= 1'b1;
+      else if (grant && ((state_reg == L_POLL_REQ) || ((state_reg == L_OCMD_REQ) && !out_plain)))
+        reselect_reg <= 1'b0;
+
       phases_out_reg <= phases_out_reg + {1'b0, grant} - {1'b0, done_any};
       // Timers
       if (!timer_zero) timer_reg <= timer_reg - 32'd1;
@@ -491,6 +523,7 @@ module mnf_seq_lun #(
             rep_count_reg    <= start_count;
             rep_head_reg     <= 1'b1;
             if (start_report) state_reg <= L_REPORT;
+            else if (start_ok && is_train) state_reg <= L_TRAIN_WAIT;
             else if (start_ok) state_reg <= L_CMD_REQ;
           end
         end
@@ -506,7 +539,7 @@ module mnf_seq_lun #(
           if (mine_done) begin
             elapsed_reg <= 32'd0;
             if ((is_prog || is_erase) && op_last) group_lock_reg <= 1'b0;
-            if (is_id) begin
+            if (is_id || is_train) begin
               timer_reg <= {24'd0, t_whr};
               state_reg <= L_OUT_GAP;
             end else if (is_mode && (target_count_reg != 3'd7)) begin
@@ -620,12 +653,15 @@ module mnf_seq_lun #(
         end
 
         L_OCMD_REQ: begin
-          if (grant) state_reg <= L_OCMD_INFL;
+          if (grant) begin
+            out_change_reg <= !out_plain;
+            state_reg      <= L_OCMD_INFL;
+          end
         end
 
         L_OCMD_INFL: begin
           if (mine_done) begin
-            timer_reg <= {24'd0, first_out_reg ? t_out : t_ccs};
+            timer_reg <= {24'd0, !out_change_reg ? t_out : first_out_reg ? t_out_change : t_ccs};
             state_reg <= L_OUT_GAP;
           end
         end
@@ -664,7 +700,32 @@ module mnf_seq_lun #(
 
         // Feature and ID bytes may land before the phase end is seen
         L_DATA_WAIT: begin
-          if (data_got_reg) state_reg <= L_REPORT;
+          if (data_got_reg) state_reg <= is_train ? L_TRAIN_STEP : L_REPORT;
+        end
+
+        // Read DQ training, one pattern read per tap
+        L_TRAIN_WAIT: begin
+          if (train_go) begin
+            tap_reg   <= 4'd0;
+            state_reg <= L_CMD_REQ;
+          end
+        end
+
+        L_TRAIN_STEP: begin
+          data_got_reg <= 1'b0;
+          if (tap_reg == TRAIN_LAST_TAP) begin
+            state_reg <= L_TRAIN_END;
+          end else begin
+            tap_reg   <= tap_reg + 4'd1;
+            state_reg <= L_CMD_REQ;
+          end
+        end
+
+        L_TRAIN_END: begin
+          data_reg      <= {24'd0, train_found, train_taps};
+          rep_event_reg <= `MNF_EVT_DONE;
+          rep_code_reg  <= `MNF_ST_OK;
+          state_reg     <= L_REPORT;
         end
 
         // Mode switch
@@ -745,6 +806,13 @@ module mnf_seq_lun #(
   assign target_clear = (state_reg == L_STAT_WAIT) && mine_stat && sr_ready &&
                         (op_code == `MNF_LOPC_RESET);
   assign busy = (state_reg != L_IDLE) || head_valid || next_valid;
+
+  assign train_sweep = is_train && (state_reg != L_IDLE) && (state_reg != L_TRAIN_WAIT) &&
+                       (state_reg != L_REPORT);
+  assign train_wait = (state_reg == L_TRAIN_WAIT);
+  assign train_tap = tap_reg;
+  assign train_step = (state_reg == L_TRAIN_STEP);
+  assign train_sample = data_reg;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Target and LUN are fixed by the queue, and the other timing fields are mnf_if's

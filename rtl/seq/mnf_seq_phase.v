@@ -50,6 +50,8 @@ module mnf_seq_phase #(
   localparam [13:0] CHAN_SIZE = `MNF_REG_CHAN_SIZE;
   localparam [14:0] CW_BYTES = 15'd4608;
   localparam [10:0] CW_BEATS = 11'd1152;
+  // Every DQ bit toggles from one training byte to the next
+  localparam [15:0] TRAIN_PATTERN = `MNF_TRAIN_PATTERN;
 
   reg                  active_reg;
   reg                  mode_wait_reg;
@@ -368,6 +370,29 @@ module mnf_seq_phase #(
             5'd5: begin
               if (ph_type == `MNF_PHT_SETF) item_kind = `MNF_IK_DINF;
               else last_step = 1'b1;
+            end
+            default: last_step = 1'b1;
+          endcase
+        end
+
+        `MNF_PHT_TRAIN: begin
+          case (step_reg)
+            5'd1: begin
+              item_kind = `MNF_IK_CMD;
+              item_byte = ph_cmd;
+            end
+            5'd2: begin
+              item_kind = `MNF_IK_ADDR;
+              item_byte = lun_addr;
+            end
+            5'd3: item_kind = `MNF_IK_ADDR;
+            5'd4: begin
+              item_kind = `MNF_IK_ADDR;
+              item_byte = TRAIN_PATTERN[7:0];
+            end
+            5'd5: begin
+              item_kind = `MNF_IK_ADDR;
+              item_byte = TRAIN_PATTERN[15:8];
             end
             default: last_step = 1'b1;
           endcase

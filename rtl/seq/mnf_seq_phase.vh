@@ -33,6 +33,10 @@
 `define MNF_PHT_RAW 4'd12
 `define MNF_PHT_MODE 4'd13
 `define MNF_PHT_SUSP 4'd14
+`define MNF_PHT_TRAIN 4'd15
+
+// Read DQ training pattern, first byte in bits 7:0
+`define MNF_TRAIN_PATTERN 16'haa55
 
 // Landing descriptor, phase generator to landing
 `define MNF_LD_W 64
