@@ -116,6 +116,7 @@ READ            read command at the column of the first selected codeword,
                 (a hole in the mask, or a unit that came late) follows a
                 change column and tCCS. ``DONE`` goes out when the last
                 selected codeword has been read out of the page register
+                (see below for the first output on a two-LUN target)
 PROGRAM         program phase, tWB, then ``LTIM_TPROG`` and polls until RDY
                 and ARDY. A plane with ``LAST`` clear ends in 11h and is
                 polled right after tWB until RDY, then the context waits for
@@ -151,6 +152,14 @@ For example, a READ of codewords 0, 2 and 3 of row 0x01234 on target 5, LUN 1
 sends 00h, 00h, 00h, 34h, 12h, 10h, 30h. After the poll it sends 00h and reads
 codeword 0, then 06h, 00h, 24h, 34h, 12h, 10h, E0h and, after tCCS, reads
 codewords 2 and 3 in one burst.
+
+A plain 00h returns data from whichever LUN of the target the die selected
+last, which is the one its last 78h or 06h-E0h named. If the other LUN of the
+target was granted any phase between a read's poll and its first output
+command, the context sends 06h-E0h with its own row instead of 00h and waits
+the larger of tWHR, tRR and tCCS. Without this the two LUNs of a target
+reading at once could each take the other's page, and the second output ran
+past the end of the page.
 
 Suspend and resume
 ------------------

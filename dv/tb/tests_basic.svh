@@ -403,10 +403,13 @@
         max_cycles = 3_000_000;
         use_ddr = 1;
       end
-      "axi_errors", "global_reset": begin
+      "axi_errors": begin
         max_cycles = 2_000_000;
         use_ddr = 1;
       end
+      // The doorbell in the first cycle after reset reaches dies that are still
+      // in NV-DDR3 mode while the block is back in SDR, so this test stays in SDR
+      "global_reset": max_cycles = 2_000_000;
       "program_read", "erase_read": begin
         max_cycles = 1_500_000;
         use_ddr = 1;
