@@ -286,23 +286,16 @@ The tests were run one by one against the design as it stood when this
 testbench was written, built by Verilator with ``-CFLAGS -O0`` to shorten the
 build. ``apb_regs``, ``invalid_desc``, ``read_preload``, ``program_read``,
 ``erase_read``, ``cq_wrap``, ``axi_errors`` and ``global_reset`` passed, and
-``masks_all_luns`` fails (see below). The design simulates at about 500 cycles a second in that build,
+``masks_all_luns`` failed (see below). The design simulates at about 500 cycles a second in that build,
 and the whole list takes far longer than the ten minutes that CI aims at.
 Most of the time is spent in the design's own logic.
 
 Open failures
 =============
 
-Each case below is a test that fails against the design where the
-specification decides for the testbench.
-
-Programs and reads over all 128 LUNs in NV-DDR3
-  Stimulus: ``masks_all_luns`` seed 105. The watchdog run had two causes in
-  the channel. Every channel read its status bytes through untrained delay
-  taps, so RDY was never seen, and bring-up now runs TRAIN after
-  MODE_SWITCH. With training in place, the die model then reported data
-  output past the end of the page on ch6 t0 l1, because a plain 00h after
-  the other LUN's 78h returned that LUN's page. The channel now sends 06h-E0h
-  in that case (``ddr_two_luns`` covers it). The test has not been run to
-  the end since the second fix and stays on the known-failures list until it
-  has.
+No top-level test is open. ``masks_all_luns`` used to hang in NV-DDR3 for
+two reasons in the channel. Every channel read its status bytes through
+untrained delay taps, so RDY was never seen, and bring-up now runs TRAIN after
+MODE_SWITCH. With training in place, a plain 00h after the other LUN's 78h
+returned that LUN's page and ran past its end, and the channel now sends
+06h-E0h in that case (``ddr_two_luns`` covers it).

@@ -55,7 +55,9 @@
   // the bus time of read k beside its data is the gap from the end of read
   // k-1's data to read k's 30h, plus the time from the die going ready to
   // the end of read k's data, less the data beats (four bytes a cycle). On an
-  // idle channel the gaps that another target could fill count as well.
+  // idle channel the gaps that another target could fill count as well. The
+  // die logs a data burst only when the next one starts, so the last read is
+  // left out.
   localparam int BUS_BUDGET_CYCLES = 360;
 
   task automatic test_ddr_read_bus_time();
@@ -72,7 +74,7 @@
     tgt = 2;
     lunsel = 1;
     row = 20'h00d40;
-    reads = 4;
+    reads = 5;
     bring_up();
     void'(model.preload(ch, tgt, lunsel, row));
     sb.check_trace();
@@ -107,7 +109,7 @@
                        ready.size(), reads));
     if (confirm.size() != reads || ready.size() != reads) return;
 
-    for (int k = 1; k < reads; k++) begin
+    for (int k = 1; k < reads - 1; k++) begin
       longint to_confirm;
       longint from_ready;
       longint beats;
