@@ -321,9 +321,19 @@ cycles, for 308 in all, which still meets the budget. Each extra poll adds
 about 112 cycles (poll command, tWHR, status read), so ``LTIM_TR`` should be
 at least the die's tR, and the rising R/B_n of the target starts the poll as
 soon as the die is ready. A change column (06h) costs about 70 cycles on the
-bus and tCCS beside it, so we use it only for a hole in the codeword mask or a
-unit that came late. These figures are derived from the sequence and have not
-yet been measured by a make target.
+bus and tCCS beside it, so we use it only for a hole in the codeword mask, a
+unit that came late or a first output after the other LUN of the target took
+the die. These figures are derived from the sequence.
+
+``make top-one-ddr_read_bus_time:113`` measures the same thing from the die
+trace. It reads one page of one LUN five times on an otherwise idle channel
+with the NV-DDR3 reset values of the timing registers, and takes for each of
+the middle three reads the cycles from the end of the previous read's data to
+its 30h, plus the cycles from the die going ready to the end of its data, less
+the 4,608 data beats. Each read came to 291 cycles (727.5 ns), of which 54
+are before the 30h and 237 after the die is ready, against the 360-cycle
+budget. On an idle channel this includes every gap that another target could
+fill, so it is an upper bound for a loaded channel.
 
 Channel soft reset
 ==================
