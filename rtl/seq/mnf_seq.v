@@ -128,6 +128,8 @@ module mnf_seq #(
   wire [        N*64-1:0] train_sample;
   wire [            31:0] train_taps;
   wire [             7:0] train_found;
+  wire                    phase_idle;
+  wire                    land_idle;
 
   // Landing outputs
   wire                    stat_valid;
@@ -282,7 +284,6 @@ module mnf_seq #(
   wire                 land_ready;
   wire [`MNF_LD_W-1:0] land_data;
   wire                 chan_grant;
-  wire                 phase_idle;
   wire [`MNF_PH_W-1:0] chan_params = {{(`MNF_PH_W - 4) {1'b0}}, `MNF_PHT_MODE};
 
   mnf_seq_phase #(
@@ -316,8 +317,6 @@ module mnf_seq #(
   );
 
   // Landing
-  wire land_idle;
-
   mnf_seq_land #(
       .CHANNEL(CHANNEL)
   ) u_land (
