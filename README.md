@@ -96,10 +96,9 @@ No synthesis, timing or layout run of the full design has been made.
 | --- | --- |
 | mnf_ms min-sum decoder | not built yet |
 | Retry ladder, soft read and rebuild in mnf_rr | not built yet; a codeword that fails its first decode ends uncorrectable |
-| MOVE, PROG_PARITY, REGEN_PARITY, TRAIN | not built yet; sched drops MOVE and REGEN_PARITY tokens, so such a command never completes |
+| MOVE, PROG_PARITY, REGEN_PARITY | not built yet; sched drops MOVE and REGEN_PARITY tokens, so such a command never completes |
 | Cache read and cache program | not built yet; a cache read runs as a plain read |
 | XOR context release and the member count | not built yet; contexts are never freed, and ACC runs at about 6.2 GB/s, below use case 2 |
-| Top-level test masks_all_luns | after the switch to NV-DDR3, programs and reads over all 128 LUNs stop completing and the cycle watchdog fires; the cause is not found yet |
 | Reads starve behind a stream of writes to new blocks on one LUN | `tb_sched` n1_read_behind_write_stream, random_reads_writes and random_reads_writes_2 fail |
 | SUSP_MIN_TIME is counted in 256-cycle units | `tb_sched` random_suspend fails: a suspend can come up to about 500 cycles early |
 | Top-level reference model | predicts exactly only error-free and erased codewords; a codeword with raw errors may pass or fail |
