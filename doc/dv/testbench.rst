@@ -293,7 +293,8 @@ Most of the time is spent in the design's own logic.
 Since read DQ training was added to bring-up, every test of the list except
 ``apb_regs``, ``global_reset`` and ``sdr_program_read`` runs in NV-DDR3. All
 fourteen were run one by one with the ``make`` build (``-CFLAGS -O1``) and
-passed, ``masks_all_luns`` in 144,323 cycles. ``global_reset`` stays in SDR
+passed, ``masks_all_luns`` in 144,323 cycles. That build predates a change
+that only moves two wire declarations in ``mnf_seq``. ``global_reset`` stays in SDR
 because its doorbell in the first cycle after reset reaches dies that are
 still in NV-DDR3 mode while the block is back in SDR, and a die must be reset
 before the block can talk to it again.
