@@ -245,14 +245,14 @@ module mnf_seq #(
   // A sweep starts only on a quiet channel and then owns the bus, because
   // every byte captured meanwhile sees the tap under test. Waiting sweeps go
   // one at a time, lowest LUN first.
-  wire          sweep_any = (train_sweep != {N{1'b0}});
+  wire sweep_any = (train_sweep != {N{1'b0}});
   wire          quiet = ((ctx_busy & ~train_wait) == {N{1'b0}}) && !sweep_any && phase_idle &&
                         if_idle && land_idle && (reset_state_reg == CR_IDLE);
-  wire [N-1:0]  train_first = train_wait & ~(train_wait - {{(N - 1) {1'b0}}, 1'b1});
-  wire [N-1:0]  phase_allow = sweep_any ? train_sweep : {N{1'b1}};
-  reg  [   3:0] sweep_tap;
-  reg  [  63:0] sweep_sample;
-  integer       owner;
+  wire [N-1:0] train_first = train_wait & ~(train_wait -{{(N - 1) {1'b0}}, 1'b1});
+  wire [N-1:0] phase_allow = sweep_any ? train_sweep : {N{1'b1}};
+  reg [3:0] sweep_tap;
+  reg [63:0] sweep_sample;
+  integer owner;
   always @* begin
     sweep_tap    = 4'd0;
     sweep_sample = 64'd0;

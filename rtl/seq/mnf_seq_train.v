@@ -28,12 +28,12 @@ module mnf_seq_train (
   localparam [3:0] LAST_TAP = 4'd15;
   localparam [63:0] EXPECTED = {4{`MNF_TRAIN_PATTERN}};
 
-  reg  [31:0] run_start_reg;
-  reg  [39:0] run_length_reg;
-  reg  [31:0] best_start_reg;
-  reg  [39:0] best_length_reg;
-  reg         valid_reg;
-  reg  [31:0] cfg_prev_reg;
+  reg [31:0] run_start_reg;
+  reg [39:0] run_length_reg;
+  reg [31:0] best_start_reg;
+  reg [39:0] best_length_reg;
+  reg valid_reg;
+  reg [31:0] cfg_prev_reg;
 
   // Bit b passes when it matches in all eight bytes
   wire [63:0] match = ~(sample ^ EXPECTED);
@@ -44,7 +44,7 @@ module mnf_seq_train (
   integer dq;
   reg [39:0] length_next;
   reg [31:0] start_next;
-  reg [ 7:0] longer;
+  reg [7:0] longer;
   always @* begin
     for (dq = 0; dq < 8; dq = dq + 1) begin
       length_next[5*dq+:5] = run_length_reg[5*dq+:5] + 5'd1;
