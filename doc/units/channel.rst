@@ -358,3 +358,6 @@ Not built
 * Multi-plane reads. Each plane of a read group runs as its own read.
 * The ``LEVEL`` field of a read is not used, so a read-offset level must be
   set by a separate LUN Set Features.
+* A RESET to a target in NV-DDR3 mode puts the target back in SDR timing
+  mode 0, but the channel stays in NV-DDR3. Nothing brings that one target
+  back, so after such a reset the channel must be reset and switched again.
