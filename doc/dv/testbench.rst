@@ -195,48 +195,51 @@ or prints ``TEST <name> FAIL`` and exits non-zero. The cycle watchdog,
 Test plan
 =========
 
-================= ===================================================== =====================================================
-Test              Drives                                                Checks
-================= ===================================================== =====================================================
-apb_regs          a read of ``ID`` in the first cycle after reset,      reset value of every register, field masks, byte
-                  every register, masked fields, a partial-strobe       strobes, ignored writes to read-only and W1C
-                  write, writes to read-only registers, 15 unmapped     registers, PSLVERR on every unmapped address
-                  addresses
-read_preload      eight pages encoded and scrambled by the C model and  data, metadata and CRC of every passing codeword,
-                  loaded into dies on eight channels, read with full    untouched buffers of unselected codewords,
-                  and partial masks, plus a read of an erased page      UNCORR with the full mask for the erased page
-program_read      eight page programs over eight channels, reads of     codewords on the die (syndrome, CRC, data, parity),
-                  the same pages behind two of them in the same ring,   new data for the reads behind the programs, data of
-                  then a read of every page                             every read-back
-erase_read        two programmed pages in each of four blocks, the      erase on the die, UNCORR with the read mask for the
-                  erase of each block, reads of both pages, a new       erased pages, new data after the second program
-                  program of one page and its read-back
-invalid_desc      an unknown opcode, a read with an empty mask, a       INVALID status, no die program, untouched buffers
-                  program with mask 3, a misaligned metadata pointer,
-                  a misaligned scatter entry
-cq_wrap           a completion ring of eight entries, coalescing of     every completion taken once across several wraps,
-                  three, twelve single-codeword reads                   with interrupts
-axi_errors        AXI back-pressure (55 %) and latency of 16 to 400     HOST_BUS for the failed commands, no die program for
-                  cycles, scatter entries off the 4 KiB grid, DECERR    the failed programs, lenient data check (each line
-                  on a program's data, SLVERR on a program's metadata,  untouched or correct) for the failed reads, normal
-                  SLVERR and DECERR on two reads' destinations, then    checks for the rest, read-backs of every program
-                  read-backs
-global_reset      16 programs and 8 reads in flight, ``rst_n`` low for  first-cycle doorbell takes effect, ``ID`` reads
-                  six cycles, a doorbell for three posted reads in the  right, ``CMD_DONE_COUNT`` and ``TAGS_FREE`` at reset
-                  first cycle after reset, then setup, a RESET of       values, the three reads and the new traffic
-                  every target and new programs and reads               complete with correct data
-masks_all_luns    MODE_SWITCH on every channel, one program on each of  every LUN, every read mask 1 to 15, NV-DDR3 data
-                  the 128 LUNs, one read each with masks cycling        path, INVALID for the illegal masks
-                  through 1 to 15, a program with mask 7, a read with
-                  mask 0
-sdr_program_read  program_read with the channels left in SDR            as program_read
-ddr_one_lun       NV-DDR3 with training, one program and one full read  trained taps inside the die model's windows on every
-                  on one LUN                                            channel, die codewords and read data
-ddr_two_luns      as ddr_one_lun on both LUNs of one target             as ddr_one_lun, with the two reads interleaved
-ddr_one_channel   as ddr_one_lun on all 16 LUNs of one channel          as ddr_one_lun
-ddr_read_bus_time four reads of one preloaded page on an idle channel   read data, and the bus time of each read beside its
-                                                                        data from the die trace (printed, budget 360 cycles)
-================= ===================================================== =====================================================
+====================== ===================================================== =====================================================
+Test                   Drives                                                Checks
+====================== ===================================================== =====================================================
+apb_regs               a read of ``ID`` in the first cycle after reset,      reset value of every register, field masks, byte
+                       every register, masked fields, a partial-strobe       strobes, ignored writes to read-only and W1C
+                       write, writes to read-only registers, 15 unmapped     registers, PSLVERR on every unmapped address
+                       addresses
+read_preload           eight pages encoded and scrambled by the C model and  data, metadata and CRC of every passing codeword,
+                       loaded into dies on eight channels, read with full    untouched buffers of unselected codewords,
+                       and partial masks, plus a read of an erased page      UNCORR with the full mask for the erased page
+program_read           eight page programs over eight channels, reads of     codewords on the die (syndrome, CRC, data, parity),
+                       the same pages behind two of them in the same ring,   new data for the reads behind the programs, data of
+                       then a read of every page                             every read-back
+erase_read             two programmed pages in each of four blocks, the      erase on the die, UNCORR with the read mask for the
+                       erase of each block, reads of both pages, a new       erased pages, new data after the second program
+                       program of one page and its read-back
+invalid_desc           an unknown opcode, a read with an empty mask, a       INVALID status, no die program, untouched buffers
+                       program with mask 3, a misaligned metadata pointer,
+                       a misaligned scatter entry
+cq_wrap                a completion ring of eight entries, coalescing of     every completion taken once across several wraps,
+                       three, twelve single-codeword reads                   with interrupts
+axi_errors             AXI back-pressure (55 %) and latency of 16 to 400     HOST_BUS for the failed commands, no die program for
+                       cycles, scatter entries off the 4 KiB grid, DECERR    the failed programs, lenient data check (each line
+                       on a program's data, SLVERR on a program's metadata,  untouched or correct) for the failed reads, normal
+                       SLVERR and DECERR on two reads' destinations, then    checks for the rest, read-backs of every program
+                       read-backs
+global_reset           16 programs and 8 reads in flight, ``rst_n`` low for  first-cycle doorbell takes effect, ``ID`` reads
+                       six cycles, a doorbell for three posted reads in the  right, ``CMD_DONE_COUNT`` and ``TAGS_FREE`` at reset
+                       first cycle after reset, then setup, a RESET of       values, the three reads and the new traffic
+                       every target and new programs and reads               complete with correct data
+masks_all_luns         MODE_SWITCH on every channel, one program on each of  every LUN, every read mask 1 to 15, NV-DDR3 data
+                       the 128 LUNs, one read each with masks cycling        path, INVALID for the illegal masks
+                       through 1 to 15, a program with mask 7, a read with
+                       mask 0
+sdr_program_read       program_read with the channels left in SDR            as program_read
+ddr_one_lun            NV-DDR3 with training, one program and one full read  trained taps inside the die model's windows on every
+                       on one LUN                                            channel, die codewords and read data
+ddr_two_luns           as ddr_one_lun on both LUNs of one target             as ddr_one_lun, with the two reads interleaved
+ddr_one_channel        as ddr_one_lun on all 16 LUNs of one channel          as ddr_one_lun
+ddr_read_bus_time      five reads of one preloaded page on an idle channel   read data, and the bus time of each read beside its
+                                                                             data from the die trace (printed, budget 360 cycles)
+ddr_lun_timeout        a program to a die whose tPROG outlasts               TIMEOUT, CH_STATUS bit of the LUN, LUN_FAILED for an
+                       LTIM_TIMEOUT, then an erase of the same LUN           erase with no die erase
+ddr_lun_timeout_reset  as ddr_lun_timeout, then a RESET of the target        CH_STATUS clear after the reset (known failure)
+====================== ===================================================== =====================================================
 
 Readings of the specification
 =============================

@@ -127,11 +127,50 @@
     end
   endtask
 
+  // A die that stays busy past LTIM_TIMEOUT: the program ends with TIMEOUT,
+  // the LUN then refuses work with LUN_FAILED, and a RESET of the target
+  // clears the mark. The reset also puts the target back in SDR mode while
+  // the channel stays in NV-DDR3, so no traffic follows it.
+  task automatic test_ddr_lun_timeout(bit with_reset);
+    localparam byte unsigned ST_LUN_FAILED = 8'h0b;
+    mnf_nand_pkg::mnf_nand_cfg cfg;
+    nfc_cmd cmd;
+    bit [31:0] value;
+    fw.ltim[7] = 40_000;
+    bring_up();
+    cfg = mnf_nand_pkg::nand_cfg();
+    cfg.t_prog = 10_000_000;
+
+    cmd = make_program(6, 4, 0, 20'h00e50);
+    fw.post(cmd);
+    cmd.status_set = 0;
+    cmd.status_set[ST_TIMEOUT] = 1;
+    fw.doorbell(1);
+    fw.wait_idle(200_000);
+    fw.read_reg(R_CH0 + 16'(16 * 6 + 4), value);
+    sb.check(value[15:0] == 16'h0100, $sformatf("CH_STATUS of channel 6 reads %04h after the timeout", value[15:0]));
+
+    cmd = fw.new_cmd(OP_ERASE, 6, 4, 0, 20'h03300, 4'h0);
+    fw.post(cmd);
+    cmd.status_set = 0;
+    cmd.status_set[ST_LUN_FAILED] = 1;
+    fw.doorbell(1);
+    fw.wait_idle(100_000);
+    sb.check(sb.traced_erases == 0, "an erase reached a LUN marked failed");
+    if (!with_reset) return;
+
+    fw.submit(fw.new_cmd(OP_RESET, 6, 4, 0, 0, 4'h0));
+    fw.wait_idle(200_000);
+    fw.read_reg(R_CH0 + 16'(16 * 6 + 4), value);
+    sb.check(value[15:0] == 16'h0000, $sformatf("CH_STATUS of channel 6 reads %04h after the reset", value[15:0]));
+  endtask
+
   function automatic bit ddr_defaults(string name);
     case (name)
       "ddr_one_lun", "ddr_two_luns": max_cycles = 400_000;
       "ddr_one_channel": max_cycles = 1_000_000;
       "ddr_read_bus_time": max_cycles = 400_000;
+      "ddr_lun_timeout", "ddr_lun_timeout_reset": max_cycles = 600_000;
       default: return 1'b0;
     endcase
     use_ddr = 1;
@@ -145,6 +184,8 @@
       "ddr_two_luns": test_ddr_two_luns();
       "ddr_one_channel": test_ddr_one_channel();
       "ddr_read_bus_time": test_ddr_read_bus_time();
+      "ddr_lun_timeout": test_ddr_lun_timeout(0);
+      "ddr_lun_timeout_reset": test_ddr_lun_timeout(1);
       default: found = 1'b0;
     endcase
   endtask

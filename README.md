@@ -99,6 +99,7 @@ No synthesis, timing or layout run of the full design has been made.
 | MOVE, PROG_PARITY, REGEN_PARITY | not built yet; sched drops MOVE and REGEN_PARITY tokens, so such a command never completes |
 | Cache read and cache program | not built yet; a cache read runs as a plain read |
 | XOR context release and the member count | not built yet; contexts are never freed, and ACC runs at about 6.2 GB/s, below use case 2 |
+| RESET of a target in NV-DDR3 | the target returns to SDR while its channel stays in NV-DDR3, so the channel's 70h polls fail; top-level test ddr_lun_timeout_reset fails |
 | Reads starve behind a stream of writes to new blocks on one LUN | `tb_sched` n1_read_behind_write_stream, random_reads_writes and random_reads_writes_2 fail |
 | SUSP_MIN_TIME is counted in 256-cycle units | `tb_sched` random_suspend fails: a suspend can come up to about 500 cycles early |
 | Top-level reference model | predicts exactly only error-free and erased codewords; a codeword with raw errors may pass or fail |
