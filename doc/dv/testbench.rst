@@ -294,10 +294,13 @@ and the whole list takes far longer than the ten minutes that CI aims at.
 Most of the time is spent in the design's own logic.
 
 Since read DQ training was added to bring-up, every test of the list except
-``apb_regs``, ``global_reset`` and ``sdr_program_read`` runs in NV-DDR3. All
-fourteen were run one by one with the ``make`` build (``-CFLAGS -O1``) and
-passed, ``masks_all_luns`` in 144,323 cycles. That build predates a change
-that only moves two wire declarations in ``mnf_seq``. ``global_reset`` stays in SDR
+``apb_regs``, ``global_reset`` and ``sdr_program_read`` runs in NV-DDR3. Every
+test of the list was run one by one with the ``make`` build (``-CFLAGS -O1``)
+and passed except ``ddr_lun_timeout_reset``, which is a known failure, and
+``masks_all_luns`` took 144,323 cycles. ``ddr_one_lun``, ``ddr_two_luns``,
+``ddr_read_bus_time``, ``masks_all_luns`` and both timeout tests were run on
+the final design. The others were run on a build that differs from it only
+in the order of two wire declarations and in formatting. ``global_reset`` stays in SDR
 because its doorbell in the first cycle after reset reaches dies that are
 still in NV-DDR3 mode while the block is back in SDR, and a die must be reset
 before the block can talk to it again.
