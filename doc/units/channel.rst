@@ -27,6 +27,7 @@ Module                Job
 ``mnf_seq_opq``       two-entry operation queue of one LUN (16 instances)
 ``mnf_seq_lun``       one LUN context (16 instances)
 ``mnf_seq_phase``     phase arbiter and item generator
+``mnf_seq_train``     read DQ training windows and the delay taps
 ``mnf_seq_land``      matches read bytes to their destination, ``nwr`` and
                       ``cwl``
 ``mnf_if``            bus engine, chip select, timing, program data queue
@@ -71,6 +72,7 @@ features             EFh, EEh, D5h or D4h, the LUN address for D5h and D4h,
 raw read             a byte count of ID, feature or parameter page bytes
 suspend, resume      the opcode from ``SUSPEND_OPCODE`` or ``RESUME_OPCODE``
                      and three row cycles
+training             62h, the LUN address, 00h (no inversion), 55h, AAh
 mode                 no bus cycle, the engine changes its timing set
 ==================== ==========================================================
 
@@ -114,6 +116,7 @@ READ            read command at the column of the first selected codeword,
                 (a hole in the mask, or a unit that came late) follows a
                 change column and tCCS. ``DONE`` goes out when the last
                 selected codeword has been read out of the page register
+                (see below for the first output on a two-LUN target)
 PROGRAM         program phase, tWB, then ``LTIM_TPROG`` and polls until RDY
                 and ARDY. A plane with ``LAST`` clear ends in 11h and is
                 polled right after tWB until RDY, then the context waits for
@@ -139,12 +142,24 @@ MODE_SW         EFh with ``MODE_FEAT_ADDR`` and ``MODE_FEAT_DATA`` to targets
                 0 to 7 in turn, tWB and ``LTIM_TITC`` after the last one,
                 then the channel changes to the NV-DDR3 set and raises
                 ``ch_ddr``
+TRAIN           for each tap from 0 to 15, a training phase, tWHR and eight
+                bytes into the part's data, then ``DONE`` with the trained
+                taps in bits 31:0 and the bits with a window in bits 39:32 of
+                the part's data
 =============== ===============================================================
 
 For example, a READ of codewords 0, 2 and 3 of row 0x01234 on target 5, LUN 1
 sends 00h, 00h, 00h, 34h, 12h, 10h, 30h. After the poll it sends 00h and reads
 codeword 0, then 06h, 00h, 24h, 34h, 12h, 10h, E0h and, after tCCS, reads
 codewords 2 and 3 in one burst.
+
+A plain 00h returns data from whichever LUN of the target the die selected
+last, which is the one its last 78h or 06h-E0h named. If the other LUN of the
+target was granted any phase between a read's poll and its first output
+command, the context sends 06h-E0h with its own row instead of 00h and waits
+the larger of tWHR, tRR and tCCS. Without this the two LUNs of a target
+reading at once could each take the other's page, and the second output ran
+past the end of the page.
 
 Suspend and resume
 ------------------
@@ -163,6 +178,33 @@ finished, and a RESUME of a LUN that is not suspended, are answered with
 ``FAIL`` and no bus activity. We send the row cycles after both opcodes
 because the interface specification names only the opcodes, and the row
 selects the LUN on a target with two.
+
+Read DQ training
+----------------
+
+A sampling tap outside a DQ bit's window returns that bit wrong in NV-DDR3
+mode, and status bytes are read through the same taps. With the reset value
+of ``CH_DLY_TAP`` most bits of the die models sit outside their window, so
+every status poll after the mode switch reads garbage and no LUN operation
+ever sees RDY. Firmware therefore runs TRAIN on every channel after
+MODE_SWITCH and before any other NV-DDR3 traffic.
+
+TRAIN waits until every other context of the channel is idle, because each
+byte captured during the sweep sees the tap under test. It then owns the bus:
+the arbiter grants phases only to the training context until the sweep ends,
+and a second TRAIN on the channel waits for the first. For each tap value
+``t`` from 0 to 15 every DQ bit is driven at ``t``, the pattern 55h, AAh is
+read eight bytes long, and ``mnf_seq_train`` marks a bit as passing at ``t``
+when it is right in all eight bytes. Each bit keeps the longest run of passing
+taps, and the first such run wins a tie. After the last tap a bit with a
+window is driven at ``start + (length - 1) / 2`` of its run, which for a
+window of 7 to 9 gives 8. A bit without a window keeps its ``CH_DLY_TAP``
+value, and ``CH_TRAIN`` (``train_ok``) shows the bits that found one.
+
+The trained taps stay in force across a channel soft reset. A write that
+changes ``CH_DLY_TAP`` hands every bit back to the register, which is how
+firmware overrides training. The trained values themselves are not visible
+in ``CH_DLY_TAP``, only in the TRAIN completion's data.
 
 Status
 ------
@@ -279,9 +321,19 @@ cycles, for 308 in all, which still meets the budget. Each extra poll adds
 about 112 cycles (poll command, tWHR, status read), so ``LTIM_TR`` should be
 at least the die's tR, and the rising R/B_n of the target starts the poll as
 soon as the die is ready. A change column (06h) costs about 70 cycles on the
-bus and tCCS beside it, so we use it only for a hole in the codeword mask or a
-unit that came late. These figures are derived from the sequence and have not
-yet been measured by a make target.
+bus and tCCS beside it, so we use it only for a hole in the codeword mask, a
+unit that came late or a first output after the other LUN of the target took
+the die. These figures are derived from the sequence.
+
+``make top-one-ddr_read_bus_time:113`` measures the same thing from the die
+trace. It reads one page of one LUN five times on an otherwise idle channel
+with the NV-DDR3 reset values of the timing registers, and takes for each of
+the middle three reads the cycles from the end of the previous read's data to
+its 30h, plus the cycles from the die going ready to the end of its data, less
+the 4,608 data beats. Each read came to 291 cycles (727.5 ns), of which 54
+are before the 30h and 237 after the die is ready, against the 360-cycle
+budget. On an idle channel this includes every gap that another target could
+fill, so it is an upper bound for a loaded channel.
 
 Channel soft reset
 ==================
@@ -304,7 +356,8 @@ Not built
 * Cache program. 15h is sent, but the context waits for ARDY as for 10h, so
   consecutive cache pages do not overlap.
 * Multi-plane reads. Each plane of a read group runs as its own read.
-* Read DQ training. TRAIN is answered with ``FAIL`` and an ``INVALID`` part,
-  ``train_ok`` is zero and ``phy_dly_tap`` follows ``CH_DLY_TAP``.
 * The ``LEVEL`` field of a read is not used, so a read-offset level must be
   set by a separate LUN Set Features.
+* A RESET to a target in NV-DDR3 mode puts the target back in SDR timing
+  mode 0, but the channel stays in NV-DDR3. Nothing brings that one target
+  back, so after such a reset the channel must be reset and switched again.

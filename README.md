@@ -96,10 +96,10 @@ No synthesis, timing or layout run of the full design has been made.
 | --- | --- |
 | mnf_ms min-sum decoder | not built yet |
 | Retry ladder, soft read and rebuild in mnf_rr | not built yet; a codeword that fails its first decode ends uncorrectable |
-| MOVE, PROG_PARITY, REGEN_PARITY, TRAIN | not built yet; sched drops MOVE and REGEN_PARITY tokens, so such a command never completes |
+| MOVE, PROG_PARITY, REGEN_PARITY | not built yet; sched drops MOVE and REGEN_PARITY tokens, so such a command never completes |
 | Cache read and cache program | not built yet; a cache read runs as a plain read |
 | XOR context release and the member count | not built yet; contexts are never freed, and ACC runs at about 6.2 GB/s, below use case 2 |
-| Top-level test masks_all_luns | after the switch to NV-DDR3, programs and reads over all 128 LUNs stop completing and the cycle watchdog fires; the cause is not found yet |
+| RESET of a target in NV-DDR3 | the target returns to SDR while its channel stays in NV-DDR3, so the channel's 70h polls fail; top-level test ddr_lun_timeout_reset fails |
 | Top-level reference model | predicts exactly only error-free and erased codewords; a codeword with raw errors may pass or fail |
 | Use cases 1 to 6 | no throughput, latency or recovery run exists yet |
 | Simulation speed | the top-level testbench runs at about 4,000 cycles a second, too slow for the 2 ms use-case runs |
