@@ -141,3 +141,11 @@ model:
 
 clean:
 	rm -rf $(BUILD)
+
+# Long constrained-random run, outside CI; SEED and SCALE may be given
+random-long: $(TB_BIN)
+	@seed=$${SEED:-$$RANDOM}; scale=$${SCALE:-10}; log=$(TB_DIR)/random_mix.long.$$seed.log; \
+	echo "random_mix seed $$seed scale $$scale, log in $$log"; \
+	$(TB_BIN) +test=random_mix +seed=$$seed +scale=$$scale +max_cycles=$$((scale * 1500000)) \
+		+verilator+rand+reset+2 +verilator+seed+$$seed > $$log 2>&1; \
+	grep "^TEST random_mix\|^random_mix" $$log; grep -q "^TEST random_mix PASS" $$log
