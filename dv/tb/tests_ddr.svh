@@ -108,17 +108,17 @@
     if (confirm.size() != reads || ready.size() != reads) return;
 
     for (int k = 1; k < reads; k++) begin
-      longint before;
+      longint to_confirm;
       longint after;
       longint beats;
       longint beside;
-      before = confirm[k] - data_end[k-1];
+      to_confirm = confirm[k] - data_end[k-1];
       after = data_end[k] - ready[k];
       beats = data_bytes[k] / 4;
-      beside = before + after - beats;
+      beside = to_confirm + after - beats;
       sb.check(data_bytes[k] >= 18432, $sformatf("read %0d moved %0d bytes", k, data_bytes[k]));
       $display("BUS read %0d: %0d cycles to its 30h, %0d from ready to the end of data, %0d data beats, %0d cycles (%0.1f ns) beside the data, budget %0d",
-               k, before, after, beats, beside, 2.5 * real'(beside), BUS_BUDGET_CYCLES);
+               k, to_confirm, after, beats, beside, 2.5 * real'(beside), BUS_BUDGET_CYCLES);
       sb.check(beside <= BUS_BUDGET_CYCLES,
                $sformatf("read %0d takes %0d bus cycles beside its data, budget %0d", k, beside,
                          BUS_BUDGET_CYCLES));

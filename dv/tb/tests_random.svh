@@ -19,6 +19,7 @@
   int random_ring_posts[4];
   bit random_lun_seen[128];
   bit random_mask_seen[16];
+  int random_die_groups[3];
 
   function automatic int random_block_key(int lun, int block);
     return (lun << 12) | block;
@@ -215,6 +216,7 @@
     int steps;
     int window;
     random_stress();
+    sb.keep_trace = 1;
     bring_up();
     for (int lun = 0; lun < 128; lun++) begin
       int ch;
@@ -251,7 +253,18 @@
       if ($urandom % 4 == 0) fw.wait_cycles($urandom % 300);
     end
     fw.wait_idle(max_cycles);
+    sb.check_trace();
+    foreach (sb.kept_trace[i]) begin
+      case (sb.kept_trace[i].kind)
+        mnf_nand_pkg::TR_READ_MP: random_die_groups[0]++;
+        mnf_nand_pkg::TR_PROGRAM_MP: random_die_groups[1]++;
+        mnf_nand_pkg::TR_ERASE_MP: random_die_groups[2]++;
+        default: ;
+      endcase
+    end
 
+    $display("random_mix: die saw %0d queued plane reads, %0d queued plane programs, %0d queued plane erases",
+             random_die_groups[0], random_die_groups[1], random_die_groups[2]);
     $display("random_mix: %0d reads (%0d behind a program in its ring), %0d programs, %0d erases, %0d plane groups, rings %0d %0d %0d %0d",
              random_reads, random_same_ring_reads, random_programs, random_erases, random_group_posts,
              random_ring_posts[0], random_ring_posts[1], random_ring_posts[2], random_ring_posts[3]);
@@ -260,6 +273,8 @@
     for (int lun = 0; lun < 128; lun++) sb.check(random_lun_seen[lun], $sformatf("LUN %0d saw no command", lun));
     sb.check(random_group_posts > 0 && random_erases > 0 && random_same_ring_reads > 0,
              "a command kind of the mix was never posted");
+    sb.check(random_die_groups[0] > 0 && random_die_groups[1] > 0,
+             "no multi-plane read or program reached the dies");
   endtask
 
   // Read latency behind a stream of programs on one LUN.
@@ -453,6 +468,10 @@
     fw.wait_idle(400_000);
     fw.read_reg(R_CH0 + 16'(16 * reset_ch), value);
     sb.check(value[1], "reset channel not in NV-DDR3 after the second mode switch");
+    fw.submit(fw.new_cmd(OP_TRAIN, reset_ch, 0, 0, 0, 4'h0));
+    fw.wait_idle(400_000);
+    fw.read_reg(R_CH0 + 16'(16 * reset_ch + 12), value);
+    sb.check(value[7:0] == 8'hff, $sformatf("reset channel trained bits %02h", value[7:0]));
     foreach (programs[i])
       if (programs[i].got_status == ST_OK)
         fw.post(make_read(programs[i].ch, programs[i].tgt, programs[i].lunsel, programs[i].row,
