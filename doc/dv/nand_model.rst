@@ -49,6 +49,15 @@ power cycle: the dies keep their state, their open command sequences and
 their pages. ``rst_n`` defaults to 1, so an unconnected port means the dies
 see the controller's outputs after the power-up cycles.
 
+The channel class is called once a cycle with the four beats. A beat goes
+to the selected target only when a pin changed or a data run is open, and
+at the end of the cycle a target is advanced only when one of its LUN
+events (array end, suspend end, R/B_n release) or its mode switch is due.
+Each target keeps the time of its earliest event for this. Any call into
+the target resets that time to zero, because a command can start a new
+event, so the target is advanced in the same cycle and no check is skipped.
+An idle channel therefore costs a few comparisons a cycle.
+
 PHY model
 =========
 

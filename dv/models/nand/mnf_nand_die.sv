@@ -569,6 +569,19 @@ package mnf_nand_die_pkg;
       foreach (luns[l]) luns[l].update(t);
     endfunction
 
+    // Earliest mode or LUN event, or -1. The channel clears it to 0 whenever
+    // it calls into the target, because a command can schedule a new event.
+    longint       wake_at = 0;
+
+    function void plan_wake();
+      wake_at = mode_at;
+      foreach (luns[l]) begin
+        longint e;
+        e = luns[l].next_event();
+        if (e >= 0 && (wake_at < 0 || e < wake_at)) wake_at = e;
+      end
+    endfunction
+
     function bit ready();
       return luns[0].rdy && luns[1].rdy;
     endfunction
@@ -1629,7 +1642,10 @@ package mnf_nand_die_pkg;
 
         // Idle pins in reset end open bursts without checks
         if (p.quiet) begin
-          if (!prev.quiet) for (int i = 0; i < NTGT; i++) tgts[i].abort_bus(t);
+          if (!prev.quiet) for (int i = 0; i < NTGT; i++) begin
+            tgts[i].abort_bus(t);
+            tgts[i].wake_at = 0;
+          end
           prev = p;
           continue;
         end
@@ -1641,6 +1657,7 @@ package mnf_nand_die_pkg;
             bit [7:0] last_byte;
             tgts[i].update(t);
             tgts[i].ce_rise(t, p, last_valid, last_byte);
+            tgts[i].wake_at = 0;
             t_ce_rise[i] = t;
             if (last_valid && lanes < 4) begin
               cap_valid[lanes] = 1;
@@ -1655,6 +1672,7 @@ package mnf_nand_die_pkg;
             tgts[i].now = t;
             tgts[i].chk(T_CH, last_other, t);
             tgts[i].ce_fall(t);
+            tgts[i].wake_at = 0;
           end
           if ($countones(~p.ce_n) > 1) begin
             if (!multi_reported) report("ce_multi", t / 4, channel, -1, -1, $sformatf("CE_n %b", p.ce_n));
@@ -1671,6 +1689,7 @@ package mnf_nand_die_pkg;
           if (p != prev || tgts[sel].needs_beat()) begin
             tgts[sel].update(t);
             tgts[sel].beat(t, p, prev, valid, value);
+            tgts[sel].wake_at = 0;
           end
         end else if (!p.ddr && !prev.re_n && p.re_n) begin
           report("re_no_target", t / 4, channel, -1, -1, "RE_n strobe with no CE_n low");
@@ -1684,8 +1703,12 @@ package mnf_nand_die_pkg;
         prev = p;
       end
 
+      // Idle targets with nothing due are skipped
       for (int i = 0; i < NTGT; i++) begin
-        tgts[i].update(cyc * 4 + 3);
+        if (tgts[i].wake_at >= 0 && tgts[i].wake_at <= cyc * 4 + 3) begin
+          tgts[i].update(cyc * 4 + 3);
+          tgts[i].plan_wake();
+        end
         rb_n[i] = tgts[i].ready();
       end
       if (print_q.size() > 0) trace_print();
