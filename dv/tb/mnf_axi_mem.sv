@@ -62,6 +62,8 @@ module mnf_axi_mem
   burst_t r_bursts[$];
   int writes_out[32];
   int reads_out[32];
+  int writes_total;
+  int reads_total;
   int w_beat;
   bit [1:0] w_resp;
   int protocol_errors;
@@ -85,21 +87,6 @@ module mnf_axi_mem
     return (hi <= lo) ? lo : lo + int'($urandom % (hi - lo + 1));
   endfunction
 
-  function automatic int total(int count[32]);
-    int n;
-    n = 0;
-    for (int i = 0; i < 32; i++) n += count[i];
-    return n;
-  endfunction
-
-  // Responses of one ID stay in order, and the beats of one read ID never interleave
-  function automatic bit first_of_id(int id, int index, bit read);
-    for (int i = 0; i < index; i++) begin
-      if (read && r_bursts[i].id == id) return 0;
-      if (!read && b_queue[i].id == id) return 0;
-    end
-    return 1;
-  endfunction
 
   task automatic protocol_error(string message);
     protocol_errors++;
@@ -142,6 +129,8 @@ module mnf_axi_mem
         writes_out[i] = 0;
         reads_out[i] = 0;
       end
+      writes_total = 0;
+      reads_total = 0;
       w_beat = 0;
       w_resp = 2'b00;
       cycle <= cycle + 1;
@@ -153,6 +142,7 @@ module mnf_axi_mem
         burst_t burst;
         check_burst("write", awid, awaddr, awlen, awsize, awburst);
         writes_out[awid]++;
+        writes_total++;
         if (writes_out[awid] > max_per_id) max_per_id = writes_out[awid];
         burst.id = int'(awid);
         burst.address = awaddr;
@@ -209,14 +199,19 @@ module mnf_axi_mem
       // Write response, any ready one in random order
       if (bvalid && bready) begin
         writes_out[bid]--;
+        writes_total--;
         bvalid <= 1'b0;
       end
       if (!bvalid || bready) begin
         int pick;
         int candidates[$];
+        bit [31:0] id_seen;
         candidates.delete();
-        for (int i = 0; i < b_queue.size(); i++)
-          if (b_queue[i].ready_cycle <= cycle && first_of_id(b_queue[i].id, i, 0)) candidates.push_back(i);
+        id_seen = '0;
+        for (int i = 0; i < b_queue.size(); i++) begin
+          if (!id_seen[b_queue[i].id] && b_queue[i].ready_cycle <= cycle) candidates.push_back(i);
+          id_seen[b_queue[i].id] = 1'b1;
+        end
         if (candidates.size() != 0 && chance(axi_config::b_valid_pct)) begin
           pick = candidates[$urandom%candidates.size()];
           bvalid <= 1'b1;
@@ -231,6 +226,7 @@ module mnf_axi_mem
         burst_t burst;
         check_burst("read", arid, araddr, arlen, arsize, arburst);
         reads_out[arid]++;
+        reads_total++;
         if (reads_out[arid] > max_per_id) max_per_id = reads_out[arid];
         burst.id = int'(arid);
         burst.address = araddr;
@@ -246,13 +242,20 @@ module mnf_axi_mem
       if (rvalid && rready) begin
         rvalid <= 1'b0;
         r_beats++;
-        if (rlast) reads_out[rid]--;
+        if (rlast) begin
+          reads_out[rid]--;
+          reads_total--;
+        end
       end
       if (!rvalid || rready) begin
         int candidates[$];
+        bit [31:0] id_seen;
         candidates.delete();
-        for (int i = 0; i < r_bursts.size(); i++)
-          if (r_bursts[i].ready_cycle <= cycle && first_of_id(r_bursts[i].id, i, 1)) candidates.push_back(i);
+        id_seen = '0;
+        for (int i = 0; i < r_bursts.size(); i++) begin
+          if (!id_seen[r_bursts[i].id] && r_bursts[i].ready_cycle <= cycle) candidates.push_back(i);
+          id_seen[r_bursts[i].id] = 1'b1;
+        end
         if (candidates.size() != 0 && chance(axi_config::r_valid_pct)) begin
           int pick;
           longint unsigned address;
@@ -274,8 +277,8 @@ module mnf_axi_mem
         end
       end
 
-      if (total(reads_out) > max_reads_out) max_reads_out = total(reads_out);
-      if (total(writes_out) > max_writes_out) max_writes_out = total(writes_out);
+      if (reads_total > max_reads_out) max_reads_out = reads_total;
+      if (writes_total > max_writes_out) max_writes_out = writes_total;
       if (max_reads_out > 32 || max_writes_out > 32)
         protocol_error($sformatf("%0d reads and %0d writes outstanding", max_reads_out, max_writes_out));
       if ((awvalid && !awready) || (wvalid && !wready) || (arvalid && !arready)) stall_cycles++;
