@@ -19,7 +19,7 @@ VERILATOR_TB_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal \
 	-CFLAGS "-O1" -LDFLAGS "-lz"
 
 .PHONY: all lint test test-tables test-regs test-models test-units test-top elab \
-	coverage formal mutants model synth pnr clean
+	coverage formal mutants model synth pnr clean uc1 uc2 uc3 uc4 uc5 uc6
 
 all: lint test elab
 
@@ -88,6 +88,29 @@ top-one-%:
 	else \
 		echo "FAIL $$name seed $$seed" | tee $$log.res; tail -20 $$log; \
 	fi
+
+# Use-case runs, outside CI. Each prints its figure against the target and
+# fails on a miss.
+uc1: $(TB_BIN)
+	@log=$(TB_DIR)/uc1.log; \
+	$(TB_BIN) +test=uc1 +seed=201 +verilator+rand+reset+2 +verilator+seed+201 > $$log 2>&1; \
+	rc=$$?; grep -E "^(UC1|BF[01]|TEST uc1)" $$log; \
+	[ $$rc -eq 0 ] && grep -q "^TEST uc1 PASS" $$log && grep -q "^UC1 user throughput.*: PASS$$" $$log
+
+uc2:
+	@echo "uc2: cannot run, the XOR context release is not built, so stripe parity contexts are never freed"; exit 1
+
+uc3:
+	@echo "uc3: cannot run, its write figure is relative to use case 2, which cannot run"; exit 1
+
+uc4:
+	@echo "uc4: cannot run, the min-sum decoder, the retry ladder and the soft read are not built"; exit 1
+
+uc5:
+	@echo "uc5: cannot run, the MOVE command is not built"; exit 1
+
+uc6:
+	@echo "uc6: cannot run, read DQ training (TRAIN) is not built"; exit 1
 
 test-top: $(TB_BIN)
 	@rm -f $(TB_DIR)/*.res

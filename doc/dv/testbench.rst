@@ -191,6 +191,35 @@ read_preload``. A test prints ``TEST <name> PASS`` and exits with status zero,
 or prints ``TEST <name> FAIL`` and exits non-zero. The cycle watchdog,
 ``+max_cycles``, fails the test when it fires.
 
+Use-case runs
+-------------
+
+``make uc1`` runs test ``uc1``, use case 1 of the requirements. The dies get
+tR 20,000 cycles (50 us) and RBER 1e-3, the AXI model a read and write
+latency drawn from 40 to 2,000 cycles, and submission ring 0 and the
+completion ring 512 entries. Each LUN holds eight preloaded pages at random
+rows. After bring-up and the switch to NV-DDR3 the test keeps three 16 KiB
+single-plane reads queued on every LUN, posting each new one on a random LUN
+below that depth, for 800,000 cycles (2 ms). Every completion goes through
+the scoreboard as in any other test.
+
+The user throughput counts 4,096 bytes for every codeword that passed in a
+read completed within the last 600,000 cycles (1.5 ms). The run prints it
+with ``PASS`` or ``MISS`` against 10.2 GB/s, and ``make uc1`` fails on a miss
+or on any scoreboard error. It also prints, per BF decoder, the number of
+jobs and the cycles with a job accepted on ``dj`` and its result not yet
+taken on ``dr``, per codeword. That figure includes time a result waits for
+rr, so it is an upper bound on the decoder's own cycles. Note that the
+requirements' limit of 288 cycles is stated at RBER 2e-3, so uc1 prints the
+figure without judging it.
+
+``uc1_short`` is the same test over one eighth of the time, and runs in
+``make test-top``. Its throughput figure is printed but not judged, because
+most of its window falls in the ramp-up of the first tR.
+
+``make uc2`` to ``make uc6`` print one line naming what is missing and exit
+non-zero, because the design cannot run those use cases yet.
+
 Test plan
 =========
 

@@ -234,6 +234,44 @@ module tb_top;
     end
   end
 
+  // Decoder occupancy: cycles with a job accepted and its result not yet taken
+  longint unsigned bf_busy[2];
+  longint unsigned bf_jobs[2];
+  int bf_open[2];
+
+  initial begin
+    for (int d = 0; d < 2; d++) begin
+      bf_busy[d] = 0;
+      bf_jobs[d] = 0;
+      bf_open[d] = 0;
+    end
+  end
+
+  always @(posedge clk) begin
+    bit [1:0] job_fire;
+    bit [1:0] result_fire;
+    job_fire = {u_dut.dj1_valid && u_dut.dj1_ready, u_dut.dj0_valid && u_dut.dj0_ready};
+    result_fire = {u_dut.dr1_valid && u_dut.dr1_ready, u_dut.dr0_valid && u_dut.dr0_ready};
+    for (int d = 0; d < 2; d++) begin
+      if (!rst_n) begin
+        bf_open[d] = 0;
+      end else begin
+        if (bf_open[d] != 0) bf_busy[d]++;
+        if (job_fire[d]) begin
+          bf_open[d]++;
+          bf_jobs[d]++;
+        end
+        if (result_fire[d] && bf_open[d] != 0) bf_open[d]--;
+      end
+    end
+  end
+
+  function automatic void report_bf_cycles();
+    for (int d = 0; d < 2; d++)
+      $display("BF%0d %0d codewords, %.1f busy cycles per codeword", d, bf_jobs[d],
+               bf_jobs[d] == 0 ? 0.0 : real'(bf_busy[d]) / real'(bf_jobs[d]));
+  endfunction
+
   // Reset with idle APB inputs
   task automatic drive_reset(int cycles);
     @(negedge clk);
