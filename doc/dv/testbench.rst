@@ -220,10 +220,10 @@ most of its window falls in the ramp-up of the first tR.
 ``make uc2`` to ``make uc6`` print one line naming what is missing and exit
 non-zero, because the design cannot run those use cases yet.
 
-At present ``uc1_short`` stops on a die check within the first 50,000 cycles
-for seeds 205, 206 and 207 (``column`` or ``busy_lun``), in SDR as well as in
-NV-DDR3, and is on the known-failures list. No throughput figure has been
-measured yet.
+At present ``uc1_short`` stops on a die check (``column`` or ``busy_lun``)
+in NV-DDR3 within the first 50,000 cycles for seeds 205, 206 and 207, and in
+SDR (``+ddr=0``) at cycle 298,600 for seed 205. It is on the known-failures
+list, and no throughput figure has been measured yet.
 
 Test plan
 =========
