@@ -1,0 +1,285 @@
+`include "mnf_defs.vh"
+
+// Layered normalized min-sum decoder for the soft read of recovery
+//
+// A job names the soft staging copy of a codeword: three reads of 144 words
+// each. The decoder loads them, maps every bit's 3-bit read index through the
+// LLR table into an 8-bit posterior, runs up to cfg_max_iter layered
+// iterations and writes the 132 corrected information words over read 0.
+// One job is held at a time, because the decoder serves recovery only.
+module mnf_ms (
+    input wire clk,
+    input wire rst_n,
+
+    // Decode job and result
+    input  wire                 dj_valid,
+    output wire                 dj_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [`MNF_DJ_W-1:0] dj_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire                 dr_valid,
+    input  wire                 dr_ready,
+    output wire [`MNF_DR_W-1:0] dr_data,
+
+    // Buffer port
+    output wire                    req_valid,
+    input  wire                    req_ready,
+    output wire                    req_we,
+    output wire [`MNF_BADDR_W-1:0] req_addr,
+    output wire [ `MNF_WORD_W-1:0] req_wdata,
+    input  wire                    rsp_valid,
+    input  wire [ `MNF_WORD_W-1:0] rsp_data,
+
+    // Registers
+    input wire [ 4:0] cfg_max_iter,
+    input wire [ 3:0] cfg_norm,
+    input wire [23:0] cfg_llr
+);
+
+  localparam LANES = `MNF_CIRC;
+  localparam COLS = `MNF_BASE_COLS;
+  localparam WORD_W = LANES * 8;
+  localparam READS = 3 * COLS;
+  localparam [4:0] ITER_LIMIT = 5'd20;
+
+  localparam [1:0] ST_IDLE = 2'd0;
+  localparam [1:0] ST_LOAD = 2'd1;
+  localparam [1:0] ST_DECODE = 2'd2;
+  localparam [1:0] ST_WB = 2'd3;
+
+  reg [1:0] state_reg;
+  reg [`MNF_BADDR_W-1:0] base_reg;
+  reg crc_reg;
+  reg [3:0] id_reg;
+  reg [4:0] max_iter_reg;
+  reg [3:0] norm_reg;
+  reg [23:0] llr_reg;
+
+  // Load engine
+  reg [8:0] request_count_reg;
+  reg [7:0] request_column_reg;
+  reg [1:0] request_plane_reg;
+  reg [1:0] response_plane_reg;
+  reg [7:0] response_column_reg;
+  reg [LANES-1:0] read0_reg;
+  reg [LANES-1:0] read1_reg;
+  reg map_valid_reg;
+  reg [7:0] map_column_reg;
+  reg [3*LANES-1:0] map_index_reg;
+  reg load_done_reg;
+
+  wire dec_busy;
+  wire dec_done;
+  wire [4:0] dec_iter;
+  wire wb_idle;
+
+  wire job_fire = dj_valid && dj_ready;
+  wire loading = (state_reg == ST_LOAD);
+  wire load_request = loading && (request_count_reg != READS);
+  wire load_fire = load_request && req_ready;
+
+  assign dj_ready = (state_reg == ST_IDLE) && wb_idle && rst_n;
+
+  // Job control
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg <= ST_IDLE;
+    end else begin
+      case (state_reg)
+        ST_IDLE:   if (job_fire) state_reg <= ST_LOAD;
+        ST_LOAD:   if (load_done_reg) state_reg <= ST_DECODE;
+        ST_DECODE: if (dec_done) state_reg <= ST_WB;
+        default:   if (wb_idle) state_reg <= ST_IDLE;
+      endcase
+    end
+  end
+
+  // Registers are sampled with the job, and iterations past 20 are not run
+  always @(posedge clk) begin
+    if (job_fire) begin
+      base_reg     <= dj_data[`MNF_DJ_ADDR];
+      crc_reg      <= dj_data[`MNF_DJ_CRC];
+      id_reg       <= dj_data[`MNF_DJ_ID];
+      max_iter_reg <= (cfg_max_iter > ITER_LIMIT) ? ITER_LIMIT : cfg_max_iter;
+      norm_reg     <= cfg_norm;
+      llr_reg      <= cfg_llr;
+    end
+  end
+
+  // Load requests, column by column, reads 0 to 2
+  wire [`MNF_BADDR_W-1:0] plane_offset = (request_plane_reg == 2'd0) ? 14'd0 :
+      (request_plane_reg == 2'd1) ? 14'd144 : 14'd288;
+
+  always @(posedge clk) begin
+    if (!rst_n || job_fire) begin
+      request_count_reg  <= 9'd0;
+      request_column_reg <= 8'd0;
+      request_plane_reg  <= 2'd0;
+    end else if (load_fire) begin
+      request_count_reg <= request_count_reg + 9'd1;
+      if (request_plane_reg == 2'd2) begin
+        request_plane_reg  <= 2'd0;
+        request_column_reg <= request_column_reg + 8'd1;
+      end else begin
+        request_plane_reg <= request_plane_reg + 2'd1;
+      end
+    end
+  end
+
+  // Load responses
+  wire response = loading && rsp_valid;
+  wire column_complete = response && (response_plane_reg == 2'd2);
+
+  always @(posedge clk) begin
+    if (!rst_n || job_fire) begin
+      response_plane_reg  <= 2'd0;
+      response_column_reg <= 8'd0;
+      map_valid_reg       <= 1'b0;
+      load_done_reg       <= 1'b0;
+    end else begin
+      map_valid_reg <= column_complete;
+      load_done_reg <= map_valid_reg && (map_column_reg == COLS - 1);
+      if (response) begin
+        if (response_plane_reg == 2'd2) begin
+          response_plane_reg  <= 2'd0;
+          response_column_reg <= response_column_reg + 8'd1;
+        end else begin
+          response_plane_reg <= response_plane_reg + 2'd1;
+        end
+      end
+    end
+  end
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_index
+      always @(posedge clk) begin
+        if (response && response_plane_reg == 2'd0) read0_reg[lane] <= rsp_data[lane];
+        if (response && response_plane_reg == 2'd1) read1_reg[lane] <= rsp_data[lane];
+        if (column_complete) map_index_reg[3*lane+:3] <= {rsp_data[lane], read1_reg[lane], read0_reg[lane]};
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (column_complete) map_column_reg <= response_column_reg;
+  end
+
+  // LLR mapping, entry [2] sign and [1:0] magnitude m, posterior +-(4m + 2)
+  wire [WORD_W-1:0] map_posterior;
+  wire [LANES-1:0] map_sign;
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_map
+      wire [2:0] index = map_index_reg[3*lane+:3];
+      wire [2:0] entry = llr_reg[3*index+:3];
+      wire [7:0] magnitude = {4'd0, entry[1:0], 2'b10};
+
+      assign map_sign[lane] = entry[2];
+      assign map_posterior[lane*8+:8] = entry[2] ? -magnitude : magnitude;
+    end
+  endgenerate
+
+  // Posterior memory
+  wire dec_p_re;
+  wire [7:0] dec_p_raddr;
+  wire dec_p_we;
+  wire [7:0] dec_p_waddr;
+  wire [WORD_W-1:0] dec_p_wdata;
+  wire wb_re;
+  wire [7:0] wb_addr;
+  wire [WORD_W-1:0] p_rdata;
+  wire [LANES-1:0] hd_rdata;
+  wire [LANES-1:0] p_sign;
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_sign
+      assign p_sign[lane] = p_rdata[lane*8+7];
+    end
+  endgenerate
+
+  mnf_ram_1r1w #(
+      .DEPTH (COLS),
+      .WIDTH (WORD_W),
+      .ADDR_W(8)
+  ) u_p_ram (
+      .clk  (clk),
+      .re   (dec_p_re || wb_re),
+      .raddr(wb_re ? wb_addr : dec_p_raddr),
+      .rdata(p_rdata),
+      .we   (map_valid_reg || dec_p_we),
+      .waddr(map_valid_reg ? map_column_reg : dec_p_waddr),
+      .wdata(map_valid_reg ? map_posterior : dec_p_wdata)
+  );
+
+  // Channel decisions for the corrected-bit count
+  mnf_ram_sp #(
+      .DEPTH (COLS),
+      .WIDTH (LANES),
+      .MACRO (0),
+      .ADDR_W(8)
+  ) u_hd_ram (
+      .clk  (clk),
+      .en   (map_valid_reg || wb_re),
+      .we   (map_valid_reg),
+      .addr (map_valid_reg ? map_column_reg : wb_addr),
+      .wdata(map_sign),
+      .rdata(hd_rdata)
+  );
+
+  // Iterations
+  mnf_ms_dec u_dec (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start         (load_done_reg),
+      .start_max_iter(max_iter_reg),
+      .start_norm    (norm_reg),
+      .busy          (dec_busy),
+      .done          (dec_done),
+      .done_iter     (dec_iter),
+      .p_re          (dec_p_re),
+      .p_raddr       (dec_p_raddr),
+      .p_rdata       (p_rdata),
+      .p_we          (dec_p_we),
+      .p_waddr       (dec_p_waddr),
+      .p_wdata       (dec_p_wdata)
+  );
+
+  // Write-back
+  wire wb_req_valid;
+  wire [`MNF_BADDR_W-1:0] wb_req_addr;
+  wire [`MNF_WORD_W-1:0] wb_req_wdata;
+
+  mnf_ms_wb u_wb (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (dec_done),
+      .start_addr  (base_reg),
+      .start_crc   (crc_reg),
+      .start_id    (id_reg),
+      .start_iter  (dec_iter),
+      .idle        (wb_idle),
+      .mem_re      (wb_re),
+      .mem_addr    (wb_addr),
+      .p_sign      (p_sign),
+      .hd_rdata    (hd_rdata),
+      .wr_req_valid(wb_req_valid),
+      .wr_req_ready(req_ready),
+      .wr_req_addr (wb_req_addr),
+      .wr_req_wdata(wb_req_wdata),
+      .dr_valid    (dr_valid),
+      .dr_ready    (dr_ready),
+      .dr_data     (dr_data)
+  );
+
+  // Buffer port, reads while loading and writes while writing back
+  assign req_valid = load_request || wb_req_valid;
+  assign req_we = wb_req_valid;
+  assign req_addr = wb_req_valid ? wb_req_addr : base_reg + {6'd0, request_column_reg} + plane_offset;
+  assign req_wdata = wb_req_wdata;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused = dec_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

@@ -1,0 +1,662 @@
+`include "mnf_defs.vh"
+
+// Layered min-sum iterations of the soft decoder
+//
+// A read engine walks the twelve layers one entry per cycle, forms the
+// variable-to-check messages Q = P - R_old and keeps the two smallest
+// magnitudes per lane. A write engine then adds the new check messages back
+// into the posteriors of that layer while the read engine moves on. A column
+// is never read while an earlier layer still owes it a write, so the result is
+// that of plain sequential layered decoding.
+module mnf_ms_dec (
+    input wire clk,
+    input wire rst_n,
+
+    // Control
+    input  wire       start,
+    input  wire [4:0] start_max_iter,
+    input  wire [3:0] start_norm,
+    output wire       busy,
+    output wire       done,
+    output wire [4:0] done_iter,
+
+    // Posterior memory
+    output wire                      p_re,
+    output wire [               7:0] p_raddr,
+    input  wire [`MNF_CIRC*8-1:0] p_rdata,
+    output wire                      p_we,
+    output wire [               7:0] p_waddr,
+    output wire [`MNF_CIRC*8-1:0] p_wdata
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mnf_ldpc_tables.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam LANES = `MNF_CIRC;
+  localparam P_W = 8;
+  localparam MAG_W = 5;
+  localparam POS_W = 6;
+  localparam LAYERS = `MNF_BASE_ROWS;
+  localparam COLS = `MNF_BASE_COLS;
+  localparam ENTRIES = 47;
+  localparam TOTAL = LAYERS * ENTRIES;
+  localparam ENTRY_W = 10;
+  localparam WORD_W = LANES * P_W;
+  localparam Q_W = WORD_W + LANES;
+  localparam STATE_W = LANES * (2 * MAG_W + POS_W + 1);
+  localparam N1_LO = 0;
+  localparam N2_LO = LANES * MAG_W;
+  localparam IDX_LO = 2 * LANES * MAG_W;
+  localparam PROD_LO = 2 * LANES * MAG_W + LANES * POS_W;
+  localparam [MAG_W-1:0] MAG_MAX = 5'd31;
+  localparam [POS_W-1:0] LAST_POS = ENTRIES - 1;
+  localparam [P_W:0] P_MAX = 9'sd127;
+  localparam [P_W:0] P_MIN = -9'sd127;
+
+  localparam [1:0] ST_IDLE = 2'd0;
+  localparam [1:0] ST_RUN = 2'd1;
+  localparam [1:0] ST_DRAIN = 2'd2;
+  localparam [1:0] ST_DONE = 2'd3;
+
+  // Entry table, layer by layer, columns ascending: {column, shift}
+  function [TOTAL*16-1:0] entry_table;
+    input integer unused;
+    integer row, column, entry, count;
+    reg [12:0] item;
+    begin
+      entry_table = 0;
+      count = 0;
+      for (row = 0; row < LAYERS; row = row + 1) begin
+        for (column = 0; column < COLS; column = column + 1) begin
+          for (entry = 0; entry < 4; entry = entry + 1) begin
+            item = LDPC_COL[column*52+entry*13+:13];
+            if (item[12] && {28'd0, item[11:8]} == row) begin
+              entry_table[count*16+:16] = {column[7:0], item[7:0]};
+              count = count + 1;
+            end
+          end
+        end
+      end
+    end
+  endfunction
+
+  // Layers of each column
+  function [COLS*LAYERS-1:0] row_table;
+    input integer unused;
+    integer column, entry;
+    reg [4:0] item;
+    begin
+      row_table = {COLS * LAYERS{1'b0}};
+      for (column = 0; column < COLS; column = column + 1) begin
+        for (entry = 0; entry < 4; entry = entry + 1) begin
+          item = LDPC_COL[column*52+entry*13+8+:5];
+          if (item[4]) row_table[column*LAYERS+{28'd0, item[3:0]}] = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  localparam [TOTAL*16-1:0] ENTRY_TABLE = entry_table(0);
+  localparam [COLS*LAYERS-1:0] ROW_TABLE = row_table(0);
+
+  reg [1:0] state_reg;
+  reg [4:0] max_iter_reg;
+  reg [3:0] norm_reg;
+  reg [4:0] iter_reg;
+
+  // Issue pointer of the read engine
+  reg [ENTRY_W-1:0] rd_entry_reg;
+  reg [3:0] rd_layer_reg;
+  reg [1:0] rd_slot_reg;
+  reg [POS_W-1:0] rd_pos_reg;
+  reg [4:0] rd_iter_reg;
+  reg [7:0] rd_column_reg;
+  reg [7:0] rd_shift_reg;
+
+  // Columns read and not yet written back
+  reg [COLS-1:0] pending_reg;
+  reg [LAYERS-1:0] layer_ok_reg;
+  reg [4:0] cont_reg;
+
+  // Read pipeline
+  reg r1_valid_reg, r2_valid_reg, r3_valid_reg;
+  reg r1_first_reg, r2_first_reg;
+  reg r1_last_reg, r2_last_reg, r3_last_reg;
+  reg [POS_W-1:0] r1_pos_reg, r2_pos_reg, r3_pos_reg;
+  reg [3:0] r1_layer_reg, r2_layer_reg, r3_layer_reg;
+  reg [1:0] r1_slot_reg, r2_slot_reg, r3_slot_reg;
+  reg [ENTRY_W-1:0] r1_entry_reg, r2_entry_reg, r3_entry_reg;
+  reg [7:0] r1_shift_reg;
+  reg [WORD_W-1:0] r2_p_reg;
+  reg [LANES-1:0] r2_sign_reg;
+  reg [WORD_W-1:0] r3_q_reg;
+  reg [LANES-1:0] r3_psign_reg;
+
+  // Layer accumulation
+  reg [LANES*MAG_W-1:0] min1_reg, min2_reg;
+  reg [LANES*POS_W-1:0] index_reg;
+  reg [LANES-1:0] prod_reg;
+  reg [LANES-1:0] syndrome_reg;
+
+  // Finished layer, before and after normalization
+  reg done_valid_reg;
+  reg [3:0] done_layer_reg;
+  reg [1:0] done_slot_reg;
+  reg [LANES*MAG_W-1:0] done_min1_reg, done_min2_reg;
+  reg [LANES*POS_W-1:0] done_index_reg;
+  reg [LANES-1:0] done_prod_reg;
+  reg norm_valid_reg;
+  reg [3:0] norm_layer_reg;
+  reg [1:0] norm_slot_reg;
+  reg [STATE_W-1:0] norm_state_reg;
+
+  // Old layer states for R_old
+  reg [STATE_W-1:0] cur_old_reg;
+  reg [STATE_W-1:0] next_old_reg;
+  reg prefetch_reg;
+  reg [3:0] prefetch_layer_reg;
+  reg prefetch_data_reg;
+
+  // Write engine
+  reg wr_active_reg;
+  reg [3:0] wr_layer_reg;
+  reg [1:0] wr_slot_reg;
+  reg [POS_W-1:0] wr_pos_reg;
+  reg [ENTRY_W-1:0] wr_entry_reg;
+  reg [STATE_W-1:0] wr_state_reg;
+  reg w1_valid_reg, w2_valid_reg, w3_valid_reg;
+  reg w1_last_reg, w2_last_reg, w3_last_reg;
+  reg [3:0] w1_layer_reg, w2_layer_reg, w3_layer_reg;
+  reg [POS_W-1:0] w1_pos_reg;
+  reg [7:0] w1_column_reg, w2_column_reg, w3_column_reg;
+  reg [7:0] w1_shift_reg, w2_shift_reg;
+  reg [WORD_W-1:0] w2_p_reg;
+  reg [LANES-1:0] w2_old_reg;
+  reg [WORD_W-1:0] w3_p_reg;
+  reg w3_changed_reg;
+
+  reg done_reg;
+
+  wire running = (state_reg == ST_RUN);
+
+  // Issue of the read engine
+  wire rd_last = (rd_pos_reg == LAST_POS);
+  wire tail_busy = (r1_valid_reg && r1_last_reg) || (r2_valid_reg && r2_last_reg) ||
+      (r3_valid_reg && r3_last_reg) || done_valid_reg || norm_valid_reg;
+  // The last entry of layer 0 sets that layer's flag, so it waits for the stop
+  // test of the iteration before, which reads the flag as it was.
+  wire wait_stop = (rd_layer_reg == 4'd0) && (rd_iter_reg != 5'd1) &&
+      (cont_reg != rd_iter_reg - 5'd1);
+  wire rd_issue = running && !pending_reg[rd_column_reg] &&
+      !(rd_last && (tail_busy || wait_stop));
+
+  wire [ENTRY_W-1:0] rd_entry_next = (rd_entry_reg == TOTAL - 1) ? {ENTRY_W{1'b0}} :
+      rd_entry_reg + 1'b1;
+  wire [15:0] rd_lookup = ENTRY_TABLE[rd_entry_next*16+:16];
+
+  always @(posedge clk) begin
+    if (!rst_n || start) begin
+      rd_entry_reg  <= {ENTRY_W{1'b0}};
+      rd_layer_reg  <= 4'd0;
+      rd_slot_reg   <= 2'd0;
+      rd_pos_reg    <= {POS_W{1'b0}};
+      rd_iter_reg   <= 5'd1;
+      rd_column_reg <= ENTRY_TABLE[15:8];
+      rd_shift_reg  <= ENTRY_TABLE[7:0];
+    end else if (rd_issue) begin
+      rd_entry_reg  <= rd_entry_next;
+      rd_column_reg <= rd_lookup[15:8];
+      rd_shift_reg  <= rd_lookup[7:0];
+      if (rd_last) begin
+        rd_pos_reg <= {POS_W{1'b0}};
+        rd_layer_reg <= (rd_layer_reg == LAYERS - 1) ? 4'd0 : rd_layer_reg + 4'd1;
+        rd_slot_reg <= (rd_slot_reg == 2'd2) ? 2'd0 : rd_slot_reg + 2'd1;
+        if (rd_layer_reg == LAYERS - 1) rd_iter_reg <= rd_iter_reg + 5'd1;
+      end else begin
+        rd_pos_reg <= rd_pos_reg + 1'b1;
+      end
+    end
+  end
+
+  assign p_re = rd_issue;
+  assign p_raddr = rd_column_reg;
+
+  // Sign memory, sign of Q per entry from the iteration before
+  wire [LANES-1:0] sign_rdata;
+  wire [LANES-1:0] r3_qsign;
+
+  mnf_ram_1r1w #(
+      .DEPTH (TOTAL),
+      .WIDTH (LANES),
+      .ADDR_W(ENTRY_W)
+  ) u_sign_ram (
+      .clk  (clk),
+      .re   (rd_issue),
+      .raddr(rd_entry_reg),
+      .rdata(sign_rdata),
+      .we   (r3_valid_reg),
+      .waddr(r3_entry_reg),
+      .wdata(r3_qsign)
+  );
+
+  // R1, posterior rotated into check order
+  wire [WORD_W-1:0] p_rotated;
+
+  mnf_ms_rot #(
+      .LANES   (LANES),
+      .LANE_LOG(3),
+      .AMOUNT_W(8),
+      .LEFT    (0)
+  ) u_rot_read (
+      .data  (p_rdata),
+      .amount(r1_shift_reg),
+      .result(p_rotated)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n || start) begin
+      r1_valid_reg <= 1'b0;
+      r2_valid_reg <= 1'b0;
+      r3_valid_reg <= 1'b0;
+    end else begin
+      r1_valid_reg <= rd_issue;
+      r2_valid_reg <= r1_valid_reg;
+      r3_valid_reg <= r2_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    r1_first_reg <= (rd_iter_reg == 5'd1);
+    r1_last_reg  <= rd_last;
+    r1_pos_reg   <= rd_pos_reg;
+    r1_layer_reg <= rd_layer_reg;
+    r1_slot_reg  <= rd_slot_reg;
+    r1_entry_reg <= rd_entry_reg;
+    r1_shift_reg <= rd_shift_reg;
+    r2_first_reg <= r1_first_reg;
+    r2_last_reg  <= r1_last_reg;
+    r2_pos_reg   <= r1_pos_reg;
+    r2_layer_reg <= r1_layer_reg;
+    r2_slot_reg  <= r1_slot_reg;
+    r2_entry_reg <= r1_entry_reg;
+    r2_p_reg     <= p_rotated;
+    r2_sign_reg  <= sign_rdata;
+    r3_last_reg  <= r2_last_reg;
+    r3_pos_reg   <= r2_pos_reg;
+    r3_layer_reg <= r2_layer_reg;
+    r3_slot_reg  <= r2_slot_reg;
+    r3_entry_reg <= r2_entry_reg;
+  end
+
+  // R2, Q = P - R_old
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_read_lane
+      wire signed [P_W-1:0] p = r2_p_reg[lane*P_W+:P_W];
+      wire [MAG_W-1:0] n1 = cur_old_reg[N1_LO+lane*MAG_W+:MAG_W];
+      wire [MAG_W-1:0] n2 = cur_old_reg[N2_LO+lane*MAG_W+:MAG_W];
+      wire [POS_W-1:0] index = cur_old_reg[IDX_LO+lane*POS_W+:POS_W];
+      wire prod = cur_old_reg[PROD_LO+lane];
+      wire [MAG_W-1:0] mag = r2_first_reg ? {MAG_W{1'b0}} : (r2_pos_reg == index) ? n2 : n1;
+      wire negative = r2_sign_reg[lane] ^ prod;
+      wire signed [P_W:0] r_old = negative ? -$signed({4'd0, mag}) : $signed({4'd0, mag});
+      wire signed [P_W:0] q_full = {p[P_W-1], p} - r_old;
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire signed [P_W:0] q_sat = (q_full > $signed(P_MAX)) ? $signed(P_MAX) :
+          (q_full < $signed(P_MIN)) ? $signed(P_MIN) : q_full;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      always @(posedge clk) begin
+        r3_q_reg[lane*P_W+:P_W] <= q_sat[P_W-1:0];
+        r3_psign_reg[lane]      <= p[P_W-1];
+      end
+    end
+  endgenerate
+
+  // Old state swaps in when a layer's first entry enters R2
+  always @(posedge clk) begin
+    if (r1_valid_reg && r1_pos_reg == {POS_W{1'b0}}) cur_old_reg <= next_old_reg;
+  end
+
+  // R3, two smallest magnitudes, sign product and layer syndrome
+  wire [LANES*MAG_W-1:0] min1_next, min2_next;
+  wire [LANES*POS_W-1:0] index_next;
+  wire [LANES-1:0] prod_next;
+  wire r3_start = (r3_pos_reg == {POS_W{1'b0}});
+  wire [LANES-1:0] syndrome_next = (r3_start ? {LANES{1'b0}} : syndrome_reg) ^ r3_psign_reg;
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_min_lane
+      wire signed [P_W-1:0] q = r3_q_reg[lane*P_W+:P_W];
+      wire [P_W-1:0] absolute = q[P_W-1] ? -q : q;
+      wire [MAG_W-1:0] mag = (absolute > {3'd0, MAG_MAX}) ? MAG_MAX : absolute[MAG_W-1:0];
+      wire [MAG_W-1:0] min1 = r3_start ? MAG_MAX : min1_reg[lane*MAG_W+:MAG_W];
+      wire [MAG_W-1:0] min2 = r3_start ? MAG_MAX : min2_reg[lane*MAG_W+:MAG_W];
+      wire [POS_W-1:0] index = r3_start ? {POS_W{1'b0}} : index_reg[lane*POS_W+:POS_W];
+      wire prod = r3_start ? 1'b0 : prod_reg[lane];
+      wire below1 = (mag < min1);
+      wire below2 = (mag < min2);
+
+      assign r3_qsign[lane] = q[P_W-1];
+      assign min1_next[lane*MAG_W+:MAG_W] = below1 ? mag : min1;
+      assign min2_next[lane*MAG_W+:MAG_W] = below1 ? min1 : below2 ? mag : min2;
+      assign index_next[lane*POS_W+:POS_W] = below1 ? r3_pos_reg : index;
+      assign prod_next[lane] = prod ^ q[P_W-1];
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (r3_valid_reg) begin
+      min1_reg     <= min1_next;
+      min2_reg     <= min2_next;
+      index_reg    <= index_next;
+      prod_reg     <= prod_next;
+      syndrome_reg <= syndrome_next;
+    end
+  end
+
+  // Q memory, three layer slots of 64 entries
+  wire [Q_W-1:0] q_rdata;
+  wire wr_issue = wr_active_reg;
+
+  mnf_ram_1r1w #(
+      .DEPTH (192),
+      .WIDTH (Q_W),
+      .ADDR_W(8)
+  ) u_q_ram (
+      .clk  (clk),
+      .re   (wr_issue),
+      .raddr({wr_slot_reg, wr_pos_reg}),
+      .rdata(q_rdata),
+      .we   (r3_valid_reg),
+      .waddr({r3_slot_reg, r3_pos_reg}),
+      .wdata({r3_psign_reg, r3_q_reg})
+  );
+
+  // Finished layer
+  wire r3_done = r3_valid_reg && r3_last_reg;
+
+  always @(posedge clk) begin
+    if (r3_done) begin
+      done_layer_reg <= r3_layer_reg;
+      done_slot_reg  <= r3_slot_reg;
+      done_min1_reg  <= min1_next;
+      done_min2_reg  <= min2_next;
+      done_index_reg <= index_next;
+      done_prod_reg  <= prod_next;
+    end
+  end
+
+  // Normalization by shift and add, n = (min * norm) >> 4
+  wire [STATE_W-1:0] norm_state_next;
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_norm_lane
+      wire [MAG_W-1:0] min1 = done_min1_reg[lane*MAG_W+:MAG_W];
+      wire [MAG_W-1:0] min2 = done_min2_reg[lane*MAG_W+:MAG_W];
+      // The low four bits are the fraction dropped by the floor
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [MAG_W+3:0] product1 = (norm_reg[0] ? {4'd0, min1} : 9'd0) +
+          (norm_reg[1] ? {3'd0, min1, 1'b0} : 9'd0) + (norm_reg[2] ? {2'd0, min1, 2'd0} : 9'd0) +
+          (norm_reg[3] ? {1'd0, min1, 3'd0} : 9'd0);
+      wire [MAG_W+3:0] product2 = (norm_reg[0] ? {4'd0, min2} : 9'd0) +
+          (norm_reg[1] ? {3'd0, min2, 1'b0} : 9'd0) + (norm_reg[2] ? {2'd0, min2, 2'd0} : 9'd0) +
+          (norm_reg[3] ? {1'd0, min2, 3'd0} : 9'd0);
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign norm_state_next[N1_LO+lane*MAG_W+:MAG_W] = product1[MAG_W+3:4];
+      assign norm_state_next[N2_LO+lane*MAG_W+:MAG_W] = product2[MAG_W+3:4];
+      assign norm_state_next[IDX_LO+lane*POS_W+:POS_W] = done_index_reg[lane*POS_W+:POS_W];
+      assign norm_state_next[PROD_LO+lane] = done_prod_reg[lane];
+    end
+  endgenerate
+
+  // The write engine takes a layer one cycle after its last issue, because
+  // that entry still reads wr_state_reg in W1
+  wire wr_last = (wr_pos_reg == LAST_POS);
+  wire handoff = norm_valid_reg && !wr_active_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || start) begin
+      done_valid_reg <= 1'b0;
+      norm_valid_reg <= 1'b0;
+    end else begin
+      done_valid_reg <= r3_done || (done_valid_reg && norm_valid_reg && !handoff);
+      if (done_valid_reg && (!norm_valid_reg || handoff)) norm_valid_reg <= 1'b1;
+      else if (handoff) norm_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (done_valid_reg && (!norm_valid_reg || handoff)) begin
+      norm_layer_reg <= done_layer_reg;
+      norm_slot_reg  <= done_slot_reg;
+      norm_state_reg <= norm_state_next;
+    end
+  end
+
+  // Layer state memory, written at hand-off and read ahead for the next layer
+  wire [STATE_W-1:0] state_rdata;
+  wire state_read = prefetch_reg && !handoff;
+
+  mnf_ram_sp #(
+      .DEPTH (LAYERS),
+      .WIDTH (STATE_W),
+      .MACRO (0),
+      .ADDR_W(8)
+  ) u_state_ram (
+      .clk  (clk),
+      .en   (handoff || state_read),
+      .we   (handoff),
+      .addr ({4'd0, handoff ? norm_layer_reg : prefetch_layer_reg}),
+      .wdata(norm_state_reg),
+      .rdata(state_rdata)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n || start) begin
+      prefetch_reg      <= 1'b0;
+      prefetch_data_reg <= 1'b0;
+    end else begin
+      prefetch_data_reg <= state_read;
+      if (r1_valid_reg && r1_pos_reg == {POS_W{1'b0}}) prefetch_reg <= 1'b1;
+      else if (state_read) prefetch_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (r1_valid_reg && r1_pos_reg == {POS_W{1'b0}}) begin
+      prefetch_layer_reg <= (r1_layer_reg == LAYERS - 1) ? 4'd0 : r1_layer_reg + 4'd1;
+    end
+    if (prefetch_data_reg) next_old_reg <= state_rdata;
+  end
+
+  // Write engine issue
+  wire [ENTRY_W-1:0] wr_entry_next = (wr_entry_reg == TOTAL - 1) ? {ENTRY_W{1'b0}} :
+      wr_entry_reg + 1'b1;
+  wire [15:0] wr_lookup = ENTRY_TABLE[wr_entry_reg*16+:16];
+
+  always @(posedge clk) begin
+    if (!rst_n || start) begin
+      wr_active_reg <= 1'b0;
+    end else if (handoff) begin
+      wr_active_reg <= 1'b1;
+    end else if (wr_issue && wr_last) begin
+      wr_active_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || start) begin
+      wr_entry_reg <= {ENTRY_W{1'b0}};
+    end else if (wr_issue) begin
+      wr_entry_reg <= wr_entry_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (handoff) begin
+      wr_layer_reg <= norm_layer_reg;
+      wr_slot_reg  <= norm_slot_reg;
+      wr_pos_reg   <= {POS_W{1'b0}};
+      wr_state_reg <= norm_state_reg;
+    end else if (wr_issue) begin
+      wr_pos_reg <= wr_pos_reg + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || start) begin
+      w1_valid_reg <= 1'b0;
+      w2_valid_reg <= 1'b0;
+      w3_valid_reg <= 1'b0;
+    end else begin
+      w1_valid_reg <= wr_issue;
+      w2_valid_reg <= w1_valid_reg;
+      w3_valid_reg <= w2_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    w1_last_reg   <= wr_last;
+    w1_layer_reg  <= wr_layer_reg;
+    w1_pos_reg    <= wr_pos_reg;
+    w1_column_reg <= wr_lookup[15:8];
+    w1_shift_reg  <= wr_lookup[7:0];
+    w2_last_reg   <= w1_last_reg;
+    w2_layer_reg  <= w1_layer_reg;
+    w2_column_reg <= w1_column_reg;
+    w2_shift_reg  <= w1_shift_reg;
+    w3_last_reg   <= w2_last_reg;
+    w3_layer_reg  <= w2_layer_reg;
+    w3_column_reg <= w2_column_reg;
+  end
+
+  // W1, P = Q + R_new
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_write_lane
+      wire signed [P_W-1:0] q = q_rdata[lane*P_W+:P_W];
+      wire [MAG_W-1:0] n1 = wr_state_reg[N1_LO+lane*MAG_W+:MAG_W];
+      wire [MAG_W-1:0] n2 = wr_state_reg[N2_LO+lane*MAG_W+:MAG_W];
+      wire [POS_W-1:0] index = wr_state_reg[IDX_LO+lane*POS_W+:POS_W];
+      wire prod = wr_state_reg[PROD_LO+lane];
+      wire [MAG_W-1:0] mag = (w1_pos_reg == index) ? n2 : n1;
+      wire negative = q[P_W-1] ^ prod;
+      wire signed [P_W:0] r_new = negative ? -$signed({4'd0, mag}) : $signed({4'd0, mag});
+      wire signed [P_W:0] p_full = {q[P_W-1], q} + r_new;
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire signed [P_W:0] p_sat = (p_full > $signed(P_MAX)) ? $signed(P_MAX) :
+          (p_full < $signed(P_MIN)) ? $signed(P_MIN) : p_full;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      always @(posedge clk) begin
+        w2_p_reg[lane*P_W+:P_W] <= p_sat[P_W-1:0];
+        w2_old_reg[lane]        <= q_rdata[WORD_W+lane];
+      end
+    end
+  endgenerate
+
+  // W2, decision change and rotation back to column order
+  wire [WORD_W-1:0] p_unrotated;
+  wire [LANES-1:0] w2_sign;
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_sign_lane
+      assign w2_sign[lane] = w2_p_reg[lane*P_W+P_W-1];
+    end
+  endgenerate
+
+  mnf_ms_rot #(
+      .LANES   (LANES),
+      .LANE_LOG(3),
+      .AMOUNT_W(8),
+      .LEFT    (1)
+  ) u_rot_write (
+      .data  (w2_p_reg),
+      .amount(w2_shift_reg),
+      .result(p_unrotated)
+  );
+
+  always @(posedge clk) begin
+    w3_p_reg       <= p_unrotated;
+    w3_changed_reg <= |(w2_sign ^ w2_old_reg);
+  end
+
+  // W3, posterior write, scoreboard and layer flags
+  assign p_we = w3_valid_reg;
+  assign p_waddr = w3_column_reg;
+  assign p_wdata = w3_p_reg;
+
+  wire [LAYERS-1:0] clear_mask = (w3_valid_reg && w3_changed_reg) ?
+      ROW_TABLE[w3_column_reg*LAYERS+:LAYERS] : {LAYERS{1'b0}};
+  wire [LAYERS-1:0] layer_ok_cleared = layer_ok_reg & ~clear_mask;
+  wire iter_end = w3_valid_reg && w3_last_reg && (w3_layer_reg == LAYERS - 1);
+  wire stop = iter_end && ((&layer_ok_cleared) || (iter_reg == max_iter_reg));
+
+  always @(posedge clk) begin
+    if (!rst_n || start) begin
+      pending_reg <= {COLS{1'b0}};
+    end else begin
+      if (rd_issue) pending_reg[rd_column_reg] <= 1'b1;
+      if (w3_valid_reg) pending_reg[w3_column_reg] <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || start) begin
+      layer_ok_reg <= {LAYERS{1'b0}};
+    end else begin
+      layer_ok_reg <= layer_ok_cleared;
+      if (r3_done) layer_ok_reg[r3_layer_reg] <= (syndrome_next == {LANES{1'b0}});
+    end
+  end
+
+  // Iterations and stop
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg <= ST_IDLE;
+      iter_reg  <= 5'd0;
+      cont_reg  <= 5'd0;
+      done_reg  <= 1'b0;
+    end else begin
+      done_reg <= 1'b0;
+      case (state_reg)
+        ST_IDLE: begin
+          if (start) begin
+            iter_reg  <= (start_max_iter == 5'd0) ? 5'd0 : 5'd1;
+            cont_reg  <= 5'd0;
+            state_reg <= (start_max_iter == 5'd0) ? ST_DONE : ST_RUN;
+          end
+        end
+        ST_RUN: begin
+          if (stop) begin
+            state_reg <= ST_DRAIN;
+          end else if (iter_end) begin
+            cont_reg <= iter_reg;
+            iter_reg <= iter_reg + 5'd1;
+          end
+        end
+        ST_DRAIN: begin
+          if (!r1_valid_reg && !r2_valid_reg && !r3_valid_reg) state_reg <= ST_DONE;
+        end
+        default: begin
+          done_reg  <= 1'b1;
+          state_reg <= ST_IDLE;
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start) begin
+      max_iter_reg <= start_max_iter;
+      norm_reg     <= start_norm;
+    end
+  end
+
+  assign busy = (state_reg != ST_IDLE);
+  assign done = done_reg;
+  assign done_iter = iter_reg;
+
+endmodule
