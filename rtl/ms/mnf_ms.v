@@ -247,6 +247,7 @@ module mnf_ms (
 
   // Write-back
   wire wb_req_valid;
+  wire wb_dr_valid;
   wire [`MNF_BADDR_W-1:0] wb_req_addr;
   wire [`MNF_WORD_W-1:0] wb_req_wdata;
 
@@ -267,13 +268,15 @@ module mnf_ms (
       .wr_req_ready(req_ready),
       .wr_req_addr (wb_req_addr),
       .wr_req_wdata(wb_req_wdata),
-      .dr_valid    (dr_valid),
+      .dr_valid    (wb_dr_valid),
       .dr_ready    (dr_ready),
       .dr_data     (dr_data)
   );
 
+  assign dr_valid = wb_dr_valid && rst_n;
+
   // Buffer port, reads while loading and writes while writing back
-  assign req_valid = load_request || wb_req_valid;
+  assign req_valid = (load_request || wb_req_valid) && rst_n;
   assign req_we = wb_req_valid;
   assign req_addr = wb_req_valid ? wb_req_addr : base_reg + {6'd0, request_column_reg} + plane_offset;
   assign req_wdata = wb_req_wdata;
