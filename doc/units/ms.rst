@@ -275,3 +275,41 @@ write-back                144 column reads, 132 write grants, then 3 cycles
 
 The architecture budgets about 29 us for a 20-iteration decode, 11,600
 cycles. The measured figures are under `Measured results`_.
+
+Measured results
+================
+
+The figures below come from ``make test-units`` (target ``unit-tb_ms``, seed
+1), which checks every result and written word against the C model. Codewords
+at the three RBER points use fitted LLR tables (see the testbench document),
+``MS_NORM`` of 12 and ``MS_MAX_ITER`` of 20, with the buffer port always
+granted. Cycles run from the job's acceptance to the accepted result, so they
+include the load and the write-back.
+
+============== ========= ================ ========= ============ ==================
+RBER           Codewords Mean bit errors  Mean ITER Frame errors Cycles per decode
+============== ========= ================ ========= ============ ==================
+6e-3           40        216.8            3.75      0            3,186
+9e-3           40        330.6            6.47      0            5,037
+1.1e-2         40        401.8            10.07     7            7,481
+3e-2           2         1,165.5          20.00     2            14,220
+============== ========= ================ ========= ============ ==================
+
+All 168 checks of the run matched the model. With 40 codewords a point the
+frame error rates are coarse. The comparison with a floating-point min-sum on
+the same codewords, which use case 4 asks for at 2,000 codewords a point, has
+not been run.
+
+A 20-iteration job takes 14,220 cycles (35.6 us), against the budget of
+11,600 cycles (29 us), so the budget is missed and ``tb_ms:ms_budget`` is on
+the known-failures list. An iteration takes about 680 cycles instead of 564
+because the read engine waits at the scoreboard for columns that the previous
+layer has not yet written back, and because every layer costs one hand-off
+cycle. Ordering each layer's columns so that those shared with the next layer
+are written first and read last would remove part of the waits. We estimate
+about 10 % from a schedule simulation, which is not enough on its own, so the
+budget needs a second read port or a deeper overlap of the two engines.
+
+``mnf_ms`` alone passes the elaboration checks of ``syn/elab.ys`` (no latch,
+no combinational loop, ``check -assert``). It has not been synthesized or
+timed on ASAP7 yet.

@@ -259,6 +259,8 @@ module tb_ms;
       rd_pipe_valid <= '0;
       rsp_valid <= 1'b0;
       if (inflight.size() > 0) begin
+        score(inflight[0].mismatches == 0, $sformatf("job %0d: traffic before the reset was wrong",
+                                                     inflight[0].number));
         if (inflight[0].reads < SOFT_WORDS) cover_reset_load++;
         else if (inflight[0].written > 0) cover_reset_writeback++;
         else cover_reset_decode++;
@@ -444,6 +446,8 @@ module tb_ms;
     job.crc_fault = 0;
     job.bit_errors = mnf_ms_model_build(0, 9e-3, 0, 0);
     job.table_bits = mnf_ms_model_table(0);
+    mnf_ms_model_decode(0, job.max_iter, job.norm, 1, job.pass, job.synz, job.iter, job.flips,
+                        job.crcok);
     job.reads = 0;
     job.written = 0;
     job.mismatches = 0;
@@ -539,7 +543,7 @@ module tb_ms;
     phase_report("20 iterations");
     if (real'(phase_cycles) / phase_jobs > real'(TARGET_CYCLES)) begin
       budget_missed = 1'b1;
-      $display("FAIL ms_budget: %.0f cycles per 20-iteration job, budget %0d",
+      $display("FAIL ms_budget %.0f cycles per 20-iteration job, budget %0d",
                real'(phase_cycles) / phase_jobs, TARGET_CYCLES);
     end else begin
       passed++;
@@ -561,7 +565,7 @@ module tb_ms;
     score(cover_reset_load > 0 && cover_reset_decode > 0 && cover_reset_writeback > 0,
           "cover: reset not hit in every step");
 
-    if (failed != 0) $display("FAIL ms_model: %0d checks failed", failed);
+    if (failed != 0) $display("FAIL ms_model %0d checks failed", failed);
     $display("%0d passed, %0d failed", passed, failed + int'(budget_missed));
     if (failed != 0 || budget_missed) $fatal(1, "mnf_ms unit test failed");
     $finish;
