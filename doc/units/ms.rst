@@ -295,7 +295,7 @@ RBER           Codewords Mean bit errors  Mean ITER Frame errors Cycles per deco
 3e-2           2         1,165.5          20.00     2            14,220
 ============== ========= ================ ========= ============ ==================
 
-All 168 checks of the run matched the model. With 40 codewords a point the
+All 171 checks of the run matched the model. With 40 codewords a point the
 frame error rates are coarse. The comparison with a floating-point min-sum on
 the same codewords, which use case 4 asks for at 2,000 codewords a point, has
 not been run.
@@ -312,4 +312,8 @@ budget needs a second read port or a deeper overlap of the two engines.
 
 ``mnf_ms`` alone passes the elaboration checks of ``syn/elab.ys`` (no latch,
 no combinational loop, ``check -assert``). It has not been synthesized or
-timed on ASAP7 yet.
+timed on ASAP7 yet. An ORFS synthesis of the unit with ``syn/config.mk``
+stops at the memory check, because Yosys turns the constant entry, row and
+column tables into ROMs of up to 16,384 bits, above ``SYNTH_MEMORY_MAX_BITS``.
+The tables must be rebuilt as logic the flow accepts (for example registered
+per-layer lookups) before the unit can be timed.

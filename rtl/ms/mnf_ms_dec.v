@@ -100,6 +100,20 @@ module mnf_ms_dec (
   localparam [TOTAL*16-1:0] ENTRY_TABLE = entry_table(0);
   localparam [COLS*LAYERS-1:0] ROW_TABLE = row_table(0);
 
+  // Tables as wire arrays, so synthesis builds mux trees and not ROM memories
+  wire [15:0] entry_rom[0:TOTAL-1];
+  wire [LAYERS-1:0] row_rom[0:COLS-1];
+
+  genvar item;
+  generate
+    for (item = 0; item < TOTAL; item = item + 1) begin : g_entry_rom
+      assign entry_rom[item] = ENTRY_TABLE[item*16+:16];
+    end
+    for (item = 0; item < COLS; item = item + 1) begin : g_row_rom
+      assign row_rom[item] = ROW_TABLE[item*LAYERS+:LAYERS];
+    end
+  endgenerate
+
   reg [1:0] state_reg;
   reg [4:0] max_iter_reg;
   reg [3:0] norm_reg;
@@ -193,7 +207,7 @@ module mnf_ms_dec (
 
   wire [ENTRY_W-1:0] rd_entry_next = (rd_entry_reg == TOTAL - 1) ? {ENTRY_W{1'b0}} :
       rd_entry_reg + 1'b1;
-  wire [15:0] rd_lookup = ENTRY_TABLE[rd_entry_next*16+:16];
+  wire [15:0] rd_lookup = entry_rom[rd_entry_next];
 
   always @(posedge clk) begin
     if (!rst_n || start) begin
@@ -475,7 +489,7 @@ module mnf_ms_dec (
   // Write engine issue
   wire [ENTRY_W-1:0] wr_entry_next = (wr_entry_reg == TOTAL - 1) ? {ENTRY_W{1'b0}} :
       wr_entry_reg + 1'b1;
-  wire [15:0] wr_lookup = ENTRY_TABLE[wr_entry_reg*16+:16];
+  wire [15:0] wr_lookup = entry_rom[wr_entry_reg];
 
   always @(posedge clk) begin
     if (!rst_n || start) begin
@@ -589,7 +603,7 @@ module mnf_ms_dec (
   assign p_wdata = w3_p_reg;
 
   wire [LAYERS-1:0] clear_mask = (w3_valid_reg && w3_changed_reg) ?
-      ROW_TABLE[w3_column_reg*LAYERS+:LAYERS] : {LAYERS{1'b0}};
+      row_rom[w3_column_reg] : {LAYERS{1'b0}};
   wire [LAYERS-1:0] layer_ok_cleared = layer_ok_reg & ~clear_mask;
   wire iter_end = w3_valid_reg && w3_last_reg && (w3_layer_reg == LAYERS - 1);
   wire stop = iter_end && ((&layer_ok_cleared) || (iter_reg == max_iter_reg));

@@ -157,6 +157,16 @@ module mnf_ms_wb (
     end
   end
 
+  // Column table as a wire array, so synthesis builds a mux tree
+  wire [51:0] column_rom[0:COLS-1];
+
+  genvar column;
+  generate
+    for (column = 0; column < COLS; column = column + 1) begin : g_column_rom
+      assign column_rom[column] = LDPC_COL[column*52+:52];
+    end
+  endgenerate
+
   // S1, decisions and the column's table entry
   wire [LANES-1:0] decision = p_sign;
 
@@ -179,7 +189,7 @@ module mnf_ms_wb (
     word_index_reg  <= read_index_reg;
     word_data_reg   <= decision;
     word_diff_reg   <= decision ^ hd_rdata;
-    word_column_reg <= LDPC_COL[read_index_reg*52+:52];
+    word_column_reg <= column_rom[read_index_reg];
   end
 
   // S2, rotations for the syndrome and chunk counts
