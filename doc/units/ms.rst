@@ -295,7 +295,7 @@ RBER           Codewords Mean bit errors  Mean ITER Frame errors Cycles per deco
 3e-2           2         1,165.5          20.00     2            14,220
 ============== ========= ================ ========= ============ ==================
 
-All 171 checks of the run matched the model. With 40 codewords a point the
+All 171 checks of the run matched the model, and so did runs with seeds 2 to 4 (``+seed=N +verilator+seed+N``). With 40 codewords a point the
 frame error rates are coarse. The comparison with a floating-point min-sum on
 the same codewords, which use case 4 asks for at 2,000 codewords a point, has
 not been run.

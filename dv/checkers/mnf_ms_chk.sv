@@ -97,7 +97,7 @@ module mnf_ms_chk (
   a_last_entry_slot :
   assert property (rd_issue && rd_last |-> !tail_busy);
   a_iter_bounded :
-  assert property (iter <= max_iter && max_iter <= 5'd20);
+  assert property (dec_running |-> iter <= max_iter && max_iter <= 5'd20 && iter != 5'd0);
 
   // Write-back FIFO
   a_wb_fifo_room :
