@@ -470,3 +470,14 @@ void mnf_bf_model_decode(int slot, int max_iter, int crc_en, int *pass, int *syn
   *flips = flip_total > FLIPS_MAX ? FLIPS_MAX : (int)flip_total;
   *crcok = mask;
 }
+
+/* Received word from outside, one 256-bit word at a time */
+void mnf_bf_model_load(int slot, int word, const svBitVecVal *data) {
+  slot_t *s = &slots[slot];
+  int k;
+
+  for (k = 0; k < CIRC_WORDS; k++)
+    s->received[word].w[k] = (uint64_t)(uint32_t)data[2 * k] | ((uint64_t)(uint32_t)data[2 * k + 1] << 32);
+  s->sent[word] = s->received[word];
+  s->decided[word] = s->received[word];
+}

@@ -19,6 +19,7 @@ void mnf_bf_model_decided(int slot, int word, svBitVecVal *data);
 int mnf_bf_model_corrected(int slot);
 int mnf_bf_model_add_checks(int slot, int count);
 int mnf_bf_model_level(int slot);
+void mnf_bf_model_load(int slot, int word, const svBitVecVal *data);
 
 #ifdef __cplusplus
 }

@@ -6,6 +6,7 @@
 #include <zlib.h>
 
 #include "mnf_ldpc_tables.h"
+#include "mnf_bf_model.h"
 #include "mnf_dv.h"
 
 #define CW_BYTES     4608
@@ -145,6 +146,10 @@ int mnf_dv_init(void) {
     fprintf(stderr, "mnf_dv: parity part is singular\n");
     return -1;
   }
+  if (mnf_bf_model_init(0) != 0) {
+    fprintf(stderr, "mnf_dv: decoder model failed its self-check\n");
+    return -1;
+  }
   ready = 1;
   return 0;
 }
@@ -240,4 +245,61 @@ void mnf_dv_build_codeword(const unsigned char *info, int fill_crc, int scramble
     mnf_dv_scramble(row, cw_index, plain, out);
   else
     memcpy(out, plain, CW_BYTES);
+}
+
+/* Decoder outcome from the bit-exact BF model */
+
+#define BF_SLOT (MNF_BF_SLOTS - 1)
+
+static void bytes_to_dpi(const unsigned char *bytes, svBitVecVal *word) {
+  for (int i = 0; i < WORD_BYTES / 4; i++)
+    word[i] = (svBitVecVal)bytes[4 * i] | (svBitVecVal)bytes[4 * i + 1] << 8 |
+              (svBitVecVal)bytes[4 * i + 2] << 16 | (svBitVecVal)bytes[4 * i + 3] << 24;
+}
+
+static void dpi_to_bytes(const svBitVecVal *word, unsigned char *bytes) {
+  for (int i = 0; i < WORD_BYTES; i++) bytes[i] = (unsigned char)(word[i / 4] >> (8 * (i % 4)));
+}
+
+int mnf_dv_bf_decode(const unsigned char *cw, int max_iter, int crc_en, unsigned char *decided, int *iter,
+                     int *flips, int *synz, int *crcok) {
+  svBitVecVal word[WORD_BYTES / 4];
+  int pass;
+
+  if (!ready && mnf_dv_init() != 0) abort();
+  for (int j = 0; j < LDPC_COLS; j++) {
+    bytes_to_dpi(cw + WORD_BYTES * j, word);
+    mnf_bf_model_load(BF_SLOT, j, word);
+  }
+  mnf_bf_model_decode(BF_SLOT, max_iter, crc_en, &pass, synz, iter, flips, crcok);
+  for (int j = 0; j < LDPC_COLS; j++) {
+    mnf_bf_model_decided(BF_SLOT, j, word);
+    dpi_to_bytes(word, decided + WORD_BYTES * j);
+  }
+  return pass;
+}
+
+/* Decoder results seen by the top checker. Only the information words are
+   written back, so the decided parity cannot be seen. The one codeword with
+   the written information is its encoding, and a decoder that ended on a
+   zero syndrome has reached it from the received word, which takes at least
+   as many flips as the two words differ in. */
+
+static unsigned char chk_received[2][CW_BYTES];
+static unsigned char chk_written[2][CW_BYTES];
+
+void mnf_dv_chk_word(int decoder, int word, int written, const svBitVecVal *data) {
+  unsigned char *image = written ? chk_written[decoder & 1] : chk_received[decoder & 1];
+  if (word < 0 || word >= LDPC_COLS) return;
+  dpi_to_bytes(data, image + WORD_BYTES * word);
+}
+
+int mnf_dv_chk_distance(int decoder) {
+  unsigned char codeword[CW_BYTES];
+  const unsigned char *received = chk_received[decoder & 1];
+  int distance = 0;
+
+  mnf_dv_encode(chk_written[decoder & 1], codeword);
+  for (int i = 0; i < CW_BYTES; i++) distance += __builtin_popcount(codeword[i] ^ received[i]);
+  return distance;
 }

@@ -2,6 +2,8 @@
 #ifndef MNF_DV_H
 #define MNF_DV_H
 
+#include "svdpi.h"
+
 #ifdef __cplusplus
 extern "C" {
 #endif
@@ -16,6 +18,10 @@ int mnf_dv_crc_errors(const unsigned char *cw);
 int mnf_dv_crc32(const unsigned char *data, int length);
 void mnf_dv_build_codeword(const unsigned char *info, int fill_crc, int scramble, int row,
                            int cw_index, unsigned char *out);
+int mnf_dv_bf_decode(const unsigned char *cw, int max_iter, int crc_en, unsigned char *decided, int *iter,
+                     int *flips, int *synz, int *crcok);
+void mnf_dv_chk_word(int decoder, int word, int written, const svBitVecVal *data);
+int mnf_dv_chk_distance(int decoder);
 
 #ifdef __cplusplus
 }

@@ -1,4 +1,5 @@
 // Top-level invariants of mnf_top, on its ports and the documented streams
+`include "mnf_defs.vh"
 
 module mnf_top_chk (
     input logic         clk,
@@ -32,10 +33,36 @@ module mnf_top_chk (
     input logic         tok_valid,
     input logic         tok_ready,
     input logic [127:0] tok_data,
+    input logic         dj0_valid,
+    input logic         dj0_ready,
+    input logic [ 23:0] dj0_data,
+    input logic         dj1_valid,
+    input logic         dj1_ready,
+    input logic [ 23:0] dj1_data,
     input logic         dr0_valid,
+    input logic         dr0_ready,
     input logic [ 47:0] dr0_data,
     input logic         dr1_valid,
+    input logic         dr1_ready,
     input logic [ 47:0] dr1_data,
+    input logic         bf0_rd_req_valid,
+    input logic         bf0_rd_req_ready,
+    input logic [ 13:0] bf0_rd_req_addr,
+    input logic         bf0_rd_rsp_valid,
+    input logic [255:0] bf0_rd_rsp_data,
+    input logic         bf0_wr_req_valid,
+    input logic         bf0_wr_req_ready,
+    input logic [ 13:0] bf0_wr_req_addr,
+    input logic [255:0] bf0_wr_req_wdata,
+    input logic         bf1_rd_req_valid,
+    input logic         bf1_rd_req_ready,
+    input logic [ 13:0] bf1_rd_req_addr,
+    input logic         bf1_rd_rsp_valid,
+    input logic [255:0] bf1_rd_rsp_data,
+    input logic         bf1_wr_req_valid,
+    input logic         bf1_wr_req_ready,
+    input logic [ 13:0] bf1_wr_req_addr,
+    input logic [255:0] bf1_wr_req_wdata,
     input logic         cwd_valid,
     input logic         cwd_ready,
     input logic [255:0] cwd_data
@@ -130,6 +157,174 @@ module mnf_top_chk (
   f_dr1_synz :
   assert property (@(posedge clk) !rst_n || !(dr1_valid && dr1_data[DR_PASS] && !dr1_data[DR_SYNZ]));
 
+  // Syndrome of every passing result, without the decoder's own flag. Only
+  // the information words are written back, so we check through the flip
+  // count: the codeword with the written information is its encoding, and a
+  // decoder that ended on a zero syndrome flipped at least as many bits as
+  // that encoding differs from the received word in.
+  import "DPI-C" function void mnf_dv_chk_word(
+    input int decoder,
+    input int word,
+    input int written,
+    input bit [255:0] data
+  );
+  import "DPI-C" function int mnf_dv_chk_distance(input int decoder);
+
+  localparam int CW_WORDS = 144;
+  localparam int INFO_WORDS = 132;
+  localparam int FLIPS_SATURATED = 4095;
+
+  typedef struct {
+    logic [13:0]  addr;
+    logic [255:0] data;
+  } buf_word_t;
+
+  wire [1:0]   dj_fire = {dj1_valid && dj1_ready, dj0_valid && dj0_ready};
+  wire [1:0]   dr_fire = {dr1_valid && dr1_ready, dr0_valid && dr0_ready};
+  wire [1:0]   rd_fire = {bf1_rd_req_valid && bf1_rd_req_ready, bf0_rd_req_valid && bf0_rd_req_ready};
+  wire [1:0]   rsp_valid = {bf1_rd_rsp_valid, bf0_rd_rsp_valid};
+  wire [1:0]   wr_fire = {bf1_wr_req_valid && bf1_wr_req_ready, bf0_wr_req_valid && bf0_wr_req_ready};
+  wire [13:0]  job_addr[2];
+  wire [47:0]  result[2];
+  wire [13:0]  rd_addr[2];
+  wire [255:0] rsp_data[2];
+  wire [13:0]  wr_addr[2];
+  wire [255:0] wr_data[2];
+
+  assign job_addr[0] = dj0_data[`MNF_DJ_ADDR];
+  assign job_addr[1] = dj1_data[`MNF_DJ_ADDR];
+  assign result[0] = dr0_data;
+  assign result[1] = dr1_data;
+  assign rd_addr[0] = bf0_rd_req_addr;
+  assign rd_addr[1] = bf1_rd_req_addr;
+  assign rsp_data[0] = bf0_rd_rsp_data;
+  assign rsp_data[1] = bf1_rd_rsp_data;
+  assign wr_addr[0] = bf0_wr_req_addr;
+  assign wr_addr[1] = bf1_wr_req_addr;
+  assign wr_data[0] = bf0_wr_req_wdata;
+  assign wr_data[1] = bf1_wr_req_wdata;
+
+  logic [13:0] job_queue[2][$];
+  logic [13:0] read_pending[2][$];
+  buf_word_t   loaded[2][$];
+  buf_word_t   written[2][$];
+  logic [1:0]  syndrome_bad_q;
+  logic [1:0]  stream_bad_q;
+  int          syndrome_checks;
+  int          syndrome_skipped;
+  int          last_distance[2];
+  int          last_flips[2];
+
+  initial begin
+    syndrome_checks = 0;
+    syndrome_skipped = 0;
+  end
+
+  // One result: the received word from the load reads, the written-back
+  // information in write order
+  task automatic check_result(int decoder);
+    logic [13:0] base;
+    logic [CW_WORDS-1:0] seen;
+    bit pass_or_synz;
+    int flips;
+    int distance;
+    if (job_queue[decoder].size() == 0 || loaded[decoder].size() < CW_WORDS ||
+        written[decoder].size() < INFO_WORDS) begin
+      stream_bad_q[decoder] <= 1'b1;
+      $display("[%0t] mnf_top_chk: decoder %0d result with %0d jobs, %0d loaded and %0d written words queued",
+               $time, decoder, job_queue[decoder].size(), loaded[decoder].size(), written[decoder].size());
+      job_queue[decoder].delete();
+      loaded[decoder].delete();
+      written[decoder].delete();
+      return;
+    end
+    base = job_queue[decoder].pop_front();
+    seen = '0;
+    for (int i = 0; i < CW_WORDS; i++) begin
+      buf_word_t word;
+      int offset;
+      word = loaded[decoder].pop_front();
+      offset = int'(word.addr - base);
+      if (offset >= 0 && offset < CW_WORDS) begin
+        seen[offset] = 1'b1;
+        mnf_dv_chk_word(decoder, offset, 0, word.data);
+      end
+    end
+    for (int i = 0; i < INFO_WORDS; i++) begin
+      buf_word_t word;
+      word = written[decoder].pop_front();
+      if (word.addr != base + 14'(i)) begin
+        stream_bad_q[decoder] <= 1'b1;
+        $display("[%0t] mnf_top_chk: decoder %0d wrote word %0d of job %0d to %0d", $time, decoder, i, base,
+                 word.addr);
+      end
+      mnf_dv_chk_word(decoder, i, 1, word.data);
+    end
+    if (!(&seen)) begin
+      stream_bad_q[decoder] <= 1'b1;
+      $display("[%0t] mnf_top_chk: decoder %0d did not load every word of job %0d", $time, decoder, base);
+    end
+
+    pass_or_synz = result[decoder][`MNF_DR_PASS] || result[decoder][`MNF_DR_SYNZ];
+    flips = int'(result[decoder][`MNF_DR_FLIPS]);
+    if (!pass_or_synz) return;
+    if (flips == FLIPS_SATURATED) begin
+      syndrome_skipped++;
+      return;
+    end
+    distance = mnf_dv_chk_distance(decoder);
+    syndrome_checks++;
+    last_distance[decoder] = distance;
+    last_flips[decoder] = flips;
+    if (distance > flips) syndrome_bad_q[decoder] <= 1'b1;
+  endtask
+
+  always @(posedge clk) begin
+    syndrome_bad_q <= '0;
+    stream_bad_q <= '0;
+    if (!rst_n) begin
+      for (int d = 0; d < 2; d++) begin
+        job_queue[d].delete();
+        read_pending[d].delete();
+        loaded[d].delete();
+        written[d].delete();
+      end
+    end else begin
+      for (int d = 0; d < 2; d++) begin
+        if (rsp_valid[d]) begin
+          buf_word_t word;
+          word.addr = read_pending[d].size() != 0 ? read_pending[d].pop_front() : 14'h3fff;
+          word.data = rsp_data[d];
+          loaded[d].push_back(word);
+        end
+        if (rd_fire[d]) read_pending[d].push_back(rd_addr[d]);
+        if (wr_fire[d]) begin
+          buf_word_t word;
+          word.addr = wr_addr[d];
+          word.data = wr_data[d];
+          written[d].push_back(word);
+        end
+        if (dj_fire[d]) job_queue[d].push_back(job_addr[d]);
+        if (dr_fire[d]) check_result(d);
+      end
+    end
+  end
+
+  for (genvar d = 0; d < 2; d++) begin : g_decoder
+    a_dr_syndrome :
+    assert property (@(posedge clk) disable iff (!rst_n) !syndrome_bad_q[d])
+    else
+      $error(
+          "BF decoder %0d passed a codeword whose written-back information is %0d bits from the received word, with %0d flips",
+          d,
+          last_distance[d],
+          last_flips[d]
+      );
+    a_dr_streams :
+    assert property (@(posedge clk) disable iff (!rst_n) !stream_bad_q[d])
+    else $error("BF decoder %0d buffer traffic does not match its jobs", d);
+  end
+
   // Every token completes exactly once. q may free a tag as soon as its entry is
   // queued, so a reissued tag can overtake the old entry and a count of two is legal.
   logic [1:0] tag_count[512];
@@ -182,6 +377,10 @@ module mnf_top_chk (
     return tags_live;
   endfunction
 
+  function automatic int syndromes_checked();
+    return syndrome_checks;
+  endfunction
+
   // Coverage of the stream events the tests must reach
   c_token : cover property (@(posedge clk) disable iff (!rst_n) tok_fire);
   c_entry : cover property (@(posedge clk) disable iff (!rst_n) cqe_fire);
@@ -222,10 +421,36 @@ bind mnf_top mnf_top_chk u_mnf_top_chk (
     .tok_valid    (tok_valid),
     .tok_ready    (tok_ready),
     .tok_data     (tok_data),
-    .dr0_valid    (dr0_valid),
-    .dr0_data     (dr0_data),
-    .dr1_valid    (dr1_valid),
-    .dr1_data     (dr1_data),
+    .dj0_valid       (dj0_valid),
+    .dj0_ready       (dj0_ready),
+    .dj0_data        (dj0_data),
+    .dj1_valid       (dj1_valid),
+    .dj1_ready       (dj1_ready),
+    .dj1_data        (dj1_data),
+    .dr0_valid       (dr0_valid),
+    .dr0_ready       (dr0_ready),
+    .dr0_data        (dr0_data),
+    .dr1_valid       (dr1_valid),
+    .dr1_ready       (dr1_ready),
+    .dr1_data        (dr1_data),
+    .bf0_rd_req_valid(bf0_rd_req_valid),
+    .bf0_rd_req_ready(bf0_rd_req_ready),
+    .bf0_rd_req_addr (bf0_rd_req_addr),
+    .bf0_rd_rsp_valid(bf0_rd_rsp_valid),
+    .bf0_rd_rsp_data (bf0_rd_rsp_data),
+    .bf0_wr_req_valid(bf0_wr_req_valid),
+    .bf0_wr_req_ready(bf0_wr_req_ready),
+    .bf0_wr_req_addr (bf0_wr_req_addr),
+    .bf0_wr_req_wdata(bf0_wr_req_wdata),
+    .bf1_rd_req_valid(bf1_rd_req_valid),
+    .bf1_rd_req_ready(bf1_rd_req_ready),
+    .bf1_rd_req_addr (bf1_rd_req_addr),
+    .bf1_rd_rsp_valid(bf1_rd_rsp_valid),
+    .bf1_rd_rsp_data (bf1_rd_rsp_data),
+    .bf1_wr_req_valid(bf1_wr_req_valid),
+    .bf1_wr_req_ready(bf1_wr_req_ready),
+    .bf1_wr_req_addr (bf1_wr_req_addr),
+    .bf1_wr_req_wdata(bf1_wr_req_wdata),
     .cwd_valid    (cwd_valid),
     .cwd_ready    (cwd_ready),
     .cwd_data     (cwd_data)

@@ -138,6 +138,7 @@
       setup_rings();
       write_reg(R_CTRL, ctrl_value);
       model.scramble = ctrl_value[2];
+      model.rr_ctrl = rr_ctrl;
     endtask
 
     task setup_rings();

@@ -1,10 +1,44 @@
 // Reference model and scoreboard, included into mnf_tb_pkg
 
+  import "DPI-C" function int mnf_dv_bf_decode(
+    input byte unsigned cw[4608],
+    input int max_iter,
+    input int crc_en,
+    output byte unsigned decided[4608],
+    output int iter,
+    output int flips,
+    output int synz,
+    output int crcok
+  );
+
+  // What a read will find, settled against the die when the read completes
+  class read_plan;
+    page_state page;
+    bit scramble;
+    int max_iter;
+    bit crc_en;
+    bit recovery;
+    bit [3:0] host_overlap;
+    bit iter_known;
+    int exp_iter;
+  endclass
+
   // Transaction-level reference model of page contents
   class ref_model;
     page_state pages[int];
     bit scramble;
-    int uncorr_error_bits = 2000;
+    bit [31:0] rr_ctrl = 32'h7;
+    int bf_max_iter = 20;
+    bit [7:0] read_offset = 8'h00;
+    read_plan plans[int];
+    int decoded_codewords;
+    int failed_codewords;
+    int inexact_reads;
+    static ref_model current;
+
+    function new();
+      current = this;
+    endfunction
 
     static function int key(int lun, int row);
       return (lun << 20) | (row & 32'hfffff);
@@ -37,38 +71,116 @@
       end
     endfunction
 
-    // Raw bit errors the die will return at the default read offset, per codeword
-    function void die_errors(nfc_cmd cmd, output int errors[4], output bit known);
-      int unsigned positions[$];
-      for (int k = 0; k < 4; k++) errors[k] = 0;
-      known = 1;
-      if (mnf_nand_pkg::nand_cfg().rber <= 0.0) return;
-      if (!mnf_nand_pkg::page_programmed(cmd.ch, cmd.tgt, cmd.lunsel, 20'(cmd.row))) begin
-        known = 0;
-        return;
-      end
-      mnf_nand_pkg::error_positions(cmd.ch, cmd.tgt, cmd.lunsel, 20'(cmd.row), 8'h00, positions);
-      foreach (positions[i]) if (positions[i] < 4 * CW_BYTES * 8) errors[positions[i]/(CW_BYTES*8)]++;
+    // First-pass decode of one codeword as the die returns it now, descrambled
+    function bit decode_from_die(nfc_cmd cmd, read_plan plan, int k, output cw_image decided,
+                                 output int iter);
+      byte unsigned page[];
+      byte unsigned raw[CW_BYTES];
+      byte unsigned plain[CW_BYTES];
+      byte unsigned out[CW_BYTES];
+      int flips;
+      int synz;
+      int crcok;
+      bit pass;
+      mnf_nand_pkg::predict_read(cmd.ch, cmd.tgt, cmd.lunsel, 20'(cmd.row), read_offset, page);
+      for (int i = 0; i < CW_BYTES; i++) raw[i] = page[CW_BYTES*k+i];
+      if (plan.scramble) mnf_dv_scramble(cmd.row, k, raw, plain);
+      else plain = raw;
+      pass = mnf_dv_bf_decode(plain, plan.max_iter, int'(plan.crc_en), out, iter, flips, synz, crcok) != 0;
+      decided = new();
+      for (int i = 0; i < INFO_BYTES; i++) decided.bytes[i] = out[i];
+      return pass;
     endfunction
 
-    // Expected outcome of one codeword read
-    function void predict_codeword(page_state page, int errors, bit errors_known, output bit must_fail,
-                                   output bit may_fail, output bit known);
-      must_fail = 0;
-      may_fail = 0;
-      known = 0;
-      if (page == null || page.kind == PAGE_ERASED) begin
-        // An erased page reads all ones, which is neither a codeword nor CRC clean
-        must_fail = 1;
-      end else if (page.kind == PAGE_UNKNOWN) begin
-        may_fail = 1;
-      end else if (errors >= uncorr_error_bits) begin
-        must_fail = 1;
-      end else begin
-        // Without a bit-exact decoder model a codeword with errors may go either way
-        known = 1;
-        if (errors != 0 || !errors_known) may_fail = 1;
+    // The die must still hold what the model says the read finds
+    function bit die_matches(nfc_cmd cmd, read_plan plan);
+      byte unsigned page[];
+      byte unsigned raw[CW_BYTES];
+      byte unsigned plain[CW_BYTES];
+      bit programmed;
+      programmed = mnf_nand_pkg::peek_page(cmd.ch, cmd.tgt, cmd.lunsel, 20'(cmd.row), page);
+      if (plan.page == null || plan.page.kind == PAGE_ERASED) return !programmed;
+      if (!programmed) return 0;
+      for (int k = 0; k < 4; k++) begin
+        if (!cmd.mask[k]) continue;
+        for (int i = 0; i < CW_BYTES; i++) raw[i] = page[CW_BYTES*k+i];
+        if (plan.scramble) mnf_dv_scramble(cmd.row, k, raw, plain);
+        else plain = raw;
+        for (int i = 0; i < INFO_BYTES; i++) if (plain[i] != plan.page.cw[k].bytes[i]) return 0;
       end
+      return 1;
+    endfunction
+
+    // Outcome of a read at its completion. The decoder model runs on what the
+    // die returns, so pass or fail, data and iteration count are exact. A
+    // first-pass failure is final only when no recovery step may run.
+    function read_plan settle_read(nfc_cmd cmd);
+      read_plan plan;
+      bit exact;
+      bit host_error;
+      if (!plans.exists(cmd.cid)) return null;
+      plan = plans[cmd.cid];
+      plans.delete(cmd.cid);
+      cmd.unc_must = 0;
+      cmd.unc_may = 0;
+      plan.exp_iter = 0;
+      exact = plan.page == null || plan.page.kind != PAGE_UNKNOWN;
+      if (exact && !die_matches(cmd, plan)) begin
+        $display("[%0t] NOTE %s: the die no longer holds the page the read was posted against, outcome left open",
+                 $time, cmd.describe());
+        inexact_reads++;
+        exact = 0;
+      end
+      for (int k = 0; k < 4; k++) begin
+        cw_image decided;
+        int iter;
+        bit pass;
+        cmd.data_known[k] = 0;
+        if (!cmd.mask[k]) continue;
+        if (!exact) begin
+          cmd.unc_may[k] = 1;
+          continue;
+        end
+        pass = decode_from_die(cmd, plan, k, decided, iter);
+        decoded_codewords++;
+        if (!pass) failed_codewords++;
+        if (iter > 127) iter = 127;
+        if (iter > plan.exp_iter) plan.exp_iter = iter;
+        if (pass) begin
+          cmd.data_known[k] = 1;
+          cmd.expect_cw[k] = decided;
+          if (plan.page != null && plan.page.kind == PAGE_DATA &&
+              decided.bytes != plan.page.cw[k].bytes)
+            $display("[%0t] NOTE %s: the decoder model miscorrects codeword %0d", $time, cmd.describe(), k);
+        end else if (plan.recovery && plan.page != null && plan.page.kind == PAGE_DATA) begin
+          // Recovery may still bring back the written data
+          cmd.unc_may[k] = 1;
+          cmd.data_known[k] = 1;
+          cmd.expect_cw[k] = plan.page.cw[k];
+          exact = 0;
+        end else begin
+          cmd.unc_must[k] = 1;
+        end
+      end
+      plan.iter_known = exact;
+
+      // A host bus error needs a codeword that reaches the DMA
+      host_error = 0;
+      for (int k = 0; k < 4; k++) begin
+        cmd.lenient[k] = plan.host_overlap[k] && !cmd.unc_must[k];
+        if (cmd.lenient[k]) host_error = 1;
+      end
+      cmd.status_set = 0;
+      if (host_error) begin
+        cmd.status_set[ST_HOST_BUS] = 1;
+        if (cmd.unc_must != 0 || cmd.unc_may != 0) cmd.status_set[ST_UNCORR] = 1;
+      end else if (cmd.unc_must != 0) begin
+        cmd.status_set[ST_UNCORR] = 1;
+      end else begin
+        cmd.status_set[ST_OK] = 1;
+        if (cmd.unc_may != 0) cmd.status_set[ST_UNCORR] = 1;
+      end
+      return plan;
     endfunction
 
     // Random page contents put straight into the die
@@ -99,12 +211,7 @@
 
     function void predict(nfc_cmd cmd);
       page_state page;
-      bit must_fail;
-      bit may_fail;
-      bit known;
       bit host_error;
-      int errors[4];
-      bit errors_known;
       cmd.status_set = 0;
       cmd.unc_must = 0;
       cmd.unc_may = 0;
@@ -123,30 +230,23 @@
             return;
           end
           page = lookup(cmd.lun(), cmd.row);
-          die_errors(cmd, errors, errors_known);
-          host_error = 0;
+          plans[cmd.cid] = new();
           for (int k = 0; k < 4; k++) begin
-            if (!cmd.mask[k]) continue;
-            predict_codeword(page, errors[k], errors_known, must_fail, may_fail, known);
-            cmd.unc_must[k] = must_fail;
-            cmd.unc_may[k] = may_fail;
-            cmd.data_known[k] = known;
-            if (known) cmd.expect_cw[k] = page.cw[k];
-            if (!must_fail && (axi_config::overlaps(cmd.sg[k], DATA_BYTES) ||
-                               axi_config::overlaps(cmd.meta_ptr, 4 * META_BYTES))) begin
-              host_error = 1;
-              cmd.lenient[k] = 1;
-            end
+            plans[cmd.cid].host_overlap[k] = cmd.mask[k] &&
+                (axi_config::overlaps(cmd.sg[k], DATA_BYTES) ||
+                 axi_config::overlaps(cmd.meta_ptr, 4 * META_BYTES));
           end
-          if (host_error) begin
-            cmd.status_set[ST_HOST_BUS] = 1;
-            if (cmd.unc_must != 0 || cmd.unc_may != 0) cmd.status_set[ST_UNCORR] = 1;
-          end else if (cmd.unc_must != 0) begin
-            cmd.status_set[ST_UNCORR] = 1;
-          end else begin
-            cmd.status_set[ST_OK] = 1;
-            if (cmd.unc_may != 0) cmd.status_set[ST_UNCORR] = 1;
-          end
+          host_error = plans[cmd.cid].host_overlap != 0;
+          plans[cmd.cid].page = page;
+          plans[cmd.cid].scramble = scramble;
+          plans[cmd.cid].max_iter = bf_max_iter;
+          plans[cmd.cid].crc_en = !cmd.flags[FLAG_NO_CRC];
+          plans[cmd.cid].recovery = !cmd.flags[FLAG_NO_RCV] && rr_ctrl[2:0] != 0;
+          // Every outcome stays open until settle_read
+          cmd.unc_may = cmd.mask;
+          cmd.status_set[ST_OK] = 1;
+          cmd.status_set[ST_UNCORR] = 1;
+          cmd.status_set[ST_HOST_BUS] = host_error;
         end
 
         OP_PROGRAM: begin
@@ -201,6 +301,9 @@
     int lost;
     int completed_at_reset;
     int max_errors = 20;
+    int iter_checks;
+    int iter_errors;
+    int outcome_errors;
     bit trace;
     nfc_cmd pending[int];
     bit seen_cid[int];
@@ -222,6 +325,12 @@
 
     function new();
       trace = $test$plusargs("fw_trace");
+    endfunction
+
+    // Codeword outcome and data checks, also counted on their own
+    function void check_outcome(bit condition, string message);
+      if (!condition) outcome_errors++;
+      check(condition, message);
     endfunction
 
     function void expect_cmd(nfc_cmd cmd);
@@ -294,7 +403,7 @@
         if (!cmd.mask[k] || unc[k]) begin
           check(!(unc[k] && !cmd.mask[k]), $sformatf("%s: unselected codeword %0d reported uncorrectable",
                                                      cmd.describe(), k));
-          check(!(unc[k] && !cmd.unc_must[k] && !cmd.unc_may[k]),
+          check_outcome(!(unc[k] && !cmd.unc_must[k] && !cmd.unc_may[k]),
                 $sformatf("%s: codeword %0d uncorrectable, model predicts a pass", cmd.describe(), k));
           check(untouched_errors(cmd.sg[k], DATA_BYTES) == 0,
                 $sformatf("%s: data of codeword %0d written although %s", cmd.describe(), k,
@@ -304,7 +413,7 @@
                           unc[k] ? "uncorrectable" : "not selected"));
           continue;
         end
-        check(!cmd.unc_must[k], $sformatf("%s: codeword %0d passed, model predicts uncorrectable",
+        check_outcome(!cmd.unc_must[k], $sformatf("%s: codeword %0d passed, model predicts uncorrectable",
                                           cmd.describe(), k));
         if (cmd.lenient[k]) begin
           if (cmd.data_known[k]) begin
@@ -316,10 +425,10 @@
         if (cmd.data_known[k]) begin
           int bad;
           bad = data_errors(cmd.sg[k], DATA_BYTES, cmd.expect_cw[k], 0, 0);
-          check(bad == 0, $sformatf("%s: codeword %0d data differs from the model in %0d lines",
+          check_outcome(bad == 0, $sformatf("%s: codeword %0d data differs from the model in %0d lines",
                                     cmd.describe(), k, bad));
           bad = data_errors(meta, META_BYTES, cmd.expect_cw[k], DATA_BYTES, 0);
-          check(bad == 0, $sformatf("%s: codeword %0d metadata differs from the model in %0d lines",
+          check_outcome(bad == 0, $sformatf("%s: codeword %0d metadata differs from the model in %0d lines",
                                     cmd.describe(), k, bad));
         end
         check(host_crc_errors(cmd.sg[k], meta) == 0,
@@ -335,12 +444,15 @@
       bit [1:0] ring;
       bit inpar;
       int tag;
+      int iter;
+      read_plan plan;
       cid = int'(entry[0][15:0]);
       status = entry[0][23:16];
       inpar = entry[0][25];
       ring = entry[0][27:26];
       unc = entry[0][31:28];
       tag = int'(entry[3][24:16]);
+      iter = int'(entry[3][6:0]);
       check(entry[3][15:7] == 0 && entry[3][31:25] == 0 &&
             entry[4] == 0 && entry[5] == 0 && entry[6] == 0 && entry[7] == 0,
             $sformatf("completion of CID %0d has nonzero reserved bits", cid));
@@ -359,8 +471,20 @@
       cmd.got_unc = unc;
       cmd.done_cycle = cycle;
       check(int'(ring) == cmd.ring, $sformatf("%s: completion names ring %0d", cmd.describe(), ring));
+      plan = null;
+      if (cmd.opcode == OP_READ) plan = ref_model::current.settle_read(cmd);
       check(status < 16 && cmd.status_set[status[3:0]],
             $sformatf("%s: status %02h, model allows %04h", cmd.describe(), status, cmd.status_set));
+
+      // Highest iteration count, exact whenever every codeword's outcome is
+      if (plan != null && plan.iter_known) begin
+        iter_checks++;
+        if (iter != plan.exp_iter) iter_errors++;
+        check(iter == plan.exp_iter, $sformatf("%s: ITER %0d, decoder model gives %0d", cmd.describe(), iter,
+                                               plan.exp_iter));
+      end else if (cmd.opcode != OP_READ && cmd.opcode != OP_MOVE) begin
+        check(iter == 0, $sformatf("%s: ITER %0d for a command without decoding", cmd.describe(), iter));
+      end
 
       case (cmd.opcode)
         OP_READ: begin

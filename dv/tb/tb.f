@@ -9,3 +9,4 @@ dv/tb/mnf_axi_mem.sv
 dv/checkers/mnf_top_chk.sv
 dv/tb/tb_top.sv
 dv/c/mnf_dv.c
+dv/c/mnf_bf_model.c
