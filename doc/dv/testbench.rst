@@ -8,27 +8,45 @@ written from ``interface.rst``. The design is connected to eight channel
 models (``mnf_nand_chan_model``, described in ``nand_model.rst``), an AXI4
 memory model over a sparse host memory, and a firmware model that owns the
 APB port. The reference model and the scoreboard are SystemVerilog classes.
-The codeword arithmetic (LDPC encoder, syndrome, scrambler and CRC) is C
-called over DPI.
+The codeword arithmetic (LDPC encoder, syndrome, scrambler, CRC and the
+bit-flipping decoder) is C called over DPI.
 
 Structure
 =========
 
-============================== ====================================================
-File                           Content
-============================== ====================================================
-``dv/tb/tb_top.sv``            clock (400 MHz), reset, ``mnf_top``, the eight
-                               channel models, the AXI model, the cycle watchdog
-                               and the test selector
-``dv/tb/tb_tests.sv``          the tests, included into ``tb_top``
-``dv/tb/mnf_tb_pkg.sv``        host memory, AXI model settings, firmware model,
-                               reference model and scoreboard
-``dv/tb/mnf_axi_mem.sv``       AXI4 subordinate with its protocol assertions
-``dv/tb/mnf_tb_if.sv``         APB interface used by the firmware model
-``dv/checkers/mnf_top_chk.sv`` concurrent assertions bound to ``mnf_top``
-``dv/c/mnf_dv.c``              LDPC encoder and syndrome, scrambler, zlib CRC
-``tests/cases/*.list``      test names with fixed seeds, known failures
-============================== ====================================================
+=============================== ===================================================
+File                            Content
+=============================== ===================================================
+``dv/tb/tb_top.sv``             clock (400 MHz), reset, ``mnf_top``, the eight
+                                channel models, the AXI model, the cycle watchdog
+                                and the test selector
+``dv/tb/tb_tests.sv``           included into ``tb_top``: die timing, the common
+                                steps (``bring_up``, ``switch_to_ddr``,
+                                ``make_read``, ``make_program``), the dispatch to
+                                the test groups and the end-of-test checks
+``dv/tb/tests_basic.svh``       the tests of the first landing
+``dv/tb/tests_ddr.svh``         NV-DDR3 tests
+``dv/tb/tests_ecc.svh``         decoder outcome tests at raw bit error rates
+``dv/tb/tests_random.svh``      random traffic tests
+``dv/tb/tests_uc.svh``          use-case runs
+``dv/tb/mnf_tb_pkg.sv``         constants, DPI imports, host memory, AXI model
+                                settings, the codeword, page and command classes
+``dv/tb/mnf_tb_ref.svh``        reference model and scoreboard, included into the
+                                package
+``dv/tb/mnf_tb_fw.svh``         firmware model, included into the package
+``dv/tb/mnf_axi_mem.sv``        AXI4 subordinate with its protocol assertions
+``dv/tb/mnf_tb_if.sv``          APB interface used by the firmware model
+``dv/checkers/mnf_top_chk.sv``  concurrent assertions bound to ``mnf_top``
+``dv/c/mnf_dv.c``               LDPC encoder and syndrome, scrambler, zlib CRC,
+                                the decoder model call and the checker's distance
+``dv/c/mnf_bf_model.c``         bit-exact C model of ``mnf_bf``, shared with the
+                                unit testbench
+``tests/cases/*.list``          test names with fixed seeds, known failures
+=============================== ===================================================
+
+Each group file defines ``<group>_defaults(name)``, which sets the cycle
+budget, bus mode and scale of its own tests and returns 0 for any other name,
+and ``<group>_run(name, found)``.
 
 The design starts from random state (Verilator ``--x-initial unique
 --x-assign unique``, run with ``+verilator+rand+reset+2`` and the test's
@@ -107,22 +125,50 @@ command when it is posted, in ring order, so a read posted behind a program
 of the same page in the same ring expects the new data. Tests never post a
 command whose outcome depends on the order between rings.
 
-For a read the prediction gives, per selected codeword, whether it must pass,
-must fail or may go either way, and the expected 4,224 information bytes. An
-erased page is read back as all ones, which is not a codeword (every row
-syndrome is all ones) and fails every sector CRC, so its codewords are
-expected to be uncorrectable. A codeword with raw bit errors from the die
-model's error positions may pass or fail, because the testbench has no
-bit-exact model of the BF decoder. A codeword whose errors exceed 2,000 bits
-must fail.
+A read is predicted when it completes, because only then does the die
+hold the page the read found. The model first checks that the die still
+holds the page it expects (programmed with the model's data, or erased). It
+then takes the bytes that a read at the default offset returns, raw bit
+errors included, from ``predict_read`` of the die model, descrambles each
+selected codeword and runs the C model of the bit-flipping decoder on it
+with ``BF_MAX_ITER`` and the command's CRC setting. The decoder model gives
+pass or fail, the corrected 4,224 information bytes and the iteration count
+of each codeword, and the scoreboard expects exactly that:
+
+* a passing codeword is written to the host with the model's corrected
+  bytes, so a miscorrection that the model makes must be made by the design
+  too,
+* a failing codeword is in the uncorrectable mask and its buffers are
+  untouched,
+* the completion's ``ITER`` is the highest count over the selected
+  codewords, capped at 127,
+* commands without decoding report ``ITER`` 0.
+
+An erased page reads as all ones, which descrambled is random, so its
+codewords are decoded like any other and fail on their CRCs. For example, a
+codeword with 81 raw errors that the model corrects in three iterations must
+reach the host with the written data, and its read must report an ``ITER`` of
+at least 3.
+
+The outcome is left open in two cases only. A codeword that fails its first
+decode on a command that may enter recovery (no ``NO_RCV`` flag and a
+nonzero ``RR_CTRL``) may pass with the written data or fail, because the soft
+decoder has no bit-exact rule, and that command's ``ITER`` is not checked. A
+read of a page whose content the model lost (a program cut by a global reset)
+may pass or fail and is checked by its sector CRCs only. Which of the two
+decoders takes a codeword does not matter, because both follow the same rule
+with the same ``BF_MAX_ITER``. A read whose page changed on the die before it
+completed is left open as well and counted, and the ECC tests fail when that
+count is not zero.
 
 The scoreboard checks each completion entry:
 
 * the CID belongs to a posted command that has not completed yet, and the
   ring matches,
 * the status is one the model allows, and the reserved fields are zero,
-* the uncorrectable mask lies between the model's must-fail and may-fail
-  masks and agrees with the status,
+* the uncorrectable mask equals the model's, or lies between its must-fail
+  and may-fail masks where the outcome is open, and agrees with the status,
+* ``ITER`` as above,
 * for every selected codeword that passed, the host data and metadata equal
   the model's bytes, and every sector's CRC in host memory matches zlib's
   ``crc32``,
@@ -146,6 +192,11 @@ the die models nor the AXI model reported a protocol or timing error.
 
 C reference
 -----------
+
+The decoder model is ``mnf_bf_model.c``, the bit-exact model that the unit
+testbench of ``mnf_bf`` also uses, written from the decoding rule in the
+decoder's unit document. ``mnf_dv_bf_decode`` loads a codeword into a slot of
+its own and returns the result fields and the decisions.
 
 The LDPC encoder in ``mnf_dv.c`` is built at start-up from ``LDPC_COL`` in
 the generated table and does not use the table's ``phi^-1``. It writes the
@@ -175,11 +226,28 @@ Property                 Rule
                          the handshake
 ``a_dr0_synz``,          a decoder never reports PASS without SYNZ
 ``a_dr1_synz``
+``a_dr_syndrome``        every result with PASS or SYNZ comes from a codeword:
+                         its written-back information, encoded by the C
+                         encoder, differs from the received word in at most
+                         ``FLIPS`` bits
+``a_dr_streams``         each result has its job, 144 loaded words at the
+                         job's addresses and 132 written words at offsets 0 to
+                         131 in order
 ``a_entry_once``         every completion entry that is not INVALID closes an open
                          token of its tag
 ``a_token_bound``        a tag is not issued a third time while two of its
                          completions are outstanding
 ======================== ===========================================================
+
+The syndrome check does not use the decoder's flag. The decoder writes back
+only words 0 to 131, so its parity decisions cannot be seen. Exactly one
+codeword carries the written information, its encoding, and a decoder that
+ended on a zero syndrome has reached it from the received word by flips, so
+the two differ in at most ``FLIPS`` bits. The checker takes the received word
+from the decoder's read responses and the decisions from its write requests,
+both on the buffer ports inside ``mnf_top``, and calls the C encoder when the
+result is accepted. A result with ``FLIPS`` saturated at 4,095 cannot be
+checked this way and is counted as skipped.
 
 Running
 =======
@@ -228,6 +296,14 @@ masks_all_luns   MODE_SWITCH on every channel, one program on each of  every LUN
                  the 128 LUNs, one read each with masks cycling        path, INVALID for the illegal masks
                  through 1 to 15, a program with mask 7, a read with
                  mask 0
+ecc_rber_1e3     NV-DDR3, RBER 1e-3, ``RR_CTRL`` 0, ``BF_MAX_ITER`` 20 pass or fail of every codeword, corrected data and
+                 or, on one seed in three, 4 to 15, AXI ready 85 %     ``ITER`` from the decoder model, the decoder
+                 with latency 8 to 120, 16 preloaded pages (one in     syndrome check, no read left open
+                 five weak, at two to five times the rate), random
+                 masks, ``NO_CRC`` on one read in eight, ``NO_RCV`` on
+                 half, two erased pages, eight programs each followed
+                 by its read in ring 1
+ecc_rber_2e3     the same at RBER 2e-3                                 the same
 ================ ===================================================== =====================================================
 
 Readings of the specification
@@ -236,9 +312,14 @@ Readings of the specification
 These are the readings the reference model takes where ``interface.rst``
 leaves room.
 
-* A read of an erased page completes with UNCORR and every selected codeword
-  in the uncorrectable mask. All ones is not a codeword, and ``interface.rst``
+* A read of an erased page is decoded like any other page. All ones,
+  descrambled, is not a codeword and fails its CRCs, and ``interface.rst``
   gives erased pages no special outcome.
+* ``ITER`` of a completion is the highest first-pass iteration count over
+  every selected codeword of the command, passing ones included, as the
+  completion entry table says. Commands that decode nothing report 0.
+* With ``NO_RCV`` set or ``RR_CTRL`` zero, a codeword that fails its first
+  decode is final and reported uncorrectable.
 * ``IN_PARITY`` of a successful program equals its XOR flag.
 * A write with a partial ``s_apb_pstrb`` changes only the bytes whose strobe
   is set.
@@ -259,9 +340,11 @@ leaves room.
 Known weaknesses
 ================
 
-* The testbench has no bit-exact model of the decoders, so a codeword with a
-  few raw errors is accepted either as passing with correct data or as
-  uncorrectable. Only error-free and erased pages have an exact prediction.
+* A codeword that fails its first decode on a command that may enter
+  recovery has an open outcome, because the soft decoder has no model yet.
+* The decoder syndrome check cannot decide a result with ``FLIPS``
+  saturated, and a decoder that wastes flips on a wrong word could stay
+  under the bound.
 * Recovery (retry ladder, soft read, rebuild), stripe parity, moves,
   suspend, cache and multi-plane grouping, channel soft reset, program and
   erase failures and timeouts have no top-level test yet.
