@@ -149,9 +149,13 @@
         if (pass) begin
           cmd.data_known[k] = 1;
           cmd.expect_cw[k] = decided;
-          if (plan.page != null && plan.page.kind == PAGE_DATA &&
-              decided.bytes != plan.page.cw[k].bytes)
-            $display("[%0t] NOTE %s: the decoder model miscorrects codeword %0d", $time, cmd.describe(), k);
+          if (plan.page != null && plan.page.kind == PAGE_DATA) begin
+            int differ;
+            differ = 0;
+            for (int i = 0; i < INFO_BYTES; i++) if (decided.bytes[i] != plan.page.cw[k].bytes[i]) differ++;
+            if (differ != 0)
+              $display("[%0t] NOTE %s: the decoder model miscorrects codeword %0d", $time, cmd.describe(), k);
+          end
         end else if (plan.recovery && plan.page != null && plan.page.kind == PAGE_DATA) begin
           // Recovery may still bring back the written data
           cmd.unc_may[k] = 1;

@@ -102,7 +102,7 @@ No synthesis, timing or layout run of the full design has been made.
 | Top-level test masks_all_luns | after the switch to NV-DDR3, programs and reads over all 128 LUNs stop completing and the cycle watchdog fires; the cause is not found yet |
 | Reads starve behind a stream of writes to new blocks on one LUN | `tb_sched` n1_read_behind_write_stream, random_reads_writes and random_reads_writes_2 fail |
 | SUSP_MIN_TIME is counted in 256-cycle units | `tb_sched` random_suspend fails: a suspend can come up to about 500 cycles early |
-| Top-level reference model | predicts exactly only error-free and erased codewords; a codeword with raw errors may pass or fail |
+| Top-level reference model | a codeword that fails its first decode on a command that may enter recovery may pass or fail, because the soft decoder has no model |
 | Use cases 1 to 6 | no throughput, latency or recovery run exists yet |
 | Simulation speed | the top-level testbench runs at about 4,000 cycles a second, too slow for the 2 ms use-case runs |
 | Timing at 400 MHz | not checked by any make target; a pre-placement run of the encoder and XOR unit made by hand showed positive slack, and the other units are argued from their pipelines only |
