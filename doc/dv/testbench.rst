@@ -365,11 +365,47 @@ build. ``apb_regs``, ``invalid_desc``, ``read_preload``, ``program_read``,
 and the whole list takes far longer than the ten minutes that CI aims at.
 Most of the time is spent in the design's own logic.
 
+With the exact decoder prediction in place, ``read_preload`` seed 102 was
+run again and passed. ``ecc_rber_2e3`` seed 311 was run in SDR with
+``+ddr=0 +scale=1``: the decoder model decoded 50 codewords, 5 of them
+failing, and every pass or fail, every corrected data and metadata byte and
+every untouched buffer matched the model, with no read left open and no
+checker assertion. The test failed on ``ITER`` in 12 of 14 completions (see
+below). ``ecc_rber_1e3`` seed 301 was run in NV-DDR3 with ``+max_cycles=400000``
+and failed (see below). The other seeds were not run, and the other tests of
+the list were not rerun.
+
+The syndrome check was run on a copy of the design with one line of the
+decoder changed so that every decode that ends without converging reports
+``SYNZ``. ``ecc_rber_2e3`` seed 311 in SDR then stopped on
+``a_dr_syndrome``: decoder 0 reported a zero syndrome for a word whose
+written-back information was 1,738 bits from the received word after 1,139
+flips. That copy is not part of the repository.
+
 Open failures
 =============
 
 Each case below is a test that fails against the design where the
 specification decides for the testbench.
+
+Completions of reads whose codewords all pass report ITER 0
+  Stimulus: ``ecc_rber_2e3`` seed 311 in SDR, reads of preloaded pages at
+  RBER 2e-3. Expected: ``ITER`` is the highest iteration count of the
+  command's codewords, for example 3 for a full-page read whose codewords
+  the decoder model corrects in 2, 3, 2 and 3 iterations. Seen: 0 in every
+  completion whose codewords all passed, and the right count where a
+  codeword failed. The recovery unit's document lists the missing count of
+  passing codewords as an open interface point. Both ECC tests are on the
+  known-failures list.
+
+Reads on channel 3 fail and the channels hang in NV-DDR3
+  Stimulus: ``ecc_rber_1e3`` seed 301 (NV-DDR3, RBER 1e-3), reads of
+  preloaded pages. Expected: the read of channel 3, target 1, row 01ADCh
+  (mask 1) passes, its codeword corrected by the decoder model in 2
+  iterations. Seen: UNCORR with ``ITER`` 11, the ``BF_MAX_ITER`` of the run,
+  and the same for all four codewords of channel 3, target 6, row 0226Ch.
+  The cycle watchdog then fired at 400,000 cycles. Reads on the other
+  channels completed as predicted up to then.
 
 Programs and reads over all 128 LUNs stop completing in NV-DDR3
   Stimulus: ``masks_all_luns`` seed 105, MODE_SWITCH on every channel and

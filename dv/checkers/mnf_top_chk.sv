@@ -315,7 +315,7 @@ module mnf_top_chk (
     assert property (@(posedge clk) disable iff (!rst_n) !syndrome_bad_q[d])
     else
       $error(
-          "BF decoder %0d passed a codeword whose written-back information is %0d bits from the received word, with %0d flips",
+          "BF decoder %0d reports PASS or SYNZ, but its written-back information is %0d bits from the received word, with %0d flips",
           d,
           last_distance[d],
           last_flips[d]
