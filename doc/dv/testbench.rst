@@ -405,7 +405,7 @@ Reads on channel 3 fail and the channels hang in NV-DDR3
   iterations. Seen: UNCORR with ``ITER`` 11, the ``BF_MAX_ITER`` of the run,
   and the same for all four codewords of channel 3, target 6, row 0226Ch.
   The cycle watchdog then fired at 400,000 cycles. Reads on the other
-  channels completed as predicted up to then.
+  channels raised no scoreboard error up to then.
 
 Programs and reads over all 128 LUNs stop completing in NV-DDR3
   Stimulus: ``masks_all_luns`` seed 105, MODE_SWITCH on every channel and
