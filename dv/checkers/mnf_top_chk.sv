@@ -244,7 +244,7 @@ module mnf_top_chk (
       buf_word_t word;
       int offset;
       word = loaded[decoder].pop_front();
-      offset = int'(word.addr - base);
+      offset = int'(word.addr) - int'(base);
       if (offset >= 0 && offset < CW_WORDS) begin
         seen[offset] = 1'b1;
         mnf_dv_chk_word(decoder, offset, 0, word.data);
