@@ -371,7 +371,9 @@ run again and passed. ``ecc_rber_2e3`` seed 311 was run in SDR with
 failing, and every pass or fail, every corrected data and metadata byte and
 every untouched buffer matched the model, with no read left open and no
 checker assertion. The test failed on ``ITER`` in 12 of 14 completions (see
-below). ``ecc_rber_1e3`` seed 301 was run in NV-DDR3 with ``+max_cycles=400000``
+below). Seed 312, run the same way with ``BF_MAX_ITER`` 15 and three weak
+pages, had 17 of 50 codewords failing, again no outcome or data mismatch and
+no checker assertion, and 9 ``ITER`` mismatches in 14 completions. ``ecc_rber_1e3`` seed 301 was run in NV-DDR3 with ``+max_cycles=400000``
 and failed (see below). The other seeds were not run, and the other tests of
 the list were not rerun.
 
