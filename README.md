@@ -100,7 +100,7 @@ No synthesis, timing or layout run of the full design has been made.
 | Cache read and cache program | not built yet; a cache read runs as a plain read |
 | XOR context release and the member count | not built yet; contexts are never freed, and ACC runs at about 6.2 GB/s, below use case 2 |
 | RESET of a target in NV-DDR3 | the target returns to SDR while its channel stays in NV-DDR3, so the channel's 70h polls fail; top-level test ddr_lun_timeout_reset fails |
-| Top-level reference model | predicts exactly only error-free and erased codewords; a codeword with raw errors may pass or fail |
+| Top-level reference model | a codeword that fails its first decode on a command that may enter recovery may pass or fail, because the soft decoder has no model |
 | Use cases 1 to 6 | no throughput, latency or recovery run exists yet |
 | Simulation speed | the top-level testbench runs at about 4,000 cycles a second, too slow for the 2 ms use-case runs |
 | Timing at 400 MHz | not checked by any make target; a pre-placement run of the encoder and XOR unit made by hand showed positive slack, and the other units are argued from their pipelines only |
