@@ -60,16 +60,16 @@ both output FIFOs (four entries each) have room.
 =============================== =========================================
 Case                            Output
 =============================== =========================================
-``PASS`` set                    ``dmo`` with tag, address and codeword index
+``PASS`` set                    ``dmo`` with tag, address, codeword index
+                                and ``ITER``
 ``PASS`` clear                  ``dmo`` with ``DROP`` and ``UNC``, and a part
                                 with status ``UNCORR``, ``COUNT`` 1, the
                                 codeword's bit in ``UNC`` and ``ITER``
 raw transfer (``RAW`` set)      ``dmo`` with ``RAW`` and ``LEN``, no decode
 =============================== =========================================
 
-A part's ``ITER`` is the failed codeword's iteration count, capped at 127.
-For codewords that pass, buf sends the part, so it cannot carry the count
-today (see `Open interface points`_).
+A part's ``ITER`` is the codeword's iteration count, capped at 127. For a
+codeword that passes, buf sends the part and copies ``ITER`` from ``dmo``.
 
 seq puts the length of a raw transfer, in 32-byte words, into bits 63 to 56 of
 ``cwl``. The unit multiplies it by 32 for ``LEN``, and a full 128 words wraps
@@ -153,9 +153,6 @@ request stream from rr to sched, which the interface does not define yet.
 Open interface points
 =====================
 
-* ``ITER`` of passing codewords. buf sends their part, and ``dmo`` has no
-  field for the count. A field ``MNF_DMO_ITER`` in bits 46 to 40 would let
-  buf copy it into ``PRT_ITER``.
 * The raw length in ``cwl`` bits 63 to 56 is used by seq and by this unit but
   is not named in ``mnf_defs.vh``.
 * Codewords landed for a move (purpose ``MOVE``) are treated like host reads

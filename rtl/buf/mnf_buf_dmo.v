@@ -121,6 +121,7 @@ module mnf_buf_dmo (
   reg  [           2:0] id_pend_reg                   [0:IDS-1];
   reg  [           1:0] id_cw_reg                     [0:IDS-1];
   reg  [`MNF_TAG_W-1:0] id_tag_reg                    [0:IDS-1];
+  reg  [           6:0] id_iter_reg                   [0:IDS-1];
   reg  [           4:0] free_id;
   reg                   free_found;
   reg  [       IDS-1:0] id_done;
@@ -313,6 +314,7 @@ module mnf_buf_dmo (
         id_unc_reg[id_index]    <= job[`MNF_DMO_UNC];
         id_cw_reg[id_index]     <= job_cw;
         id_tag_reg[id_index]    <= job[`MNF_DMO_TAG];
+        id_iter_reg[id_index]   <= job[`MNF_DMO_ITER];
       end else begin
         if ((aw_take && (cur_id_reg == id_index[4:0])) &&
             !(b_valid && (b_id == id_index[4:0]))) begin
@@ -339,6 +341,7 @@ module mnf_buf_dmo (
     prt_pick[`MNF_PRT_STATUS] = id_err_reg[done_id] ? `MNF_ST_HOST_BUS :
         id_unc_reg[done_id] ? `MNF_ST_UNCORR : `MNF_ST_OK;
     prt_pick[`MNF_PRT_UNC] = id_unc_reg[done_id] ? (4'd1 << id_cw_reg[done_id]) : 4'd0;
+    prt_pick[`MNF_PRT_ITER] = id_iter_reg[done_id];
   end
 
   mnf_skid #(

@@ -245,6 +245,7 @@ module mnf_rr (
       dmo_entry[`MNF_DMO_CWIDX] = result_cwidx;
       dmo_entry[`MNF_DMO_DROP]  = !result_pass;
       dmo_entry[`MNF_DMO_UNC]   = !result_pass;
+      dmo_entry[`MNF_DMO_ITER]  = (result_iter > {1'b0, ITER_MAX}) ? ITER_MAX : result_iter[6:0];
     end
     prt_entry[`MNF_PRT_TAG]    = result_tag;
     prt_entry[`MNF_PRT_STATUS] = `MNF_ST_UNCORR;
