@@ -9,6 +9,7 @@ run:  applies each row of the enabled units to a copy of the tree, builds the
 """
 
 import argparse
+import concurrent.futures
 import csv
 import os
 import pathlib
@@ -153,6 +154,52 @@ def apply_row(row, tree):
     return True
 
 
+def run_row(row, args, work):
+    tree = work / row["id"]
+    if tree.exists():
+        shutil.rmtree(tree)
+    tree.mkdir(parents=True)
+    for item in ["rtl", "dv", "Makefile", "scripts"]:
+        src = ROOT / item
+        if src.is_dir():
+            shutil.copytree(src, tree / item, ignore=shutil.ignore_patterns("build"))
+        else:
+            shutil.copy2(src, tree / item)
+    if not apply_row(row, tree):
+        print(f"{row['id']} GONE: line no longer in {row['file']}")
+        return "broken"
+    name, _, seed = row["test"].partition(":")
+    if name.startswith("tb_"):
+        # Unit testbench: its make rule builds and runs it in one step
+        binary = tree / "build" / "unit" / name / ("V" + name)
+        build = subprocess.run(["make", "-C", str(tree), f"unit-build-{name}", f"JOBS={args.jobs}"],
+                               capture_output=True, text=True)
+        command = [str(binary), "+verilator+rand+reset+2", "+verilator+seed+1"]
+    else:
+        build = subprocess.run(["make", "-C", str(tree), "build/tb_top/Vtb_top", f"JOBS={args.jobs}"],
+                               capture_output=True, text=True)
+        command = [str(tree / "build/tb_top/Vtb_top"), f"+test={name}", f"+seed={seed or 1}",
+                   "+verilator+rand+reset+2", f"+verilator+seed+{seed or 1}"]
+    if build.returncode != 0:
+        print(f"{row['id']} NO BUILD")
+        return "broken"
+    try:
+        run = subprocess.run(command, capture_output=True, text=True, timeout=args.timeout)
+    except subprocess.TimeoutExpired:
+        # A wall-clock time-out is no kill
+        print(f"{row['id']} TIMEOUT, counted as survived")
+        shutil.rmtree(tree)
+        return "survived"
+    if run.returncode != 0:
+        print(f"{row['id']} KILLED by {row['test']}")
+        outcome = "killed"
+    else:
+        print(f"{row['id']} SURVIVED {row['file']}:{row['line']}")
+        outcome = "survived"
+    shutil.rmtree(tree)
+    return outcome
+
+
 def cmd_run(args):
     enabled = set()
     if ENABLED.exists():
@@ -164,53 +211,14 @@ def cmd_run(args):
         print("mutants: no enabled rows")
         return 1
     work = ROOT / "build" / "mutants"
-    killed = survived = broken = 0
-    for row in rows:
-        tree = work / row["id"]
-        if tree.exists():
-            shutil.rmtree(tree)
-        tree.mkdir(parents=True)
-        for item in ["rtl", "dv", "Makefile", "scripts"]:
-            src = ROOT / item
-            if src.is_dir():
-                shutil.copytree(src, tree / item, ignore=shutil.ignore_patterns("build"))
-            else:
-                shutil.copy2(src, tree / item)
-        if not apply_row(row, tree):
-            print(f"{row['id']} GONE: line no longer in {row['file']}")
-            broken += 1
-            continue
-        name, _, seed = row["test"].partition(":")
-        if name.startswith("tb_"):
-            # Unit testbench: its make rule builds and runs it in one step
-            binary = tree / "build" / "unit" / name / ("V" + name)
-            build = subprocess.run(["make", "-C", str(tree), f"unit-build-{name}", f"JOBS={args.jobs}"],
-                                   capture_output=True, text=True)
-            command = [str(binary), "+verilator+rand+reset+2", "+verilator+seed+1"]
-        else:
-            build = subprocess.run(["make", "-C", str(tree), "build/tb_top/Vtb_top", f"JOBS={args.jobs}"],
-                                   capture_output=True, text=True)
-            command = [str(tree / "build/tb_top/Vtb_top"), f"+test={name}", f"+seed={seed or 1}",
-                       "+verilator+rand+reset+2", f"+verilator+seed+{seed or 1}"]
-        if build.returncode != 0:
-            print(f"{row['id']} NO BUILD")
-            broken += 1
-            continue
-        try:
-            run = subprocess.run(command, capture_output=True, text=True, timeout=args.timeout)
-        except subprocess.TimeoutExpired:
-            # A wall-clock time-out is no kill
-            print(f"{row['id']} TIMEOUT, counted as survived")
-            survived += 1
-            shutil.rmtree(tree)
-            continue
-        if run.returncode != 0:
-            print(f"{row['id']} KILLED by {row['test']}")
-            killed += 1
-        else:
-            print(f"{row['id']} SURVIVED {row['file']}:{row['line']}")
-            survived += 1
-        shutil.rmtree(tree)
+    # Several mutant trees build side by side, each with a share of the jobs
+    workers = max(1, min(len(rows), args.jobs // 2))
+    args.jobs = max(1, args.jobs // workers)
+    with concurrent.futures.ThreadPoolExecutor(workers) as pool:
+        outcomes = list(pool.map(lambda row: run_row(row, args, work), rows))
+    killed = outcomes.count("killed")
+    survived = outcomes.count("survived")
+    broken = outcomes.count("broken")
     print(f"mutants: {killed} killed, {survived} survived, {broken} not built or gone")
     return 0 if survived == 0 and broken == 0 else 1
 
