@@ -4,4 +4,5 @@
 -f rtl/sim_models.f
 dv/checkers/mnf_enc_chk.sv
 dv/c/mnf_dv.c
+dv/c/mnf_bf_model.c
 dv/unit/enc/tb_enc.sv
