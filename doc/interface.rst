@@ -917,8 +917,9 @@ finished and holds it while the request stays high.
   ``nrd_req_*``, ``nrd_*`` with directions opposite to ``mnf_chan``; ``ej``
   out, ``ejd`` in; ``xj`` out, ``xjd`` in; buffer client ports ``bf0_rd``,
   ``bf0_wr``, ``bf1_rd``, ``bf1_wr``, ``enc_rd``, ``enc_wr``, ``xor_rd``,
-  ``xor_wr``, ``rr`` (signals as under Buffer ports); ``ch_reset_req`` in,
-  ``ch_reset_done`` (8) out.
+  ``xor_wr``, ``rr`` (signals as under Buffer ports); ``ch_reset_req`` in
+  (driven with ``ch_reset_req & ch_reset_done_seq``), ``ch_reset_done`` (8)
+  out.
 
 ``mnf_enc``
   ``ej`` in, ``ejd`` out; ``enc_rd`` and ``enc_wr`` buffer ports.

@@ -283,7 +283,13 @@ Errors on q's IDs are passed to q unchanged in ``fdat_resp`` and
 Channel soft reset
 ==================
 
-When ``ch_reset_req`` of a channel rises, its gearboxes are flushed (beats
+The buffer's request is ``ch_reset_req`` gated by seq's ``ch_reset_done`` of
+the same channel in ``mnf_top``, so it rises only after seq has finished the
+NAND phase in progress and aborted the rest. A flush any earlier would drop
+the data of that phase (program data read from the units or read data on its
+way in), and the phase would never end.
+
+When the request of a channel rises, its gearboxes are flushed (beats
 in them are dropped and read data still in flight is discarded) and the
 allocator stops granting its units. A staging job of the channel that is
 still waiting for units ends with ``std`` ``ERR`` and no part. Staging jobs

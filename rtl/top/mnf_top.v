@@ -102,6 +102,7 @@ module mnf_top (
   wire [           NCH-1:0] ch_reset_done_sched;
   wire [           NCH-1:0] ch_reset_done_buf;
   wire [           NCH-1:0] ch_reset_done_rr;
+  wire [           NCH-1:0] buf_reset_req;
   wire [           NCH-1:0] ch_ddr;
   wire [        NCH*16-1:0] ch_lun_failed;
   wire [         NCH*8-1:0] ch_train_ok;
@@ -450,6 +451,11 @@ module mnf_top (
   endgenerate
 
   // Page buffer and AXI manager
+  // The buffer starts its share of a channel reset only once seq has
+  // finished its own. A flush any earlier drops the data of the NAND phase
+  // that seq lets finish, and that phase then never ends.
+  assign buf_reset_req = ch_reset_req & ch_reset_done_seq;
+
   mnf_buf u_buf (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -605,7 +611,7 @@ module mnf_top (
       .rr_req_wdata    (rr_req_wdata),
       .rr_rsp_valid    (rr_rsp_valid),
       .rr_rsp_data     (rr_rsp_data),
-      .ch_reset_req    (ch_reset_req),
+      .ch_reset_req    (buf_reset_req),
       .ch_reset_done   (ch_reset_done_buf)
   );
 
