@@ -26,17 +26,17 @@ row whose test does not exist yet says so.
      - Short bursts and separate metadata bursts leave 30 IDs too little data in flight for the AXI latency
      - serious
      - 128-beat bursts for aligned 4 KiB entries; a codeword's metadata goes out under the same ID as its data, 4,224 bytes per ID
-     - use case 1 and 2 runs at the largest AXI latency: not written yet
+     - use case 1 run with AXI latency of 40 to 2,000 cycles (``make uc1``, 10.51 GB/s before the run stopped on a die check); use case 2 run: not written yet
    * - 3
      - One completion entry per write caps completions below use case 1's rate; the same for descriptor fetch
      - serious
-     - completion entries ready together go out  t as one burst of consecutive slots; a fetch reads every posted descriptor
+     - completion entries ready together go out as one burst of consecutive slots; a fetch reads every posted descriptor
      - op-level test with a completion ring that wraps in mid-burst: not written yet
    * - 4
      - Reads at the 1:64:512 mix need more than the whole bus with 1.33 us of overhead each
      - serious
      - 0.9 us read budget: first poll from the tR timer, output with 00h after the status, other targets' commands in gaps
-     - use case 3 run with per-read bus time from the die-model trace: not written yet
+     - per-read bus time from the die-model trace on an idle channel: ``ddr_read_bus_time`` (727.5 ns); use case 3 run: not written yet
    * - 5
      - Two page slots per channel queue reads and programs for slots
      - serious
@@ -91,7 +91,7 @@ row whose test does not exist yet says so.
      - One BF buffer port needs 276 of 288 accesses per codeword
      - moderate
      - separate read and write ports per BF decoder
-     - use case 1 run at RBER 1e-3: not written yet
+     - use case 1 run at RBER 1e-3 (``make uc1``, each decoder busy at most 276.6 cycles per codeword)
    * - 16
      - Two moves to one block finish decoding out of order and program its pages out of order
      - serious

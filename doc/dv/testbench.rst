@@ -411,37 +411,19 @@ Known weaknesses
 Status
 ======
 
-The tests were run one by one against the design as it stood when this
-testbench was written, built by Verilator with ``-CFLAGS -O0`` to shorten the
-build. ``apb_regs``, ``invalid_desc``, ``read_preload``, ``program_read``,
-``erase_read``, ``cq_wrap``, ``axi_errors`` and ``global_reset`` passed, and
-``masks_all_luns`` failed (see below). The design simulates at about 500 cycles a second in that build,
-and the whole list takes far longer than the ten minutes that CI aims at.
-Most of the time is spent in the design's own logic.
-
-Since read DQ training was added to bring-up, every test of the list except
-``apb_regs``, ``global_reset`` and ``sdr_program_read`` runs in NV-DDR3. Every
-test of the list was run one by one with the ``make`` build (``-CFLAGS -O1``)
-and passed except ``ddr_lun_timeout_reset``, which is a known failure, and
-``masks_all_luns`` took 144,323 cycles. ``ddr_one_lun``, ``ddr_two_luns``,
-``ddr_read_bus_time``, ``masks_all_luns`` and both timeout tests were run on
-the final design. The others were run on a build that differs from it only
-in the order of two wire declarations and in formatting. ``global_reset`` stays in SDR
-because its doorbell in the first cycle after reset reaches dies that are
-still in NV-DDR3 mode while the block is back in SDR, and a die must be reset
-before the block can talk to it again.
-
-With the exact decoder prediction in place, ``read_preload`` seed 102 was
-run again and passed. ``ecc_rber_2e3`` seed 311 was run in SDR with
-``+ddr=0 +scale=1``: the decoder model decoded 50 codewords, 5 of them
-failing, and every pass or fail, every corrected data and metadata byte and
-every untouched buffer matched the model, with no read left open and no
-checker assertion. The test failed on ``ITER`` in 12 of 14 completions (see
-below). Seed 312, run the same way with ``BF_MAX_ITER`` 15 and three weak
-pages, had 17 of 50 codewords failing, again no outcome or data mismatch and
-no checker assertion, and 9 ``ITER`` mismatches in 14 completions. ``ecc_rber_1e3`` seed 301 was run in NV-DDR3 with ``+max_cycles=400000``
-and failed (see below). The other seeds were not run, and the other tests of
-the list were not rerun.
+The whole list was run with ``make test-top`` on the design as it lands,
+built with ``-CFLAGS -O1``. Every test passed except the four on the
+known-failures list: ``ddr_lun_timeout_reset``, ``channel_reset`` and the
+three seeds of ``random_mix``. The six ECC seeds decode every codeword
+through the decoder model (seed 312, for example, had 83 codewords of which
+18 fail) and match the design in every pass or fail, corrected byte and
+``ITER``. Every test of the list except ``apb_regs``, ``global_reset`` and
+``sdr_program_read`` runs in NV-DDR3. ``global_reset`` stays in SDR because
+its doorbell in the first cycle after reset reaches dies that are still in
+NV-DDR3 mode while the block is back in SDR, and a die must be reset before
+the block can talk to it again. With four runs side by side the testbench
+simulates about 5,800 cycles a second, and the 2 ms ``uc1`` run takes about
+four minutes.
 
 The syndrome check was run on a copy of the design with one line of the
 decoder changed so that every decode that ends without converging reports
@@ -453,18 +435,7 @@ flips. That copy is not part of the repository.
 Open failures
 =============
 
-Each case below is a test that fails against the design where the
-specification decides for the testbench.
-
-Completions of reads whose codewords all pass report ITER 0
-  Stimulus: ``ecc_rber_2e3`` seed 311 in SDR, reads of preloaded pages at
-  RBER 2e-3. Expected: ``ITER`` is the highest iteration count of the
-  command's codewords, for example 3 for a full-page read whose codewords
-  the decoder model corrects in 2, 3, 2 and 3 iterations. Seen: 0 in every
-  completion whose codewords all passed, and the right count where a
-  codeword failed. The recovery unit's document lists the missing count of
-  passing codewords as an open interface point. Both ECC tests are on the
-  known-failures list.
-
-The other open failures are listed with their reasons in
-``tests/cases/known_failures.list`` and the README.
+The open failures are listed with their reasons in
+``tests/cases/known_failures.list`` and the README. The ``ITER`` fault that
+the ECC tests found (reads whose codewords all pass reported 0) is fixed:
+rr now puts the count on ``dmo`` and buf copies it into the part.

@@ -34,18 +34,23 @@ SystemVerilog.
   completion ring with phase bit and interrupt coalescing, and a 512-entry
   command table.
 - Per-LUN queues for 128 LUNs with read priority, the read-after-program and
-  read-after-erase holds on a hazard row of eight open blocks, multi-plane
-  grouping, suspend and resume, write aging and channel barriers.
+  read-after-erase holds on a hazard row of eight open blocks (a read waits
+  only for writes of its LUN fetched before it), multi-plane grouping,
+  suspend and resume with an exact minimum time, write aging and channel
+  barriers.
 - ONFI sequencers with Read Status Enhanced polling over interleaved LUNs,
   program, erase, features, parameter page, Read ID, the switch from SDR to
-  NV-DDR3, LUN timeout and channel soft reset; SDR and NV-DDR3 beat
-  generation and a scrambler seeded by page address.
+  NV-DDR3, read DQ training with a delay-tap sweep per bit, LUN timeout and
+  channel soft reset; SDR and NV-DDR3 beat generation and a scrambler seeded
+  by page address.
 - 512 KiB page buffer in 64 SRAM macros with a 13-port crossbar,
   codeword-unit allocation, a stager and an AXI4 manager with 32 reads and
   32 writes outstanding.
 - QC-LDPC code with 256-bit circulants and a 12 x 144 base matrix, rate
   0.917, an encoder at 256 bits a cycle with CRC insertion, and two
   bit-flipping decoders.
+- A layered normalized min-sum decoder with 256 lanes and 3-bit soft input,
+  built and tested as a unit, not yet connected in the top.
 - Eight XOR parity contexts in the buffer.
 
 The specification is in `doc/`: `interface.rst` for everything seen at the
@@ -65,45 +70,76 @@ make lint test elab mutants
 
 | Target | What it runs |
 | --- | --- |
-| `make lint` | Verilator -Wall and slang on the shipped build, and the bound checkers |
-| `make test` | LDPC table check, register header check, NAND model self-test, unit testbenches of mnf_bf, mnf_enc and mnf_sched, and the top-level tests of `tests/cases/top_tests.list` |
+| `make lint` | Verilator -Wall and slang on the shipped build and on mnf_ms, and the bound checkers |
+| `make test` | LDPC table check, register header check, NAND model self-test, unit testbenches of mnf_bf, mnf_enc, mnf_ms and mnf_sched, and the top-level tests of `tests/cases/top_tests.list` |
 | `make elab` | Yosys elaboration, failing on latches, combinational loops, and undriven or multiply driven nets |
 | `make mutants` | the mutants of `dv/mutants/mutants.tsv` for the units in `dv/mutants/enabled.list` |
 | `make model` | the two Murphi models of the scheduler (outside CI, needs rumur) |
+| `make uc1` | use case 1, a 2 ms run of random reads over all 128 LUNs (outside CI) |
+| `make uc2` to `make uc6` | exit non-zero with the feature each one still lacks |
+| `make random-long` | a longer run of the random mixed test (outside CI) |
+| `make synth` | ORFS synthesis and slow-corner timing before placement, of the top or of one block with `SYN_TOP` and `SYN_F` (outside CI) |
 
-Tests that fail on the design as it stands stay in the suite. They are listed
-in `tests/cases/known_failures.list`, reported as `KNOWN FAIL`, and do not
-fail the run.
+Every top-level test brings the channels up in SDR, trains them, switches
+them to NV-DDR3 and runs there, except `apb_regs`, `sdr_program_read` and
+`global_reset`. Tests that fail on the design as it stands stay in the suite.
+They are listed in `tests/cases/known_failures.list`, reported as
+`KNOWN FAIL`, and do not fail the run.
 
 ## Measured results
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
+| Use case 1 user throughput over the last 1.5 ms of a 2 ms run | at least 10.2 GB/s | 10.51 GB/s, but the run then stopped on a die-model tRPST check (see known issues) | `make uc1` |
+| Decoder busy cycles per codeword in use case 1 (RBER 1e-3, includes time a result waits to be taken) | | 276.6 for each BF decoder | `make uc1` |
 | BF decoder cycles per codeword at RBER 2e-3, jobs back to back | at most 288 | 167.2 | `make test-units` (`tb_bf`) |
 | BF decoder cycles per codeword at RBER 1e-3 | | 154.4 | `make test-units` (`tb_bf`) |
-| BF frame error rate at RBER 2e-3, 1,000 codewords | | 0.005 | `make test-units` (`tb_bf`) |
+| Bus time of a page read beside its data, NV-DDR3, idle channel | at most 0.9 us | 727.5 ns (291 cycles) | `make test-top` (`ddr_read_bus_time`) |
 | Encoder cycles per page, jobs back to back | | 529 | `make test-units` (`tb_enc`) |
-| Use case 1 read throughput | at least 10.2 GB/s | not run yet | |
-| Use case 2 write throughput | at least 9.37 GB/s | not run yet | |
-| Use case 3 read latency and write throughput | 150 us, 70 % | not run yet | |
-| Soft decoder frame error rate | twice NumPy min-sum | not built | |
+| Min-sum decoder cycles for 20 iterations | about 29 us in the specification's budget | 14,220 (35.6 us) | `make test-units` (`tb_ms`) |
+| Use case 2 write throughput | at least 9.37 GB/s | not run, `make uc2` exits naming the missing XOR context release | `make uc2` |
+| Use case 3 read latency and write throughput | 150 us, 70 % | not run | `make uc3` |
+| Soft decoder frame error rate | twice NumPy min-sum | not run | `make uc4` |
+| Testbench speed, four top-level runs side by side | 2 ms run under 30 minutes | about 5,800 cycles a second; the 2 ms `uc1` run took 4 minutes | `make uc1` |
 
-No synthesis, timing or layout run of the full design has been made.
+Synthesis before placement at the slow corner and 400 MHz, one block at a
+time (`make synth SYN_TOP=<block> SYN_F=<file list>`):
+
+| Block | Cells | Worst slack |
+| --- | --- | --- |
+| mnf_bf | 479,084, with 20 fakeram7_64x256 | +1,097 ps |
+| mnf_enc | 218,642 | +1,296 ps |
+| mnf_buf_xbar | 201,017, with 64 fakeram7_256x256 | +406 ps |
+
+These figures have no wire load and no buffering of high-fanout nets, so
+they are optimistic. `make synth` of the whole top was run once and was
+ended by the machine running out of memory after 1 h 26 min in Yosys's
+coarse optimization, while other builds shared the machine, so there is no
+timing figure for the whole top yet.
 
 ## Known issues
 
 | Item | Reason |
 | --- | --- |
-| mnf_ms min-sum decoder | not built yet |
-| Retry ladder, soft read and rebuild in mnf_rr | not built yet; a codeword that fails its first decode ends uncorrectable |
-| MOVE, PROG_PARITY, REGEN_PARITY | not built yet; sched drops MOVE and REGEN_PARITY tokens, so such a command never completes |
-| Cache read and cache program | not built yet; a cache read runs as a plain read |
-| XOR context release and the member count | not built yet; contexts are never freed, and ACC runs at about 6.2 GB/s, below use case 2 |
+| Use case 1 run | `make uc1` reached 10.51 GB/s and then stopped at cycle 824,658 on a die-model check: an NV-DDR3 RE postamble of one beat on channel 2, against tRPST of four cycles |
+| Top-level test random_mix | a channel deadlocks on multi-plane program groups: the stager fills all eight channel units with staged members of an open group while reads already queued to seq wait for a unit, and the group's LUN locks its sibling; seeds 201 to 203 hit the cycle watchdog |
+| Top-level test channel_reset | the channel now drains (buf flushes only after seq is done), but the Reset (FFh) that follows goes out in SDR timing to dies still in NV-DDR3, and the die model stops the run on tCS |
 | RESET of a target in NV-DDR3 | the target returns to SDR while its channel stays in NV-DDR3, so the channel's 70h polls fail; top-level test ddr_lun_timeout_reset fails |
-| Top-level reference model | a codeword that fails its first decode on a command that may enter recovery may pass or fail, because the soft decoder has no model |
-| Use cases 1 to 6 | no throughput, latency or recovery run exists yet |
-| Simulation speed | the top-level testbench runs at about 4,000 cycles a second, too slow for the 2 ms use-case runs |
-| Timing at 400 MHz | not checked by any make target; a pre-placement run of the encoder and XOR unit made by hand showed positive slack, and the other units are argued from their pipelines only |
-| Channel soft reset | built in each unit and tested in the unit harnesses, not yet at the top level |
+| global_reset runs in SDR | its doorbell in the first cycle after reset reaches dies still in NV-DDR3 while the block is back in SDR, so it cannot run in NV-DDR3 as written |
+| mnf_ms in the top | built and tested as a unit, not connected: mnf_buf has no MS port yet, and rr does not start soft decodes |
+| mnf_ms decode time | 14,220 cycles for 20 iterations against the specification's budget of about 29 us (11,600 cycles); `tb_ms` ms_budget fails |
+| mnf_ms synthesis | its constant entry, row and column tables are inferred as ROMs of up to 16,384 bits, which the flow refuses, so the unit has no timing figure; the unit needs about 174 macros |
+| Retry ladder, soft read and rebuild in mnf_rr | not built; a codeword that fails its first decode ends uncorrectable |
+| MOVE, PROG_PARITY, REGEN_PARITY | not built; sched drops MOVE and REGEN_PARITY tokens, so such a command never completes |
+| Cache read and cache program | not built; a cache read runs as a plain read |
+| XOR context release and the member count | not built; contexts are never freed, and ACC runs at about 6.2 GB/s, below use case 2 |
+| Read DQ training | the trained taps are readable only in the TRAIN completion, not in CH_DLY_TAP, and a sweep waits for the whole channel to go idle |
+| Output after the other LUN's 78h | the 06h-E0h re-select covers page reads only; a GET_FEAT or parameter-page output in that position could return the other LUN's data |
+| Read hold counters | a read's mark is compared modulo 4,096, so a read that waits while 2,048 or more overflowed writes of its LUN claim an entry would be held wrongly |
+| Suspend deadline queue | a write that starts while its LUN already has three deadlines queued, or while the 128-entry queue is full, is never suspended; changing SUSP_MIN_TIME while writes run can make later suspends late |
+| Top-level reference model | a codeword that fails its first decode on a command that may enter recovery may pass or fail, because recovery and the soft decoder have no model yet |
+| Decoder syndrome check | the top checker cannot decide a result whose FLIPS count is saturated |
+| Use cases 2 to 6 | not run; `make uc2` to `make uc6` exit non-zero naming what is missing |
+| Timing of the whole top at 400 MHz | no figure (see above); the crossbar's request-to-ready path has no register and the least margin of the three blocks |
 | Coverage and formal runs | not set up yet |
-| Mutants | only the rows of mnf_bf and mnf_enc run in CI; the other units' rows wait for their own tests to pass |
+| Mutants | the rows of bf, enc and sched run in CI. The chan rows were run by hand: M16 to M19 are killed by program_read, and M20 (the outer default of the phase-type case, reached only by a phase of type 0) survives and needs a test or an equivalence proof before chan joins CI. The rows of q, buf, rr and xor wait |
