@@ -8,6 +8,7 @@ rtl/common/mnf_skid.v
 rtl/common/mnf_sync2.v
 rtl/common/mnf_rr_arb.v
 rtl/common/mnf_crc32.v
+rtl/common/mnf_const_table.v
 rtl/top/mnf_top.v
 rtl/bf/mnf_bf.v
 rtl/bf/mnf_bf_dec.v
@@ -46,7 +47,6 @@ rtl/q/mnf_q_rfifo.v
 rtl/q/mnf_q_tags.v
 rtl/rr/mnf_rr.v
 rtl/rr/mnf_rr_rcv.v
-rtl/ms/mnf_ms_table.v
 rtl/ms/mnf_ms_rot.v
 rtl/ms/mnf_ms_dec.v
 rtl/ms/mnf_ms_wb.v

@@ -2,6 +2,7 @@
 rtl/common/mnf_ram_sp.v
 rtl/common/mnf_fifo.v
 rtl/common/mnf_crc32.v
+rtl/common/mnf_const_table.v
 rtl/bf/mnf_bf_rot.v
 rtl/bf/mnf_bf_table.v
 rtl/bf/mnf_bf_popcount.v

@@ -3,7 +3,7 @@ rtl/common/mnf_ram_sp.v
 rtl/common/mnf_ram_1r1w.v
 rtl/common/mnf_fifo.v
 rtl/common/mnf_crc32.v
-rtl/ms/mnf_ms_table.v
+rtl/common/mnf_const_table.v
 rtl/ms/mnf_ms_rot.v
 rtl/ms/mnf_ms_dec.v
 rtl/ms/mnf_ms_wb.v

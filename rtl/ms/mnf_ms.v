@@ -144,7 +144,7 @@ module mnf_ms (
   wire [`MNF_BADDR_W-1:0] plane_offset = (request_plane_reg == 2'd0) ? 14'd0 :
       (request_plane_reg == 2'd1) ? 14'd144 : 14'd288;
 
-  mnf_ms_table #(
+  mnf_const_table #(
       .ENTRIES(COLS),
       .WIDTH  (8),
       .INDEX_W(8),
@@ -154,7 +154,7 @@ module mnf_ms (
       .entry(request_lookup)
   );
 
-  mnf_ms_table #(
+  mnf_const_table #(
       .ENTRIES(COLS),
       .WIDTH  (8),
       .INDEX_W(8),

@@ -74,7 +74,7 @@ module mnf_ms_dec (
   wire [7:0] w3_column;
   wire [LAYERS-1:0] w3_layers;
 
-  mnf_ms_table #(
+  mnf_const_table #(
       .ENTRIES(TOTAL),
       .WIDTH  (16),
       .INDEX_W(ENTRY_W),
@@ -84,7 +84,7 @@ module mnf_ms_dec (
       .entry(rd_lookup)
   );
 
-  mnf_ms_table #(
+  mnf_const_table #(
       .ENTRIES(TOTAL),
       .WIDTH  (POS_W + 16),
       .INDEX_W(ENTRY_W),
@@ -94,7 +94,7 @@ module mnf_ms_dec (
       .entry(wr_lookup)
   );
 
-  mnf_ms_table #(
+  mnf_const_table #(
       .ENTRIES(COLS),
       .WIDTH  (LAYERS),
       .INDEX_W(8),

@@ -160,7 +160,7 @@ module mnf_ms_wb (
   // Column table
   wire [51:0] column_entry;
 
-  mnf_ms_table #(
+  mnf_const_table #(
       .ENTRIES(COLS),
       .WIDTH  (52),
       .INDEX_W(8),

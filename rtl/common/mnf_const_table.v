@@ -3,7 +3,7 @@
 // Entry i is TABLE[i*WIDTH +: WIDTH]. Every output bit is an OR over the
 // decoded index, so synthesis builds gates and never a ROM, which the flow
 // refuses above 4,096 bits. An index past the last entry reads zero.
-module mnf_ms_table #(
+module mnf_const_table #(
     parameter ENTRIES = 144,
     parameter WIDTH = 8,
     parameter INDEX_W = 8,
