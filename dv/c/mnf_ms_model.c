@@ -209,7 +209,7 @@ void mnf_ms_model_decode(int slot, int max_iter, int norm, int crc_en, int *pass
       int index = get_bit(s->reads[0], j, k) | get_bit(s->reads[1], j, k) << 1 |
                   get_bit(s->reads[2], j, k) << 2;
       int entry = (s->table >> (3 * index)) & 7;
-      int magnitude = 4 * (entry & 3) + 2;
+      int magnitude = 8 * (entry & 3) + 4;
       posterior[j][k] = (entry & 4) ? -magnitude : magnitude;
       channel_sign[j][k] = (entry >> 2) & 1;
     }

@@ -111,7 +111,9 @@ module mnf_ms (
   end
 
   // Registers are sampled with the job, and iterations past 20 are not run.
-  // Table entry e maps to the posterior +-(4m + 2), m = e[1:0], minus for e[2].
+  // Table entry e maps to the posterior +-(8m + 4), m = e[1:0], minus for e[2].
+  // The factor two over the table's natural +-(4m + 2) gives the messages one
+  // fraction bit, which the floor of the normalization needs at RBER 1.1e-2.
   integer code;
   reg [2:0] llr_entry;
   reg [7:0] llr_magnitude;
@@ -121,7 +123,7 @@ module mnf_ms (
     posterior_table = 64'd0;
     for (code = 0; code < 8; code = code + 1) begin
       llr_entry = cfg_llr[3*code+:3];
-      llr_magnitude = {4'd0, llr_entry[1:0], 2'b10};
+      llr_magnitude = {3'd0, llr_entry[1:0], 3'b100};
       posterior_table[8*code+:8] = llr_entry[2] ? -llr_magnitude : llr_magnitude;
     end
   end
