@@ -22,6 +22,8 @@ module mnf_ms_chk (
     input logic                                dec_re,
     input logic                                dec_ch_re,
     input logic                                wb_re,
+    input logic [                         7:0] wb_raddr,
+    input logic [                       143:0] final_cols,
     input logic [                         7:0] dec_raddr,
     input logic [                         7:0] dec_waddr,
     input logic [                       143:0] pending,
@@ -85,8 +87,14 @@ module mnf_ms_chk (
   // Channel memory has one owner per cycle
   a_ch_owner :
   assert property (!(load_we && (dec_ch_re || wb_re)));
-  a_p_read_owner :
-  assert property (!(dec_re && wb_re));
+  a_ch_read_owner :
+  assert property (!(dec_ch_re && wb_re));
+
+  // The write-back reads a column only once it is final, and it stays so
+  a_wb_reads_final :
+  assert property (wb_re |-> final_cols[wb_raddr]);
+  a_final_not_rewritten :
+  assert property (dec_we |-> !final_cols[dec_waddr]);
 
   // A column is read only once its earlier layer has written it back
   a_no_read_of_pending :
@@ -145,6 +153,8 @@ bind mnf_ms mnf_ms_chk u_mnf_ms_chk (
     .dec_re       (dec_p_re),
     .dec_ch_re    (dec_ch_re),
     .wb_re        (wb_re),
+    .wb_raddr     (wb_addr),
+    .final_cols   (dec_final),
     .dec_raddr    (dec_p_raddr),
     .dec_waddr    (dec_p_waddr),
     .pending      (u_dec.pending_reg),

@@ -8,7 +8,8 @@
 // iterations and writes the 132 corrected information words over read 0.
 // One job is held at a time, because the decoder serves recovery only. The
 // load fetches columns in the order the first iteration reads them, and
-// decoding runs behind it.
+// decoding runs behind it. When the last iteration is known in advance, the
+// write-back starts with it and takes each column as soon as it is final.
 module mnf_ms (
     input wire clk,
     input wire rst_n,
@@ -82,13 +83,16 @@ module mnf_ms (
   wire dec_busy;
   wire dec_done;
   wire [4:0] dec_iter;
+  wire dec_last_iter;
+  wire [COLS-1:0] dec_final;
   wire wb_idle;
 
   wire job_fire = dj_valid && dj_ready;
   wire loading = (state_reg == ST_DECODE) && !load_done_reg;
   wire load_request = request_active_reg;
   wire load_fire = load_request && req_ready;
-  wire wb_start = (state_reg == ST_DECODE) && load_done_reg && (dec_finished_reg || dec_done);
+  wire wb_start = (state_reg == ST_DECODE) && load_done_reg &&
+      (dec_finished_reg || dec_done || dec_last_iter);
 
   assign dj_ready = (state_reg == ST_IDLE) && wb_idle && rst_n;
 
@@ -105,7 +109,7 @@ module mnf_ms (
       case (state_reg)
         ST_IDLE:   if (job_fire) state_reg <= ST_DECODE;
         ST_DECODE: if (wb_start) state_reg <= ST_WB;
-        default:   if (wb_idle) state_reg <= ST_IDLE;
+        default:   if (wb_idle && !dec_busy) state_reg <= ST_IDLE;
       endcase
     end
   end
@@ -277,14 +281,6 @@ module mnf_ms (
   wire [7:0] dec_p_waddr;
   wire [WORD_W-1:0] dec_p_wdata;
   wire [WORD_W-1:0] p_rdata;
-  wire [LANES-1:0] p_sign;
-
-  // With no iteration run the decisions are those of the channel
-  generate
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_sign
-      assign p_sign[lane] = (dec_iter == 5'd0) ? ch_sign[lane] : p_rdata[lane*8+7];
-    end
-  endgenerate
 
   mnf_ram_1r1w #(
       .DEPTH (COLS),
@@ -292,12 +288,40 @@ module mnf_ms (
       .ADDR_W(8)
   ) u_p_ram (
       .clk  (clk),
-      .re   (dec_p_re || wb_re),
-      .raddr(wb_re ? wb_addr : dec_p_raddr),
+      .re   (dec_p_re),
+      .raddr(dec_p_raddr),
       .rdata(p_rdata),
       .we   (dec_p_we),
       .waddr(dec_p_waddr),
       .wdata(dec_p_wdata)
+  );
+
+  // Decision memory, the sign bits of every posterior write. The write-back
+  // reads it here because the read engine still owns the posterior memory
+  // during the last iteration.
+  wire [LANES-1:0] dec_sign;
+  wire [LANES-1:0] d_rdata;
+  wire [LANES-1:0] p_sign;
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_sign
+      assign dec_sign[lane] = dec_p_wdata[lane*8+7];
+      assign p_sign[lane]   = (dec_iter == 5'd0) ? ch_sign[lane] : d_rdata[lane];
+    end
+  endgenerate
+
+  mnf_ram_1r1w #(
+      .DEPTH (COLS),
+      .WIDTH (LANES),
+      .ADDR_W(8)
+  ) u_d_ram (
+      .clk  (clk),
+      .re   (wb_re),
+      .raddr(wb_addr),
+      .rdata(d_rdata),
+      .we   (dec_p_we),
+      .waddr(dec_p_waddr),
+      .wdata(dec_sign)
   );
 
   // Iterations
@@ -310,6 +334,8 @@ module mnf_ms (
       .busy          (dec_busy),
       .done          (dec_done),
       .done_iter     (dec_iter),
+      .last_iter     (dec_last_iter),
+      .final_cols    (dec_final),
       .loaded        (loaded_reg),
       .ch_blocked    (map_valid_reg),
       .ch_re         (dec_ch_re),
@@ -339,6 +365,7 @@ module mnf_ms (
       .idle        (wb_idle),
       .mem_re      (wb_re),
       .mem_addr    (wb_addr),
+      .final_cols  (dec_final),
       .p_sign      (p_sign),
       .hd_rdata    (ch_sign),
       .wr_req_valid(wb_req_valid),

@@ -9,6 +9,8 @@
 // is never read while an earlier layer still owes it a write, so the result is
 // that of plain sequential layered decoding. Decoding starts with the load:
 // a column that has not been written yet is read from the channel memory.
+// In an iteration known to be the last, each column is marked final after its
+// last write, so the write-back can trail the write engine.
 module mnf_ms_dec (
     input wire clk,
     input wire rst_n,
@@ -20,6 +22,8 @@ module mnf_ms_dec (
     output wire       busy,
     output wire       done,
     output wire [4:0] done_iter,
+    output wire       last_iter,
+    output wire [`MNF_BASE_COLS-1:0] final_cols,
 
     // Channel memory, mapped to posteriors
     input  wire [`MNF_BASE_COLS-1:0] loaded,
@@ -189,6 +193,7 @@ module mnf_ms_dec (
   reg w3_changed_reg;
 
   reg done_reg;
+  reg [COLS-1:0] final_reg;
 
   wire running = (state_reg == ST_RUN);
   wire stop;
@@ -664,6 +669,22 @@ module mnf_ms_dec (
     end
   end
 
+  // Final decisions. With a limit of one iteration the load and the channel
+  // reads still run in the last iteration, so only later ones are marked.
+  wire final_pass = running && (iter_reg == max_iter_reg) && (max_iter_reg >= 5'd2);
+  wire [LAYERS-1:0] later_layers = w3_layers >> (w3_layer_reg + 4'd1);
+  wire final_write = final_pass && w3_valid_reg && (later_layers == {LAYERS{1'b0}});
+
+  always @(posedge clk) begin
+    if (!rst_n || start) begin
+      final_reg <= {COLS{1'b0}};
+    end else if (state_reg == ST_DONE) begin
+      final_reg <= {COLS{1'b1}};
+    end else if (final_write) begin
+      final_reg[w3_column_reg] <= 1'b1;
+    end
+  end
+
   // Iterations and stop
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -704,5 +725,7 @@ module mnf_ms_dec (
   assign busy = (state_reg != ST_IDLE);
   assign done = done_reg;
   assign done_iter = iter_reg;
+  assign last_iter = final_pass;
+  assign final_cols = final_reg;
 
 endmodule

@@ -2,9 +2,10 @@
 
 // Write-back engine of the min-sum decoder
 //
-// Reads the final posteriors one column per cycle, writes the hard decisions
-// of words 0 to 131 to the buffer and, on the same stream, runs the eight
-// sector CRCs, the syndrome of all 144 columns and the count of bits that
+// Reads the final decisions one column per cycle, in the order in which the
+// last iteration finishes the columns, and waits at a column that is not final
+// yet. It writes words 0 to 131 to the buffer and, on the same stream, runs the
+// eight sector CRCs, the syndrome of all 144 columns and the count of bits that
 // differ from the channel decision. dr goes out once all of that is done.
 module mnf_ms_wb (
     input wire clk,
@@ -18,9 +19,10 @@ module mnf_ms_wb (
     input  wire [             4:0] start_iter,
     output wire                    idle,
 
-    // Posterior and channel decision memories
+    // Decision and channel memories
     output wire                      mem_re,
     output wire [               7:0] mem_addr,
+    input  wire [`MNF_BASE_COLS-1:0] final_cols,
     input  wire [   `MNF_CIRC-1:0] p_sign,
     input  wire [   `MNF_CIRC-1:0] hd_rdata,
 
@@ -38,6 +40,7 @@ module mnf_ms_wb (
 
   /* verilator lint_off UNUSEDPARAM */
   `include "mnf_ldpc_tables.vh"
+  `include "mnf_ms_order.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam LANES = `MNF_CIRC;
@@ -63,6 +66,7 @@ module mnf_ms_wb (
   reg [3:0] id_reg;
   reg [4:0] iter_reg;
   reg [7:0] read_count_reg;
+  reg [7:0] read_column_reg;
   reg [7:0] write_count_reg;
   reg [7:0] sum_count_reg;
 
@@ -86,8 +90,16 @@ module mnf_ms_wb (
   reg [11:0] flips_reg;
 
   // CRC state
-  reg [31:0] crc_reg;
+  reg crc_valid_reg;
+  reg crc_shift_valid_reg;
+  reg [2:0] crc_sector_reg;
+  reg [2:0] crc_shift_sector_reg;
+  reg [3:0] crc_distance_reg;
+  reg [1:0] crc_shift_distance_reg;
+  reg [31:0] crc_part_reg;
+  reg [31:0] crc_shift_reg;
   reg [32*SECTORS-1:0] sector_crc_reg;
+  reg [32*SECTORS-1:0] stored_crc_reg;
   reg [SECTORS-1:0] crc_ok_reg;
 
   reg dr_valid_reg;
@@ -102,13 +114,14 @@ module mnf_ms_wb (
   wire [2:0] fifo_count;
   wire write_fire = fifo_valid && wr_req_ready;
   wire [2:0] in_flight = fifo_count + {2'd0, read_valid_reg} + {2'd0, word_valid_reg};
-  wire read_now = (state_reg == ST_RUN) && (read_count_reg != COLS) && (in_flight < FIFO_DEPTH);
+  wire read_now = (state_reg == ST_RUN) && (read_count_reg != COLS) && (in_flight < FIFO_DEPTH) &&
+      final_cols[read_column_reg];
   wire result_free = !dr_valid_reg || dr_ready;
   wire writes_done = (write_count_reg == WORDS) && !write_fire;
 
   assign idle = (state_reg == ST_IDLE) && !dr_valid_reg;
   assign mem_re = read_now;
-  assign mem_addr = read_count_reg;
+  assign mem_addr = read_column_reg;
 
   assign wr_req_valid = fifo_valid;
   assign wr_req_addr = base_reg + {6'd0, fifo_data[FIFO_W-1-:8]};
@@ -135,7 +148,7 @@ module mnf_ms_wb (
           end
         end
         ST_RUN: begin
-          if (read_now) read_count_reg <= read_count_reg + 8'd1;
+          if (read_now) read_count_reg <= read_count_next;
           if (write_fire) write_count_reg <= write_count_reg + 8'd1;
           if (count_valid_reg) sum_count_reg <= sum_count_reg + 8'd1;
           if (sum_count_reg == COLS && writes_done) state_reg <= ST_SUM;
@@ -155,6 +168,25 @@ module mnf_ms_wb (
       id_reg     <= start_id;
       iter_reg   <= start_iter;
     end
+  end
+
+  // Write-back order
+  wire [7:0] read_count_next = read_count_reg + 8'd1;
+  wire [7:0] order_lookup;
+
+  mnf_const_table #(
+      .ENTRIES(COLS),
+      .WIDTH  (8),
+      .INDEX_W(8),
+      .TABLE  (MS_WB_ORDER)
+  ) u_order (
+      .index(read_count_next),
+      .entry(order_lookup)
+  );
+
+  always @(posedge clk) begin
+    if (start && state_reg == ST_IDLE) read_column_reg <= MS_WB_ORDER[7:0];
+    else if (read_now) read_column_reg <= order_lookup;
   end
 
   // Column table
@@ -188,7 +220,7 @@ module mnf_ms_wb (
   end
 
   always @(posedge clk) begin
-    read_index_reg  <= read_count_reg;
+    read_index_reg  <= read_column_reg;
     word_index_reg  <= read_index_reg;
     word_data_reg   <= decision;
     word_diff_reg   <= decision ^ hd_rdata;
@@ -294,55 +326,149 @@ module mnf_ms_wb (
       .count  (fifo_count)
   );
 
-  // Sector CRCs
-  wire [31:0] crc_start = (word_index_reg[3:0] == 4'd0) ? CRC_INIT : crc_reg;
-  wire [31:0] crc_data_next;
+  // Sector CRCs. The words come out of order, so each data word's share of
+  // its sector CRC is taken alone and moved to the end of the sector by the
+  // zero-advance of the words that follow it and of the 12 metadata bytes.
+  // The CRC is linear, so the shares add up by XOR in any order. Word 0 of a
+  // sector starts from the initial value and so carries its share too.
+  wire [ 2:0] word_sector = word_index_reg[6:4];
+  wire [ 3:0] word_distance = 4'd15 - word_index_reg[3:0];
   wire [ 2:0] sector_even = {word_index_reg[1:0], 1'b0};
   wire [ 2:0] sector_odd = {word_index_reg[1:0], 1'b1};
-  wire [31:0] slot_even_next;
-  wire [31:0] slot_odd_next;
   wire        is_data = (word_index_reg < DATA_WORDS);
   wire        is_meta = (word_index_reg >= DATA_WORDS) && (word_index_reg < WORDS);
+  wire [31:0] crc_part;
+  wire [31:0] meta_even;
+  wire [31:0] meta_odd;
 
   mnf_crc32 #(
       .DATA_W(`MNF_WORD_W)
   ) u_crc_data (
-      .crc_in (crc_start),
+      .crc_in ((word_index_reg[3:0] == 4'd0) ? CRC_INIT : 32'd0),
       .data   (word_data_reg),
-      .crc_out(crc_data_next)
+      .crc_out(crc_part)
   );
 
   mnf_crc32 #(
       .DATA_W(96)
   ) u_crc_slot_even (
-      .crc_in (sector_crc_reg[sector_even*32+:32]),
+      .crc_in (32'd0),
       .data   (word_data_reg[95:0]),
-      .crc_out(slot_even_next)
+      .crc_out(meta_even)
   );
 
   mnf_crc32 #(
       .DATA_W(96)
   ) u_crc_slot_odd (
-      .crc_in (sector_crc_reg[sector_odd*32+:32]),
+      .crc_in (32'd0),
       .data   (word_data_reg[223:128]),
-      .crc_out(slot_odd_next)
+      .crc_out(meta_odd)
+  );
+
+  // Zero-advance by 8 and 4 words, then by 2 and 1 words and the metadata
+  wire [31:0] advance8;
+  wire [31:0] advance4;
+  wire [31:0] advance2;
+  wire [31:0] advance1;
+  wire [31:0] advance_meta;
+  wire [31:0] after8 = crc_distance_reg[3] ? advance8 : crc_part_reg;
+  wire [31:0] after4 = crc_distance_reg[2] ? advance4 : after8;
+  wire [31:0] after2 = crc_shift_distance_reg[1] ? advance2 : crc_shift_reg;
+  wire [31:0] after1 = crc_shift_distance_reg[0] ? advance1 : after2;
+
+  mnf_crc32 #(
+      .DATA_W(8 * `MNF_WORD_W)
+  ) u_advance8 (
+      .crc_in (crc_part_reg),
+      .data   ({8 * `MNF_WORD_W{1'b0}}),
+      .crc_out(advance8)
+  );
+
+  mnf_crc32 #(
+      .DATA_W(4 * `MNF_WORD_W)
+  ) u_advance4 (
+      .crc_in (after8),
+      .data   ({4 * `MNF_WORD_W{1'b0}}),
+      .crc_out(advance4)
+  );
+
+  mnf_crc32 #(
+      .DATA_W(2 * `MNF_WORD_W)
+  ) u_advance2 (
+      .crc_in (crc_shift_reg),
+      .data   ({2 * `MNF_WORD_W{1'b0}}),
+      .crc_out(advance2)
+  );
+
+  mnf_crc32 #(
+      .DATA_W(`MNF_WORD_W)
+  ) u_advance1 (
+      .crc_in (after2),
+      .data   ({`MNF_WORD_W{1'b0}}),
+      .crc_out(advance1)
+  );
+
+  mnf_crc32 #(
+      .DATA_W(96)
+  ) u_advance_meta (
+      .crc_in (after1),
+      .data   (96'd0),
+      .crc_out(advance_meta)
   );
 
   always @(posedge clk) begin
-    if (word_valid_reg && is_data) begin
-      crc_reg <= crc_data_next;
-      if (word_index_reg[3:0] == 4'd15) sector_crc_reg[word_index_reg[6:4]*32+:32] <= crc_data_next;
+    if (!rst_n) begin
+      crc_valid_reg       <= 1'b0;
+      crc_shift_valid_reg <= 1'b0;
+    end else begin
+      crc_valid_reg       <= word_valid_reg && is_data;
+      crc_shift_valid_reg <= crc_valid_reg;
     end
   end
 
   always @(posedge clk) begin
+    crc_part_reg           <= crc_part;
+    crc_sector_reg         <= word_sector;
+    crc_distance_reg       <= word_distance;
+    crc_shift_reg          <= after4;
+    crc_shift_sector_reg   <= crc_sector_reg;
+    crc_shift_distance_reg <= crc_distance_reg[1:0];
+  end
+
+  genvar sector;
+  generate
+    for (sector = 0; sector < SECTORS; sector = sector + 1) begin : g_sector
+      wire data_hit = crc_shift_valid_reg && (crc_shift_sector_reg == sector);
+      wire even_hit = word_valid_reg && is_meta && (sector_even == sector);
+      wire odd_hit = word_valid_reg && is_meta && (sector_odd == sector);
+
+      always @(posedge clk) begin
+        if (start && state_reg == ST_IDLE) begin
+          sector_crc_reg[sector*32+:32] <= 32'd0;
+        end else begin
+          sector_crc_reg[sector*32+:32] <= sector_crc_reg[sector*32+:32] ^
+              (data_hit ? advance_meta : 32'd0) ^ (even_hit ? meta_even : 32'd0) ^
+              (odd_hit ? meta_odd : 32'd0);
+        end
+        if (even_hit) stored_crc_reg[sector*32+:32] <= word_data_reg[127:96];
+        if (odd_hit) stored_crc_reg[sector*32+:32] <= word_data_reg[255:224];
+      end
+    end
+  endgenerate
+
+  wire [SECTORS-1:0] crc_ok_next;
+
+  generate
+    for (sector = 0; sector < SECTORS; sector = sector + 1) begin : g_crc_ok
+      assign crc_ok_next[sector] = (~sector_crc_reg[sector*32+:32] == stored_crc_reg[sector*32+:32]);
+    end
+  endgenerate
+
+  always @(posedge clk) begin
     if (!rst_n) begin
       crc_ok_reg <= {SECTORS{1'b0}};
-    end else if (start && state_reg == ST_IDLE) begin
-      crc_ok_reg <= {SECTORS{1'b0}};
-    end else if (word_valid_reg && is_meta) begin
-      crc_ok_reg[sector_even] <= (~slot_even_next == word_data_reg[127:96]);
-      crc_ok_reg[sector_odd]  <= (~slot_odd_next == word_data_reg[255:224]);
+    end else if (state_reg == ST_SUM) begin
+      crc_ok_reg <= crc_ok_next;
     end
   end
 

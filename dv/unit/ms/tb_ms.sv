@@ -124,6 +124,7 @@ module tb_ms;
   // Testbench state
   logic [`MNF_WORD_W-1:0] buffer[BUFFER_WORDS];
   bit read_seen[SOFT_WORDS];
+  bit write_seen[INFO_WORDS];
   job_t pending[$];
   job_t inflight[$];
 
@@ -332,16 +333,22 @@ module tb_ms;
           end
           inflight[0].reads++;
         end else begin
-          automatic bit [`MNF_WORD_W-1:0] expected;
-          automatic int word = inflight[0].written;
-          mnf_ms_model_decided(0, word, expected);
-          if (word >= INFO_WORDS || int'(req_addr) != inflight[0].addr + word ||
-              req_wdata !== expected || inflight[0].reads != SOFT_WORDS) begin
-            report($sformatf("job %0d: write %0d to address %0d, expected address %0d, data %s",
-                             inflight[0].number, word, req_addr, inflight[0].addr + word,
+          // Writes follow the write-back order, so each information word is
+          // written exactly once, in any order
+          automatic bit [`MNF_WORD_W-1:0] expected = '0;
+          automatic int word = int'(req_addr) - inflight[0].addr;
+          automatic bit in_range = word >= 0 && word < INFO_WORDS;
+          if (in_range) mnf_ms_model_decided(0, word, expected);
+          if (!in_range || write_seen[in_range ? word : 0] || req_wdata !== expected ||
+              inflight[0].reads != SOFT_WORDS) begin
+            report($sformatf("job %0d: write %0d to address %0d (word %0d), %s, data %s",
+                             inflight[0].number, inflight[0].written, req_addr, word,
+                             in_range ? (write_seen[word] ? "written before" : "first write") :
+                             "outside the information words",
                              req_wdata === expected ? "equal" : "differs"));
             inflight[0].mismatches++;
           end
+          if (in_range) write_seen[word] = 1'b1;
           inflight[0].written++;
           buffer[req_addr] <= req_wdata;
         end
@@ -356,6 +363,7 @@ module tb_ms;
         automatic job_t job = pending.pop_front();
         job.accepted = cycle;
         foreach (read_seen[w]) read_seen[w] = 1'b0;
+        foreach (write_seen[w]) write_seen[w] = 1'b0;
         inflight.push_back(job);
         if (inflight.size() > 1) score(1'b0, "job accepted with a job inside");
       end
