@@ -32,6 +32,7 @@ UNIT_DIRS = {
     "xor": ["rtl/xor"],
     "bf": ["rtl/bf"],
     "rr": ["rtl/rr"],
+    "ms": ["rtl/ms"],
 }
 
 # Fixed operator list, tried in this order on a drawn line
