@@ -52,10 +52,11 @@ Buffer model and checks
 The buffer is a 16,384-word array. A granted read returns the word as it
 stood at the grant, exactly four cycles later. ``req_ready`` and ``dr_ready``
 are random with a per-phase percentage. The testbench checks, as they happen,
-that the 432 reads come in the order of the unit document (read 0, 1 and 2 of
-each word in turn), that the 132 writes go to the right address with the
-model's word and come only after the last read, and that ``dr`` comes only
-after the last write. After the result it checks all 432 words of the job in
+that each of the 432 soft words is read exactly once, that each of the 132
+information words is written exactly once with the model's word and only
+after the last read, and that ``dr`` comes only after the last write. The
+order of reads and writes is left to the design, because the write-back
+sends the words in the order in which they become final. After the result it checks all 432 words of the job in
 the buffer and every result field against the model, plus rules that hold
 whatever the model says (``PASS`` only with ``SYNZ`` and good CRCs, ``ITER``
 at most the limit and 20, reserved bits zero). While ``rst_n`` is low no port
@@ -89,6 +90,7 @@ Result lines
 ============
 
 A failed check prints ``MISMATCH`` with the job and its parameters, and at the
-end ``FAIL ms_model``. The 20-iteration timing is reported as ``FAIL
-ms_budget`` when it is over the budget, which is listed in the known failures.
+end ``FAIL ms_model``. The mean time of the two 20-iteration jobs, from
+acceptance to the accepted result, is checked against the budget of 11,600
+cycles and reported as ``FAIL ms_budget`` when it is over.
 The last line is ``N passed, N failed``.

@@ -13,7 +13,8 @@ corrected information words back over read 0 while checking the sector CRCs.
 The decoder holds one job at a time. It serves only the soft-read step of
 recovery, at most one codeword per recovery context, and a 20-iteration decode
 takes far longer than its load and write-back, so overlapping jobs would buy
-nothing.
+little. Within a job we overlap instead: decoding starts behind the load, and
+when the last iteration is known in advance the write-back trails it.
 
 The rules below are the contract with the C reference model
 (``dv/c/mnf_ms_model.c``). A model that follows them gives the same pass or
@@ -76,9 +77,15 @@ The decoder turns the entry into the starting posterior
 
 ::
 
-    P = (e[2] ? -1 : 1) * (4m + 2)
+    P = (e[2] ? -1 : 1) * (8m + 4)
 
-so the values are ±2, ±6, ±10 and ±14 and never zero. The hard decision of a
+so the values are ±4, ±12, ±20 and ±28 and never zero. The natural scale of
+the table would be ±(4m + 2). We use twice that to give the messages one
+fraction bit, because the floor of the normalization otherwise takes a
+quarter or more off the small minima (2 × 12/16 = 1.5 becomes 1). With the
+natural scale the frame error rate of use case 4 at RBER 1.1e-2 was 3.11
+times that of floating point, and with the doubled scale it is within the
+target (see `Use case 4`_). The hard decision of a
 posterior is its sign bit, so a bit decides 1 exactly when ``P < 0``.
 
 Arithmetic
@@ -231,15 +238,40 @@ never starts an iteration past ``MS_MAX_ITER``.
 Write-back and result
 =====================
 
-The write-back engine reads the 144 final posteriors in column order. It
-writes the hard decisions of words 0 to 131 to ``base + w``, over read 0, and
+The write-back engine reads the 144 final decisions one column a cycle, in
+the order ``MS_WB_ORDER`` from ``scripts/ms_order.py``, which is the order in
+which the last iteration writes each column for the last time. It writes the
+decisions of words 0 to 131 to ``base + w``, over read 0, in that order, and
 leaves reads 1 and 2 as they were. On the same stream it
 
 * computes the full syndrome of all 144 columns, which gives ``SYNZ``,
-* checks the eight sector CRCs exactly as ``mnf_bf`` does, when the job's CRC
-  bit is set,
+* checks the eight sector CRCs as ``mnf_bf`` does, when the job's CRC bit is
+  set,
 * counts the bits whose final decision differs from the table's hard decision
   (entry bit 2), which gives ``FLIPS``.
+
+The write-back reads a column only once it is final. When ``MS_MAX_ITER`` is
+at least 2 and ``ITER`` has reached it, the running iteration is known to be
+the last, and the decoder marks each column final after its write in the
+last layer that holds it. The write-back starts with that iteration and waits
+at a column that is not final yet. In every other case all columns become
+final when decoding stops, and the write-back starts then. With
+``MS_MAX_ITER`` of 1 we do not start early, because the load and the channel
+reads of iteration 1 still use the channel memory, which the write-back needs
+for ``FLIPS``.
+
+The decisions come from a decision memory that takes the sign bits of every
+posterior write, because the read engine still owns the posterior memory
+during the last iteration.
+
+The words of a sector do not arrive in address order, so each data word's
+share of its sector CRC is computed alone and then advanced over the zero
+bits of the words that follow it in the sector and of the 12 metadata bytes.
+The share of a sector's word 0 starts from the initial value, the others from
+zero. CRC-32 is linear, so the register after the metadata is the XOR of the
+16 shares and the metadata's own share, in whatever order they come. For
+example, the share of word 3 is advanced over 12 words and 96 bits. The
+stored CRCs are compared once all 144 columns have passed.
 
 ``dr`` goes out after the last write has been granted. With ``MS_MAX_ITER``
 of 0 the decisions and the syndrome come from the channel memory.
@@ -269,21 +301,23 @@ Q              192 x 2,304 (3 slots)    ``mnf_ram_1r1w`` 72 fakeregfile_128x64
 entry sign     564 x 256                ``mnf_ram_1r1w`` 20 fakeregfile_128x64
 layer state    12 x 4,352               ``mnf_ram_sp``   17 fakeram7_256x256
 channel        144 x 768                ``mnf_ram_sp``   3 fakeram7_256x256
+decision       144 x 256                ``mnf_ram_1r1w`` 8 fakeregfile_128x64
 ============== ======================== ================ =====================
 
-That is 156 fakeregfile_128x64 and 20 fakeram7_256x256, 176 macros. The
+That is 164 fakeregfile_128x64 and 20 fakeram7_256x256, 184 macros. The
 architecture leaves the macro count of the decoder to this design. The
 channel memory replaces the 144 x 256 memory of channel decisions (one
 fakeram7_256x256) that the decoder had before it decoded behind the load.
 
-The posterior memory is written by the write engine only and read by the read
-engine and the write-back, never both at once. The channel memory is written
-by the load and read by the read engine and the write-back. The layer state
+The posterior memory is written by the write engine and read by the read
+engine only. The decision memory is written with it and read by the
+write-back. The channel memory is written by the load and read by the read
+engine and the write-back, never by two of them in one cycle. The layer state
 is written when a layer is handed to the write engine and read one layer
 ahead into a register. The running minima, the finished layer, the write
 engine's layer and the two old-state registers are flops. The entry orders,
-the load order and the code's column table are decoded logic
-(``mnf_ms_table``), because the flow refuses a constant table over 4,096
+the load and write-back orders and the code's column table are decoded logic
+(``mnf_const_table``), because the flow refuses a constant table over 4,096
 bits as a ROM.
 
 Reset
@@ -294,7 +328,8 @@ and a job inside is lost. A job offered in the first cycle after reset is
 accepted at once. No memory is cleared, and nothing reads a memory word before
 the current job has written it, except the sign and layer state in iteration
 1, whose values are then ignored. A column bitmap tells which channel words
-have arrived and another which posteriors have been written.
+have arrived, another which posteriors have been written and a third which
+decisions are final.
 
 Timing
 ======
@@ -303,28 +338,21 @@ The load is 432 read grants, three for each column, in the order of first
 use. Decoding runs behind it, so iteration 1 is paced by the load until about
 layer 4 and loses about 185 cycles to it. After that an iteration takes
 exactly 564 cycles, because the read engine no longer waits at the
-scoreboard. The decoder is done when the last write of the stopping
-iteration has passed, and the write-back then reads the 144 columns, writes
-132 words and sends the result.
+scoreboard.
 
-A 20-iteration job therefore takes 11,280 entry cycles, about 185 cycles of
-load that the first iteration cannot hide, and about 215 cycles from the
-last read to the result, 11,680 cycles in all (29.2 us at 400 MHz). The
-architecture budgets about 29 us for a 20-iteration decode, which
-``tb_ms`` takes as 11,600 cycles from the job's acceptance to its result.
-The budget is missed by 80 cycles, so ``tb_ms:ms_budget`` stays on the
-known-failures list.
+When decoding runs to ``MS_MAX_ITER``, the write-back trails the write
+engine through the last iteration. 64 of the 144 columns are final before
+the write phase of layer 10 begins, and the write-back keeps up with
+the rest at one column a cycle, so it ends about 10 cycles after the last
+write of layer 11. A 20-iteration job takes 11,534 cycles from acceptance to
+result (28.8 us at 400 MHz), against the budget of 11,600 cycles (29 us) that
+``tb_ms`` checks as ``ms_budget``. That is 11,280 entry cycles, about 185
+cycles of load that iteration 1 cannot hide, and about 70 cycles from the
+last read to the result.
 
-We do not see a way to close the last 80 cycles at one entry a cycle. The
-first four layers touch 117 columns, whose 351 read grants and 9 cycles of
-latency cannot be hidden behind their 188 entries, so iteration 1 loses at
-least 172 cycles whatever the load order. The write-back cannot start before
-the last layer has written its columns, and layer 11 holds column 2, so at
-least 144 column reads follow the last entry. That leaves about 11,600 cycles
-even with a write-back that trails the last layer, which is the budget
-itself. Closing it needs two entries a cycle, which would double the read
-and write datapaths, or a layer order chosen for the load, which changes the
-results and gains only about 16 cycles.
+A job that stops early does not know its last iteration in advance. Its
+write-back starts at the stop and adds about 150 cycles, which is within the
+budget because such a job runs at most 19 iterations.
 
 Measured results
 ================
@@ -339,27 +367,29 @@ include the load and the write-back.
 ============== ========= ================ ========= ============ ==================
 RBER           Codewords Mean bit errors  Mean ITER Frame errors Cycles per decode
 ============== ========= ================ ========= ============ ==================
-6e-3           40        216.8            3.75      0            2,518
-9e-3           40        330.6            6.47      0            4,055
-1.1e-2         40        401.8            10.07     7            6,085
-3e-2           2         1,165.5          20.00     2            11,680
+6e-3           40        228.2            3.95      0            2,631
+9e-3           40        331.0            6.33      0            3,970
+1.1e-2         40        403.4            11.80     12           7,014
+3e-2           2         1,131.5          20.00     2            11,534
 ============== ========= ================ ========= ============ ==================
 
-All 171 checks of the run matched the model, and so did a run with seed 2
-(``+seed=2 +verilator+seed+2``). The ``ms_budget`` check fails as described
-under `Timing`_.
+All 172 checks of the run passed, including ``ms_budget``. The Gaussian
+reads are another channel than the die model of use case 4, so their frame
+error rate at 1.1e-2 does not compare with the figures below.
 
 Synthesis
 =========
 
-``make synth SYN_TOP=mnf_ms SYN_F=rtl/ms/mnf_ms.f`` now passes the flow's
-memory check. The only memory Yosys infers is the 1,056-bit write-back FIFO,
-and the netlist holds the 176 macros listed under `Memories`_ (156
-fakeregfile_128x64, 20 fakeram7_256x256). The unit has not been synthesized
-to gates or timed. Both runs, next to the whole-top synthesis, had their
-Yosys process killed for lack of memory on the shared machine, once in ABC
-on ``mnf_ms_dec`` and once in the techmap before it. Cell count and worst
-slack at 400 MHz are therefore open, and so is any pipelining they call for.
+``make synth SYN_TOP=mnf_ms SYN_F=rtl/ms/mnf_ms.f`` passes the flow's memory
+check. The only memory Yosys infers is the write-back FIFO, and the other
+memories are the macros listed under `Memories`_. The unit has not been
+synthesized to gates or timed. Three runs had their Yosys process killed for
+lack of memory on the shared machine: once in ABC on ``mnf_ms_dec``, once in
+the techmap before it, and once, of the design before the decision memory
+was added, after 7 minutes in the optimization that follows the techmap,
+with Yosys holding 1.9 GB while other builds held the rest of the machine.
+Cell count and worst slack at 400 MHz are therefore open, and so is any
+pipelining they call for.
 
 Use case 4
 ==========
