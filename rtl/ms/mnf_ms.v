@@ -230,7 +230,8 @@ module mnf_ms (
       always @(posedge clk) begin
         if (response && response_plane_reg == 2'd0) read0_reg[lane] <= rsp_data[lane];
         if (response && response_plane_reg == 2'd1) read1_reg[lane] <= rsp_data[lane];
-        if (column_complete) map_index_reg[3*lane+:3] <= {rsp_data[lane], read1_reg[lane], read0_reg[lane]};
+        if (column_complete)
+          map_index_reg[3*lane+:3] <= {rsp_data[lane], read1_reg[lane], read0_reg[lane]};
       end
     end
   endgenerate
@@ -263,7 +264,7 @@ module mnf_ms (
 
   // Starting posteriors and decisions of the channel
   wire [WORD_W-1:0] ch_posterior;
-  wire [LANES-1:0] ch_sign;
+  wire [ LANES-1:0] ch_sign;
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_map
@@ -303,6 +304,7 @@ module mnf_ms (
   wire [LANES-1:0] d_rdata;
   wire [LANES-1:0] p_sign;
 
+  // With no iteration run the decisions are those of the channel
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_sign
       assign dec_sign[lane] = dec_p_wdata[lane*8+7];
@@ -384,9 +386,5 @@ module mnf_ms (
   assign req_we = wb_req_valid;
   assign req_addr = wb_req_valid ? wb_req_addr : base_reg + {6'd0, request_column_reg} + plane_offset;
   assign req_wdata = wb_req_wdata;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused = dec_busy;
-  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -23,8 +23,8 @@ module mnf_ms_wb (
     output wire                      mem_re,
     output wire [               7:0] mem_addr,
     input  wire [`MNF_BASE_COLS-1:0] final_cols,
-    input  wire [   `MNF_CIRC-1:0] p_sign,
-    input  wire [   `MNF_CIRC-1:0] hd_rdata,
+    input  wire [     `MNF_CIRC-1:0] p_sign,
+    input  wire [     `MNF_CIRC-1:0] hd_rdata,
 
     // Buffer write
     output wire                    wr_req_valid,
