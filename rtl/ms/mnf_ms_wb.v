@@ -114,6 +114,7 @@ module mnf_ms_wb (
   wire [2:0] fifo_count;
   wire write_fire = fifo_valid && wr_req_ready;
   wire [2:0] in_flight = fifo_count + {2'd0, read_valid_reg} + {2'd0, word_valid_reg};
+  wire [7:0] read_count_next = read_count_reg + 8'd1;
   wire read_now = (state_reg == ST_RUN) && (read_count_reg != COLS) && (in_flight < FIFO_DEPTH) &&
       final_cols[read_column_reg];
   wire result_free = !dr_valid_reg || dr_ready;
@@ -171,7 +172,6 @@ module mnf_ms_wb (
   end
 
   // Write-back order
-  wire [7:0] read_count_next = read_count_reg + 8'd1;
   wire [7:0] order_lookup;
 
   mnf_const_table #(
