@@ -444,13 +444,15 @@ results and written words matched the C model, and the NumPy figures from
 ======== =============== ========= ======== ========== ====== ============
 RBER     Mean bit errors RTL ITER  RTL FER  NumPy FER  Ratio  Target 2
 ======== =============== ========= ======== ========== ====== ============
-1.1e-2   404.9           9.51      0.0420   0.0135     3.11   missed
-1.2e-2   442.8           14.38     0.3335   0.1760     1.89   met
-1.3e-2   479.4           18.31     0.7425   0.5505     1.35   met
+1.1e-2   404.9           8.22      0.0145   0.0135     1.07   met
+1.2e-2   442.8           12.33     0.1990   0.1760     1.13   met
+1.3e-2   479.4           16.88     0.5820   0.5505     1.06   met
 ======== =============== ========= ======== ========== ====== ============
 
-At 1.1e-2 the fixed-point decoder fails about three times as often as the
-floating-point one, so use case 4 is missed there and ``make uc4`` fails. We suspect the floor of
-the normalization, which turns magnitudes 1 to 3 into 0 to 2 with the
-table's small values of 6 and 14, rather than the clip at 31. A table with
-larger values (for example confidence 2 and 3) has not been tried.
+With the table's natural scale of ±(4m + 2) the RTL rates were 0.0420,
+0.3335 and 0.7425, that is 3.11, 1.89 and 1.35 times NumPy's, and the target
+was missed at 1.1e-2. The channel values 6 and 14 of this table leave most
+minima small, where the floor of the normalization costs the most, so we
+doubled the scale (see `Soft input`_). The posterior and magnitude widths
+were kept, because the clip at 31 and the saturation at 127 still leave room
+for four messages of at most 23 on a channel value of 28.

@@ -104,10 +104,10 @@ They are listed in `tests/cases/known_failures.list`, reported as
 | BF decoder cycles per codeword at RBER 1e-3 | | 154.4 | `make test-units` (`tb_bf`) |
 | Bus time of a page read beside its data, NV-DDR3, idle channel | at most 0.9 us | 727.5 ns (291 cycles) | `make test-top` (`ddr_read_bus_time`) |
 | Encoder cycles per page, jobs back to back | | 529 | `make test-units` (`tb_enc`) |
-| Min-sum decoder cycles for 20 iterations | about 29 us in the specification's budget | 11,680 (29.2 us) | `make test-units` (`tb_ms`) |
+| Min-sum decoder cycles for 20 iterations, acceptance to result | at most 11,600 (29 us) | 11,534 (28.8 us) | `make test-units` (`tb_ms`) |
 | Use case 2 write throughput | at least 9.37 GB/s | no figure: the run stops on invalid-context completions (see known issues) | `make uc2` |
 | Use case 3 read latency and write throughput | 150 us, 70 % | no figure: the 1:64:256 and 1:64:512 mixes stopped on design faults (see known issues), 1:64:64 not run | `make uc3` |
-| Soft decoder frame error rate | twice NumPy min-sum | 3.11, 1.89 and 1.35 times NumPy at RBER 1.1e-2, 1.2e-2 and 1.3e-2; missed at 1.1e-2 | `make uc4` |
+| Soft decoder frame error rate | at most twice NumPy min-sum | 1.07, 1.13 and 1.06 times NumPy at RBER 1.1e-2, 1.2e-2 and 1.3e-2 | `make uc4` |
 | Testbench speed, four top-level runs side by side | 2 ms run under 30 minutes | about 5,800 cycles a second; the 2 ms `uc1` run took 4 minutes | `make uc1` |
 
 Synthesis before placement at the slow corner and 400 MHz, one block at a
@@ -127,8 +127,9 @@ running out of memory after 1 h 26 min in Yosys's coarse optimization. The
 third passed the memory check and the fine mapping and was stopped after
 2 h 28 min, at the start of ABC mapping of the first BF decoder, because
 Yosys held 6.9 GB while test builds shared the machine. mnf_ms was synthesized
-alone twice and both runs ran out of memory beside the whole-top run, so it
-has no figure either.
+alone three times, and the kernel stopped Yosys for lack of memory each time,
+the last time after 7 minutes with Yosys at 1.9 GB while other builds held
+the rest of the machine, so it has no figure either.
 
 ## Known issues
 
@@ -165,8 +166,8 @@ has no figure either.
 | Recovery pending table | when its 16 entries are full, host reads on every channel wait until recovery catches up |
 | Recovery reads and the read hold | a recovery read is not held by the read-after-program rule |
 | Soft read with reset registers | with RR_CTRL at its reset value (7) and no ladder levels, a failing codeword goes to a soft read with a zero LLR table, costing three reads and a min-sum decode before it is reported uncorrectable |
-| mnf_ms decode time and use case 4 | see the results table: 11,680 cycles against 11,600, and a frame error rate 3.11 times NumPy's at RBER 1.1e-2 |
 | Allocator free in the free_all cycle | the formal proof of `mnf_buf_alloc` needs the assumption that no unit of a channel is freed in the cycle of that channel's `free_all`; without it a unit can be granted twice. mnf_buf raises `free_all` only on a drained channel, and `a_free_all_quiet` watches for it in simulation |
 | Use cases 5 and 6 | not run; `make uc5` and `make uc6` exit non-zero naming what is missing |
+| Timing of mnf_ms at 400 MHz | no cell count or slack: three runs of `make synth SYN_TOP=mnf_ms` were stopped by the kernel for lack of memory on the shared machine, the last one 7 minutes in, during the optimization after the techmap |
 | Timing of the whole top at 400 MHz | no figure after three runs (see above); the best figures are the block figures above, and the crossbar's request-to-ready path, with no register, has the least margin of the three blocks |
 | Mutants | the rows of bf, enc and sched run in CI. The chan rows were run by hand: M16 to M19 are killed by program_read, and M20 (the outer default of the phase-type case) has a new test, chan_phase_unknown, that has not been run against the mutant, so chan is not in CI yet. The rows of q, buf, rr, ms and xor wait; the xor rows M31 to M36 were drawn for the new unit and not run, and M30 names a line that no longer exists |
