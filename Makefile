@@ -18,6 +18,10 @@ VERILATOR_TB_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal \
 	--x-initial unique --x-assign unique -O2 \
 	-CFLAGS "-O1" -LDFLAGS "-lz"
 
+# The unit and top-level testbenches carry line and cover-point coverage, and
+# each run writes its own data file for make coverage
+COVERAGE_FLAGS := --coverage-line --coverage-user dv/coverage/coverage.vlt
+
 .PHONY: all lint test test-tables test-regs test-models test-units test-top elab \
 	coverage formal mutants model synth pnr clean uc1 uc2 uc3 uc4 uc5 uc6
 
@@ -61,19 +65,21 @@ test-units:
 unit-build-%:
 	@unit=$$(basename $$(dirname $$(ls dv/unit/*/$*.sv))); \
 	mkdir -p $(BUILD)/unit/$*; \
-	verilator $(VERILATOR_TB_FLAGS) --Mdir $(BUILD)/unit/$* -o V$* \
+	verilator $(VERILATOR_TB_FLAGS) $(COVERAGE_FLAGS) --Mdir $(BUILD)/unit/$* -o V$* \
 		-f dv/unit/$$unit/$$unit.f --top-module $* > $(BUILD)/unit/$*/build.log 2>&1 \
 		|| { tail -40 $(BUILD)/unit/$*/build.log; exit 1; }
 
 unit-%: unit-build-%
-	@$(BUILD)/unit/$*/V$* +verilator+rand+reset+2 +verilator+seed+1 > $(BUILD)/unit/$*/run.log 2>&1; \
+	@rm -f $(BUILD)/unit/$*/coverage.dat
+	@$(BUILD)/unit/$*/V$* +verilator+rand+reset+2 +verilator+seed+1 \
+		+verilator+coverage+file+$(BUILD)/unit/$*/coverage.dat > $(BUILD)/unit/$*/run.log 2>&1; \
 	python3 scripts/check_results.py $(BUILD)/unit/$*/run.log $*
 
 TB_DEPS := $(wildcard rtl/*/*.v rtl/*/*.vh rtl/common/models/*.v dv/tb/* dv/checkers/*.sv dv/models/nand/*.sv dv/c/*)
 
 $(TB_BIN): $(TB_DEPS) $(TB_F) $(RTL_F)
 	mkdir -p $(TB_DIR)
-	verilator $(VERILATOR_TB_FLAGS) --Mdir $(TB_DIR) -o Vtb_top \
+	verilator $(VERILATOR_TB_FLAGS) $(COVERAGE_FLAGS) --Mdir $(TB_DIR) -o Vtb_top \
 		-f $(TB_F) --top-module tb_top > $(TB_DIR)/build.log 2>&1 \
 		|| { tail -60 $(TB_DIR)/build.log; exit 1; }
 
@@ -81,8 +87,8 @@ $(TB_BIN): $(TB_DEPS) $(TB_F) $(RTL_F)
 top-one-%:
 	@name=$$(echo $* | cut -d: -f1); seed=$$(echo $* | cut -d: -f2); \
 	log=$(TB_DIR)/$$name.$$seed.log; \
-	if $(TB_BIN) +test=$$name +seed=$$seed +verilator+rand+reset+2 \
-		+verilator+seed+$$seed > $$log 2>&1 && grep -q "^TEST $$name PASS" $$log; then \
+	if $(TB_BIN) +test=$$name +seed=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed \
+		+verilator+coverage+file+$(TB_DIR)/$$name.$$seed.dat > $$log 2>&1 && grep -q "^TEST $$name PASS" $$log; then \
 		echo "PASS $$name seed $$seed" | tee $$log.res; \
 	elif grep -q "^top:$$name\b" tests/cases/known_failures.list; then \
 		echo "KNOWN FAIL top:$$name seed $$seed" | tee $$log.res; \
@@ -142,7 +148,7 @@ uc6:
 	@echo "uc6: cannot run, bring-up from random initial state is not written"; exit 1
 
 test-top: $(TB_BIN)
-	@rm -f $(TB_DIR)/*.res
+	@rm -f $(TB_DIR)/*.res $(TB_DIR)/*.dat
 	@echo $(TOP_TESTS) | tr ' ' '\n' | xargs -P $(JOBS) -I{} $(MAKE) --no-print-directory top-one-{}
 	@pass=$$(cat $(TB_DIR)/*.res | grep -c "^PASS"); \
 	fail=$$(cat $(TB_DIR)/*.res | grep -c "^FAIL"); \
@@ -184,9 +190,19 @@ formal:
 		>> $(FORMAL_DIR)/formal.log
 	@python3 scripts/check_results.py $(FORMAL_DIR)/formal.log formal
 
-# Mutants of the enabled units, each applied to a copy of the tree
+# Coverage of rtl/ merged from the runs of make test. A failing test writes no
+# data, so only passing runs count.
+coverage: test-units test-top
+	python3 scripts/coverage.py --report $(BUILD)/coverage/report.txt \
+		$(wildcard $(BUILD)/unit/*/coverage.dat) $(wildcard $(TB_DIR)/*.dat)
+
+# Mutants of the enabled units. The top-level rows share one build of a copy
+# of the tree in which each mutated line holds both versions, picked at run
+# time with +mutant=N; the unit rows build one copy each.
+MUTANT_JOBS ?= $(JOBS)
+
 mutants:
-	python3 scripts/mutants.py run --jobs $(JOBS)
+	python3 scripts/mutants.py run --jobs $(MUTANT_JOBS) --build-jobs $(JOBS)
 
 # Synthesis and pre-placement timing at the slow corner, outside CI. The
 # whole top by default; one block with SYN_TOP and SYN_F (make synth

@@ -1,12 +1,5 @@
 #!/usr/bin/env python3
-"""Draw and run one-line RTL mutants (deliberate test bugs, applied to copies).
-
-draw: picks lines with shuf from a unit's RTL and appends rows to the table.
-run:  applies each row of the enabled units to a copy of the tree, builds the
-      top-level testbench on the copy and runs the row's test; the test must
-      fail (a failing check or the cycle watchdog) for the mutant to count as
-      killed.
-"""
+"""Draw and run the one-line RTL mutants of dv/mutants/mutants.tsv."""
 
 import argparse
 import concurrent.futures
@@ -17,10 +10,12 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 ENABLED = ROOT / "dv" / "mutants" / "enabled.list"
+PACKAGE = ROOT / "dv" / "mutants" / "mnf_mutant_pkg.sv"
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "note"]
 
 UNIT_DIRS = {
@@ -32,6 +27,7 @@ UNIT_DIRS = {
     "xor": ["rtl/xor"],
     "bf": ["rtl/bf"],
     "rr": ["rtl/rr"],
+    "ms": ["rtl/ms"],
 }
 
 # Fixed operator list, tried in this order on a drawn line
@@ -56,7 +52,10 @@ OPERATORS = [
 ]
 
 CONTROL_HINTS = re.compile(r"\b(if|case)\b|_valid|_ready|state|_cnt|count|busy|pending|grant")
+COPY_ITEMS = ["rtl", "dv", "tests", "scripts", "Makefile"]
 
+
+# Drawing
 
 def candidate_lines(unit):
     out = []
@@ -90,11 +89,12 @@ def mutate(text):
     return None
 
 
-def read_table():
-    if not TABLE.exists():
-        return []
-    with TABLE.open() as handle:
-        lines = [line for line in handle if not line.startswith("#")]
+def read_table(text=None):
+    if text is None:
+        if not TABLE.exists():
+            return []
+        text = TABLE.read_text()
+    lines = [line for line in text.splitlines(keepends=True) if not line.startswith("#")]
     return list(csv.DictReader(lines, delimiter="\t"))
 
 
@@ -140,87 +140,397 @@ def cmd_draw(args):
     return 0
 
 
-def apply_row(row, tree):
-    path = tree / row["file"]
-    lines = path.read_text().splitlines(keepends=True)
+# Finding a row's line today
+
+def git(*command):
+    result = subprocess.run(["git", "-C", str(ROOT), *command], capture_output=True, text=True)
+    return result.stdout if result.returncode == 0 else None
+
+
+def drawn_commit(row):
+    """Oldest commit whose table holds the row with its present file and line."""
+    table = TABLE.relative_to(ROOT)
+    log = git("log", "--format=%H", "--reverse", f"-G^{row['id']}\t", "--", str(table))
+    for commit in (log or "").split():
+        for old_row in read_table(git("show", f"{commit}:{table}") or ""):
+            if old_row["id"] == row["id"] and (old_row["file"], old_row["line"]) == (row["file"], row["line"]):
+                return commit
+    return None
+
+
+def follow_line(row):
+    """Carry the drawn line number through the diffs since the draw."""
+    commit = drawn_commit(row)
+    if commit is None:
+        return None
+    diff = git("diff", "-U0", commit, "--", row["file"])
+    if diff is None:
+        return None
+    number = int(row["line"])
+    shift = 0
+    for match in re.finditer(r"^@@ -(\d+)(?:,(\d+))? \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        old_start, old_count = int(match.group(1)), int(match.group(2) or 1)
+        new_count = int(match.group(4) or 1)
+        # A pure insertion after line N has old_start N and count 0
+        if old_count == 0:
+            if old_start < number:
+                shift += new_count
+            continue
+        if old_start + old_count - 1 < number:
+            shift += new_count - old_count
+        elif old_start <= number:
+            return None
+    return number + shift
+
+
+def locate(row, lines):
+    """Index of the row's line in the file today, or None when it is gone."""
     index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        hits = [i for i, line in enumerate(lines) if line.strip() == row["old"]]
-        if len(hits) != 1:
-            return False
-        index = hits[0]
-    lines[index] = lines[index].replace(row["old"], row["new"], 1)
-    path.write_text("".join(lines))
-    return True
+    if index < len(lines) and lines[index].strip() == row["old"]:
+        return index
+    followed = follow_line(row)
+    if followed is not None and 0 < followed <= len(lines) and lines[followed - 1].strip() == row["old"]:
+        return followed - 1
+    hits = [i for i, line in enumerate(lines) if line.strip() == row["old"]]
+    return hits[0] if len(hits) == 1 else None
 
 
-def run_row(row, args, work):
-    tree = work / row["id"]
+# Mutant schemata: the mutated line keeps both versions and a run-time
+# number picks one, so the top-level testbench is built once for every row
+
+OPEN = "({["
+CLOSE = ")}]"
+
+
+def groups(text):
+    """Spans (open, close) of the bracket pairs that both lie on the line."""
+    stack, spans = [], []
+    for i, char in enumerate(text):
+        if char in OPEN:
+            stack.append(i)
+        elif char in CLOSE and stack:
+            spans.append((stack.pop(), i))
+    return spans
+
+
+def top_level(text, start, end, chars):
+    """Positions in text[start:end] of chars outside any bracket."""
+    depth, out = 0, []
+    for i in range(start, end):
+        if text[i] in OPEN:
+            depth += 1
+        elif text[i] in CLOSE:
+            depth -= 1
+        elif depth == 0 and text[i] in chars:
+            out.append(i)
+    return out
+
+
+def assignment(text, start, end):
+    """Position and length of a top-level = or <= that assigns, or None."""
+    depth = 0
+    for i in range(start, end):
+        char = text[i]
+        if char in OPEN:
+            depth += 1
+        elif char in CLOSE:
+            depth -= 1
+        elif depth == 0 and char == "=":
+            before = text[i - 1] if i > start else ""
+            after = text[i + 1] if i + 1 < end else ""
+            if after == "=" or before in "=!":
+                continue
+            if before in "<>":
+                if before == "<" and text[start:i - 1].strip():
+                    return i - 1, 2
+                continue
+            return i, 1
+    return None
+
+
+def differ(old, new):
+    prefix = 0
+    while prefix < min(len(old), len(new)) and old[prefix] == new[prefix]:
+        prefix += 1
+    suffix = 0
+    while (suffix < min(len(old), len(new)) - prefix
+           and old[len(old) - 1 - suffix] == new[len(new) - 1 - suffix]):
+        suffix += 1
+    return prefix, suffix
+
+
+def schema_span(old, new):
+    """Span of old (and the same span of new) that is a whole expression
+    holding the change, as (start, old_end, new_end)."""
+    prefix, suffix = differ(old, new)
+    old_end, new_end = len(old) - suffix, len(new) - suffix
+    grow = len(new) - len(old)
+
+    # Innermost round or curly pair around the change
+    inside = [(a, b) for a, b in groups(old) if old[a] in "({" and a < prefix and b >= old_end]
+    if inside:
+        start, close = max(inside)
+        start += 1
+    else:
+        start, close = 0, len(old.rstrip(";").rstrip())
+        label = re.match(r"\s*(default|[\w']+(\s*,\s*[\w']+)*)\s*:(?!=)\s*", old)
+        if label and "?" not in old[:label.end()]:
+            start = label.end()
+        statement = re.match(r"\s*if\s*\(", old[start:])
+        if statement:
+            pairs = {a: b for a, b in groups(old)}
+            start = pairs[start + statement.end() - 1] + 1
+
+    # Narrow to the comma or semicolon separated item, then to the right side
+    cuts = [start - 1] + top_level(old, start, close, ",;") + [close]
+    for left, right in zip(cuts, cuts[1:]):
+        if left < prefix and old_end <= right:
+            start, close = left + 1, right
+            break
+    else:
+        return None
+    assign = assignment(old, start, close)
+    if assign:
+        if assign[0] + assign[1] > prefix:
+            return None
+        start = assign[0] + assign[1]
+    if old[start:close].strip() == "" and new[start:close + grow].strip() == "":
+        return None
+    return start, close, close + grow
+
+
+def schema_line(row, text):
+    indent = text[:len(text) - len(text.lstrip())]
+    old, new = text.strip(), row["new"]
+    span = schema_span(old, new)
+    if span is None:
+        return None
+    start, old_end, new_end = span
+    number = int(row["id"].lstrip("M"))
+    pick = (f"(mnf_mutant_pkg::active == {number}) ? ({new[start:new_end].strip()})"
+            f" : ({old[start:old_end].strip()})")
+    return indent + old[:start] + (" " if start and old[start - 1] != "(" else "") + \
+        "(" + pick + ")" + old[old_end:] + "\n"
+
+
+# Copies
+
+def copy_tree(tree):
     if tree.exists():
         shutil.rmtree(tree)
     tree.mkdir(parents=True)
-    for item in ["rtl", "dv", "Makefile", "scripts"]:
-        src = ROOT / item
-        if src.is_dir():
-            shutil.copytree(src, tree / item, ignore=shutil.ignore_patterns("build"))
-        else:
-            shutil.copy2(src, tree / item)
-    if not apply_row(row, tree):
-        print(f"{row['id']} GONE: line no longer in {row['file']}")
-        return "broken"
-    name, _, seed = row["test"].partition(":")
-    if name.startswith("tb_"):
-        # Unit testbench: its make rule builds and runs it in one step
-        binary = tree / "build" / "unit" / name / ("V" + name)
-        build = subprocess.run(["make", "-C", str(tree), f"unit-build-{name}", f"JOBS={args.jobs}"],
-                               capture_output=True, text=True)
-        command = [str(binary), "+verilator+rand+reset+2", "+verilator+seed+1"]
+    for item in COPY_ITEMS:
+        source = ROOT / item
+        if source.is_dir():
+            shutil.copytree(source, tree / item, ignore=shutil.ignore_patterns("build"))
+        elif source.exists():
+            shutil.copy2(source, tree / item)
+
+
+def apply_row(row, tree, schema):
+    path = tree / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    index = locate(row, [line.rstrip("\n") for line in lines])
+    if index is None:
+        return "gone"
+    if schema:
+        changed = schema_line(row, lines[index])
+        if changed is None:
+            return "no schema"
+        if index + 1 < len(lines) and re.match(r"\s*else\b", lines[index + 1]) and \
+                not lines[index].rstrip().endswith(("begin", "end")):
+            return "no schema"
+        lines[index] = changed
     else:
-        build = subprocess.run(["make", "-C", str(tree), "build/tb_top/Vtb_top", f"JOBS={args.jobs}"],
-                               capture_output=True, text=True)
-        command = [str(tree / "build/tb_top/Vtb_top"), f"+test={name}", f"+seed={seed or 1}",
-                   "+verilator+rand+reset+2", f"+verilator+seed+{seed or 1}"]
-    if build.returncode != 0:
-        print(f"{row['id']} NO BUILD")
-        return "broken"
-    try:
-        run = subprocess.run(command, capture_output=True, text=True, timeout=args.timeout)
-    except subprocess.TimeoutExpired:
-        # A wall-clock time-out is no kill
-        print(f"{row['id']} TIMEOUT, counted as survived")
-        shutil.rmtree(tree)
+        lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    path.write_text("".join(lines))
+    return "applied"
+
+
+def run_log(command, log, timeout):
+    start = time.time()
+    with open(log, "w") as handle:
+        try:
+            result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, timeout=timeout)
+            code = result.returncode
+        except subprocess.TimeoutExpired:
+            code = None
+    return code, time.time() - start
+
+
+def judge_top(name, log, code):
+    """killed, survived or an error. The cycle watchdog, a scoreboard error
+    and a failed assertion all print a failure; a wall-clock time-out or a
+    crash without one is no kill."""
+    text = pathlib.Path(log).read_text(errors="replace")
+    if code is None:
+        return "timeout"
+    if code == 0 and re.search(rf"^TEST {re.escape(name)} PASS", text, re.M):
         return "survived"
-    if run.returncode != 0:
-        print(f"{row['id']} KILLED by {row['test']}")
-        outcome = "killed"
-    else:
-        print(f"{row['id']} SURVIVED {row['file']}:{row['line']}")
-        outcome = "survived"
+    if re.search(rf"^TEST {re.escape(name)} FAIL", text, re.M) or "Assertion failed" in text \
+            or re.search(r"^\[\d+\] %Error", text, re.M):
+        return "killed"
+    return "error"
+
+
+def build_env():
+    env = dict(os.environ)
+    if shutil.which("ccache") and "OBJCACHE" not in env:
+        env["OBJCACHE"] = "ccache"
+    return env
+
+
+def run_top(rows, args, work):
+    """One schemata build for every top-level row, then one run per row."""
+    tree = work / "top"
+    results = {}
+    copy_tree(tree)
+    (tree / "dv/tb/tb.f").write_text(
+        f"{PACKAGE.relative_to(ROOT)}\n" + (tree / "dv/tb/tb.f").read_text())
+    top = tree / "dv/tb/tb_top.sv"
+    top.write_text(re.sub(r"endmodule\s*$",
+                          "  initial void'($value$plusargs(\"mutant=%d\", mnf_mutant_pkg::active));\n\nendmodule\n",
+                          top.read_text()))
+    live = []
+    for row in rows:
+        state = apply_row(row, tree, schema=True)
+        if state == "applied":
+            live.append(row)
+        else:
+            results[row["id"]] = state
+    if not live:
+        return results
+
+    start = time.time()
+    build = subprocess.run(["make", "-C", str(tree), "build/tb_top/Vtb_top", f"JOBS={args.build_jobs}"],
+                           capture_output=True, text=True, env=build_env())
+    print(f"mutants: top-level schemata build took {time.time() - start:.0f} s", flush=True)
+    if build.returncode != 0:
+        print(build.stdout[-3000:])
+        for row in live:
+            results[row["id"]] = "no build"
+        return results
+    binary = tree / "build/tb_top/Vtb_top"
+
+    def simulate(test, number):
+        name, _, seed = test.partition(":")
+        seed = seed or "1"
+        log = work / f"{name}.{seed}.M{number:02d}.log"
+        command = [str(binary), f"+test={name}", f"+seed={seed}", f"+mutant={number}",
+                   "+verilator+rand+reset+2", f"+verilator+seed+{seed}",
+                   f"+verilator+coverage+file+{log}.dat"]
+        code, seconds = run_log(command, log, args.timeout)
+        pathlib.Path(f"{log}.dat").unlink(missing_ok=True)
+        return judge_top(name, log, code), seconds
+
+    # Each test first runs with no mutant, and must pass for its rows to count
+    tests = sorted({row["test"] for row in live})
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        baseline = dict(zip(tests, pool.map(lambda test: simulate(test, 0), tests)))
+    for test, (state, seconds) in baseline.items():
+        print(f"baseline {test}: {'PASS' if state == 'survived' else state.upper()} in {seconds:.0f} s",
+              flush=True)
+    judged = [row for row in live if baseline[row["test"]][0] == "survived"]
+    for row in live:
+        if row not in judged:
+            results[row["id"]] = "no baseline"
+
+    def one(row):
+        state, seconds = simulate(row["test"], int(row["id"].lstrip("M")))
+        print(f"{row['id']} {state.upper()} {row['test']} {seconds:.0f} s", flush=True)
+        return state
+
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        for row, state in zip(judged, pool.map(one, judged)):
+            results[row["id"]] = state
+    return results
+
+
+def run_unit(row, args, work):
+    tree = work / row["id"]
+    copy_tree(tree)
+    state = apply_row(row, tree, schema=False)
+    if state != "applied":
+        return state
+    name = row["test"].partition(":")[0]
+    build = subprocess.run(["make", "-C", str(tree), f"unit-build-{name}", f"JOBS={args.unit_jobs}"],
+                           capture_output=True, text=True, env=build_env())
+    if build.returncode != 0:
+        return "no build"
+    log = work / f"{name}.{row['id']}.log"
+    command = [str(tree / "build" / "unit" / name / ("V" + name)), "+verilator+rand+reset+2", "+verilator+seed+1",
+               f"+verilator+coverage+file+{tree}/coverage.dat"]
+    code, seconds = run_log(command, log, args.timeout)
     shutil.rmtree(tree)
-    return outcome
+    if code is None:
+        state = "timeout"
+    else:
+        state = "killed" if code != 0 else "survived"
+    print(f"{row['id']} {state.upper()} {row['test']} {seconds:.0f} s", flush=True)
+    return state
 
 
 def cmd_run(args):
     enabled = set()
     if ENABLED.exists():
-        enabled = {l.strip() for l in ENABLED.read_text().splitlines() if l.strip() and not l.startswith("#")}
-    rows = [r for r in read_table() if r["unit"] in enabled and not r["note"].startswith("waived")]
+        enabled = {line.strip() for line in ENABLED.read_text().splitlines()
+                   if line.strip() and not line.startswith("#")}
+    args.build_jobs = args.build_jobs or args.jobs
+    units = set(args.units) if args.units else enabled
+    rows = [r for r in read_table() if r["unit"] in units]
     if args.only:
         rows = [r for r in rows if r["id"] in args.only]
     if not rows:
-        print("mutants: no enabled rows")
+        print("mutants: no rows to run")
         return 1
+
+    results = {}
+    active = []
+    for row in rows:
+        if row["note"].startswith("waived"):
+            results[row["id"]] = "waived"
+        elif row["note"].startswith(("gone", "does not build")):
+            results[row["id"]] = "gone"
+        else:
+            active.append(row)
+
     work = ROOT / "build" / "mutants"
-    # Several mutant trees build side by side, each with a share of the jobs
-    workers = max(1, min(len(rows), args.jobs // 2))
-    args.jobs = max(1, args.jobs // workers)
-    with concurrent.futures.ThreadPoolExecutor(workers) as pool:
-        outcomes = list(pool.map(lambda row: run_row(row, args, work), rows))
-    killed = outcomes.count("killed")
-    survived = outcomes.count("survived")
-    broken = outcomes.count("broken")
-    print(f"mutants: {killed} killed, {survived} survived, {broken} not built or gone")
-    return 0 if survived == 0 and broken == 0 else 1
+    work.mkdir(parents=True, exist_ok=True)
+    unit_rows = [r for r in active if r["test"].startswith("tb_")]
+    top_rows = [r for r in active if not r["test"].startswith("tb_")]
+    args.unit_jobs = max(1, args.jobs // max(1, min(len(unit_rows), args.jobs // 2)))
+    if unit_rows:
+        workers = max(1, min(len(unit_rows), args.jobs // 2))
+        with concurrent.futures.ThreadPoolExecutor(workers) as pool:
+            for row, state in zip(unit_rows, pool.map(lambda r: run_unit(r, args, work), unit_rows)):
+                results[row["id"]] = state
+    if top_rows:
+        results.update(run_top(top_rows, args, work))
+
+    with (work / "results.tsv").open("w") as handle:
+        for row in rows:
+            handle.write(f"{row['id']}\t{row['unit']}\t{row['test']}\t{results[row['id']]}\n")
+            print(f"{row['id']:4} {row['unit']:5} {row['test']:18} {results[row['id']]}")
+    counts = {state: list(results.values()).count(state) for state in sorted(set(results.values()))}
+    print("mutants: " + ", ".join(f"{count} {state}" for state, count in counts.items()))
+    bad = [state for state in results.values() if state not in ("killed", "waived", "gone")]
+    return 1 if bad else 0
+
+
+def cmd_show(args):
+    """Print each row's line as the schemata build would compile it."""
+    for row in read_table():
+        if args.only and row["id"] not in args.only:
+            continue
+        path = ROOT / row["file"]
+        lines = path.read_text().splitlines()
+        index = locate(row, lines)
+        if index is None:
+            print(f"{row['id']} gone")
+            continue
+        changed = schema_line(row, lines[index])
+        print(f"{row['id']} {row['file']}:{index + 1}\n  {changed.strip() if changed else 'no schema'}")
+    return 0
 
 
 def main():
@@ -232,10 +542,14 @@ def main():
     draw.add_argument("--test", required=True)
     run = sub.add_parser("run")
     run.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    run.add_argument("--timeout", type=int, default=900)
+    run.add_argument("--build-jobs", type=int)
+    run.add_argument("--timeout", type=int, default=1800)
+    run.add_argument("--units", nargs="*")
     run.add_argument("--only", nargs="*")
+    show = sub.add_parser("show")
+    show.add_argument("--only", nargs="*")
     args = parser.parse_args()
-    return cmd_draw(args) if args.cmd == "draw" else cmd_run(args)
+    return {"draw": cmd_draw, "run": cmd_run, "show": cmd_show}[args.cmd](args)
 
 
 if __name__ == "__main__":

@@ -21,6 +21,7 @@ dv/checkers/mnf_sched_prop_chk.sv
 dv/checkers/mnf_seq_chk.sv
 dv/checkers/mnf_xor_chk.sv
 dv/checkers/mnf_top_chk.sv
+dv/checkers/mnf_top_cov.sv
 dv/tb/tb_top.sv
 dv/c/mnf_dv.c
 dv/c/mnf_bf_model.c
