@@ -190,9 +190,10 @@ formal:
 		>> $(FORMAL_DIR)/formal.log
 	@python3 scripts/check_results.py $(FORMAL_DIR)/formal.log formal
 
-# Coverage of rtl/ merged from the runs of make test. A failing test writes no
-# data, so only passing runs count.
-coverage: test-units test-top
+# Coverage of rtl/ merged from the runs of the last make test, which runs
+# first when there is no data. A failing test writes no data, so only passing
+# runs count.
+coverage: $(if $(wildcard $(TB_DIR)/*.dat),,test-units test-top)
 	python3 scripts/coverage.py --report $(BUILD)/coverage/report.txt \
 		$(wildcard $(BUILD)/unit/*/coverage.dat) $(wildcard $(TB_DIR)/*.dat)
 

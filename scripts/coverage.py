@@ -69,8 +69,11 @@ def unit_of(file):
 
 
 def span_lines(fields):
-    low, _, high = fields.get("S", fields["l"]).partition("-")
-    return range(int(low), int(high or low) + 1)
+    numbers = []
+    for part in fields.get("S", fields["l"]).split(","):
+        low, _, high = part.partition("-")
+        numbers.extend(range(int(low), int(high or low) + 1))
+    return numbers
 
 
 def main():

@@ -618,6 +618,54 @@ chan_phase_unknown     a phase request of type 0 forced for one cycle on     the
                        channel 3 (no context asks for it)                    program on that channel complete with their data
 ====================== ===================================================== =====================================================
 
+Cover points
+============
+
+The cover points of the test plan are cover properties in
+``dv/checkers/mnf_top_cov.sv``, bound to ``mnf_top``. Opcodes are matched at
+their reset values on any channel, on a beat with CLE high while the
+controller drives DQ.
+
+========================== ============================================================ ===========================
+Cover point                Event                                                        Expected from
+========================== ============================================================ ===========================
+``c_ddr_all``              every channel in NV-DDR3 (``phy_ddr`` all ones)              masks_all_luns
+``c_eight_selected``       a target selected on all eight channels in one cycle         random_mix, uc1_short
+``c_cmd_reset``            Reset (FFh)                                                  global_reset
+``c_cmd_set_features``     Set Features (EFh)                                           every NV-DDR3 test
+``c_cmd_lun_set_features`` LUN Set Features (D5h)                                       rec_ladder
+``c_cmd_status_enhanced``  Read Status Enhanced (78h)                                   program_read
+``c_cmd_plane_program``    multi-plane program member (11h)                             mp_pair, random_mix
+``c_cmd_erase``            erase confirm (D0h)                                          erase_read
+``c_cmd_suspend``          SUSPEND at its reset opcode (61h)                            susp_program_read
+``c_cmd_resume``           RESUME at its reset opcode (D2h)                             susp_program_read
+``c_w_stall_mid_burst``    ``WVALID`` without ``WREADY`` after a beat of the burst      axi_errors
+``c_r_gap_mid_burst``      no ``RVALID`` after a beat of a read burst                   axi_errors
+``c_b_error``              a write response with SLVERR or DECERR                       axi_errors
+``c_r_error``              a read beat with SLVERR or DECERR                            axi_errors
+``c_apb_error``            ``PSLVERR`` on an access                                     apb_regs
+``c_irq``                  ``irq`` high                                                 cq_wrap
+``c_token_stall``          a sched token held by back-pressure                          random_mix
+``c_decoders_busy``        both BF decoders holding a job                               ecc_rber_2e3
+``c_decode_fail_1``        BF decoder 1 returns a codeword that failed                  ecc_rber_2e3
+``c_decode_synz_crc_fail`` a decoder reaches a zero syndrome and the CRC check fails    rec_unc
+``c_reset_in_traffic``     ``rst_n`` falls while a target is selected                   global_reset
+========================== ============================================================ ===========================
+
+The cover properties already in the checkers (``mnf_top_chk``,
+``mnf_seq_chk``, ``mnf_sched_chk`` and ``mnf_ms_chk``) are reported with
+these. ``make coverage`` fails on a cover point that no passing test hit,
+as described in ``coverage.rst``.
+
+Coverage and mutants
+====================
+
+``make test`` builds both testbenches with line and cover-point coverage,
+and ``make coverage`` merges the data of the passing runs. The mutants of
+``dv/mutants/mutants.tsv`` run in ``make mutants``, the top-level rows in a
+single build of a copy of the tree that selects each mutant with
+``+mutant=N``. Both are described in ``coverage.rst`` with their results.
+
 Readings of the specification
 =============================
 
