@@ -70,7 +70,7 @@ The tools are Verilator 5, slang, Yosys with read_slang, Python 3 with NumPy,
 and zlib. The test command is
 
 ```
-make lint test elab formal mutants
+make lint test elab formal coverage mutants
 ```
 
 | Target | What it runs |
@@ -78,7 +78,8 @@ make lint test elab formal mutants
 | `make lint` | Verilator -Wall and slang on the shipped build, and the bound checkers |
 | `make test` | LDPC table check, register header check, NAND model self-test, unit testbenches of mnf_bf, mnf_enc, mnf_ms and mnf_sched, and the top-level tests of `tests/cases/top_tests.list` |
 | `make elab` | Yosys elaboration, failing on latches, combinational loops, and undriven or multiply driven nets |
-| `make mutants` | the mutants of `dv/mutants/mutants.tsv` for the units in `dv/mutants/enabled.list` |
+| `make coverage` | line and branch coverage of `rtl/` and the cover points, merged from the runs of `make test` and judged against 90 % (`doc/dv/coverage.rst`) |
+| `make mutants` | the mutants of `dv/mutants/mutants.tsv` for the units in `dv/mutants/enabled.list`, the top-level rows in one shared build of a copy |
 | `make formal` | the SymbiYosys proofs of `formal/`, described in `doc/dv/formal.rst` |
 | `make model` | the three Murphi models of the scheduler (outside CI, needs rumur) |
 | `make uc1` | use case 1, a 2 ms run of random reads over all 128 LUNs (outside CI) |
