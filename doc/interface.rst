@@ -360,7 +360,11 @@ Offset    Name          Access Reset Fields
 +0x04     CH_STATUS     RO     0     [15:0] LUN failed by timeout
 +0x08     CH_DLY_TAP    RW     0     [4i+3:4i] read delay tap of DQ bit i in
                                      force (trained or written)
-+0x0C     CH_TRAIN      RO     0     [7:0] bits whose window was found
++0x0C     CH_TRAIN      RO     0     [7:0] bits whose window was found,
+                                     [15:8] targets whose last TRAIN found a
+                                     window on every bit (passed),
+                                     [23:16] targets whose last TRAIN left a
+                                     bit without one (failed)
 ========= ============= ====== ===== ============================================
 
 Timing
@@ -975,7 +979,7 @@ finished and holds it while the request stays high.
   ``cfg_ms_max_iter`` (5), ``cfg_ms_norm`` (4), ``cfg_dly_tap`` (32 x8);
   ``ch_reset_req`` (8) out; ``ch_reset_done_seq``, ``ch_reset_done_sched``,
   ``ch_reset_done_buf``, ``ch_reset_done_rr`` (8 each) in; status in:
-  ``ch_ddr`` (8), ``ch_lun_failed`` (16 x8), ``ch_train_ok`` (8 x8),
+  ``ch_ddr`` (8), ``ch_lun_failed`` (16 x8), ``ch_train_result`` (24 x8),
   ``xor_ctx_free`` (8), ``xor_ctx_release`` (8); ``xmb_valid`` and
   ``xmb_ctx`` (3) out.
 
@@ -996,7 +1000,7 @@ finished and holds it while the request stays high.
   ``cfg_tim_sdr``, ``cfg_tim_ddr``, ``cfg_ltim``, ``cfg_mode_faddr``,
   ``cfg_mode_fdata``, ``cfg_sched``, ``cfg_dly_tap`` (32) in;
   ``ch_reset_req`` (1) in, ``ch_reset_done`` (1) out; ``ch_ddr`` (1),
-  ``lun_failed`` (16), ``train_ok`` (8) out.
+  ``lun_failed`` (16), ``train_result`` (24) out.
 
 ``mnf_buf``
   ``m_axi_*``; ``fch`` in, ``fdat`` out, ``cwr`` and ``cwd`` in, ``cwb``

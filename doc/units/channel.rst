@@ -168,6 +168,16 @@ the larger of tWHR, tRR and tCCS. Without this the two LUNs of a target
 reading at once could each take the other's page, and the second output ran
 past the end of the page.
 
+Our own 78h poll normally makes the plain 00h safe again, because it selects
+our LUN. It does not when the other LUN opened feature, parameter page or ID
+bytes after our read command. The die then stays on those bytes across the
+78h, and the 00h would return them (the rest of a LUN Get Features, which is
+zeros, in place of codeword 0). ``mnf_seq`` keeps a flag per LUN for this
+case, set by a granted GET_FEAT-type phase of the other LUN and cleared by our
+own read command or change column. While it is set, our poll grant is passed
+to the context as a grant of the other LUN, so the first output goes through
+06h-E0h.
+
 Suspend and resume
 ------------------
 
@@ -206,7 +216,15 @@ when it is right in all eight bytes. Each bit keeps the longest run of passing
 taps, and the first such run wins a tie. After the last tap a bit with a
 window is driven at ``start + (length - 1) / 2`` of its run, which for a
 window of 7 to 9 gives 8. A bit without a window keeps its ``CH_DLY_TAP``
-value, and ``CH_TRAIN`` (``train_ok``) shows the bits that found one.
+value, and ``CH_TRAIN`` bits 7:0 show the bits that found one.
+
+The sweep runs on the target named by the TRAIN, and ``CH_TRAIN`` keeps a
+result for each target. A TRAIN in which all eight bits found a window sets
+the target's bit in 15:8 (passed) and clears it in 23:16 (failed), and a TRAIN
+that left any bit without a window does the opposite. Both bits are clear for
+a target that was never trained. Firmware reruns training with another
+TRAIN whenever it chooses, and the new sweep replaces both the taps and the
+target's result.
 
 The trained taps stay in force across a channel soft reset. A write that
 changes ``CH_DLY_TAP`` hands every bit back to the register, which is how

@@ -43,7 +43,7 @@ module mnf_q_regs (
     input  wire [    `MNF_NCH-1:0] ch_reset_done_rr,
     input  wire [    `MNF_NCH-1:0] ch_ddr,
     input  wire [ 16*`MNF_NCH-1:0] ch_lun_failed,
-    input  wire [  8*`MNF_NCH-1:0] ch_train_ok,
+    input  wire [ 24*`MNF_NCH-1:0] ch_train_result,
     input  wire [ 32*`MNF_NCH-1:0] ch_dly_tap,
     input  wire [             7:0] xor_ctx_free,
     output wire [        4*58-1:0] sq_base,
@@ -260,7 +260,7 @@ module mnf_q_regs (
         4'h0: rd_value = {30'd0, ch_ddr[ch_idx], reset_busy[ch_idx]};
         4'h4: rd_value = {16'd0, ch_lun_failed[16*ch_idx+:16]};
         4'h8: rd_value = ch_dly_tap[32*ch_idx+:32];
-        default: rd_value = {24'd0, ch_train_ok[8*ch_idx+:8]};
+        default: rd_value = {8'd0, ch_train_result[24*ch_idx+:24]};
       endcase
     end else if (in_tim_sdr) begin
       rd_value = {24'd0, tim_sdr_reg[tim_idx]};

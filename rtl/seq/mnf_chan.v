@@ -70,7 +70,7 @@ module mnf_chan #(
     output wire                    ch_reset_done,
     output wire                    ch_ddr,
     output wire [`MNF_NLUN_CH-1:0] lun_failed,
-    output wire [             7:0] train_ok
+    output wire [            23:0] train_result
 );
 
   wire                   item_valid;
@@ -139,7 +139,7 @@ module mnf_chan #(
       .ch_reset_req  (ch_reset_req),
       .ch_reset_done (ch_reset_done),
       .lun_failed    (lun_failed),
-      .train_ok      (train_ok)
+      .train_result  (train_result)
   );
 
   mnf_if u_if (

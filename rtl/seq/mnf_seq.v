@@ -70,7 +70,7 @@ module mnf_seq #(
     input  wire                    ch_reset_req,
     output wire                    ch_reset_done,
     output wire [`MNF_NLUN_CH-1:0] lun_failed,
-    output wire [             7:0] train_ok
+    output wire [            23:0] train_result
 );
 
   localparam N = `MNF_NLUN_CH;
@@ -108,6 +108,7 @@ module mnf_seq #(
   wire [           N-1:0] ph_lock;
   wire [ N*`MNF_PH_W-1:0] ph_params;
   wire [           N-1:0] ph_grant;
+  wire [           N-1:0] die_taken;
   wire [           N-1:0] ua_req;
   wire [           N-1:0] ua_grant;
   wire [           N-1:0] lev_req;
@@ -198,7 +199,7 @@ module mnf_seq #(
           .lock          (ph_lock[lun]),
           .params        (ph_params[lun*`MNF_PH_W+:`MNF_PH_W]),
           .grant         (ph_grant[lun]),
-          .sibling_grant (ph_grant[lun^1]),
+          .sibling_grant (die_taken[lun]),
           .done_valid    (done_valid),
           .done_id       (done_id),
           .stat_valid    (stat_valid),
@@ -240,6 +241,27 @@ module mnf_seq #(
           .resume_opcode (cfg_sched[`MNF_SCFG_RES_OP])
       );
 
+      // Output selection on a two-LUN target
+      // A 78h selects our LUN but leaves the die on the feature, parameter or
+      // ID bytes that the other LUN opened after our read command, so the 00h
+      // after our poll would return those bytes. Until our next read command
+      // or change column, such a poll grant is passed to the context as a
+      // grant of the other LUN, and its first output then goes out with
+      // 06h-E0h.
+      wire [3:0] own_type = ph_params[lun*`MNF_PH_W+:4];
+      wire [3:0] sibling_type = ph_params[(lun^1)*`MNF_PH_W+:4];
+      reg bytes_open_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) bytes_open_reg <= 1'b0;
+        else if (ph_grant[lun^1] && (sibling_type == `MNF_PHT_GETF)) bytes_open_reg <= 1'b1;
+        else if (ph_grant[lun] && ((own_type == `MNF_PHT_RDCMD) || (own_type == `MNF_PHT_CHGCOL)))
+          bytes_open_reg <= 1'b0;
+      end
+
+      assign die_taken[lun] = ph_grant[lun^1] ||
+                              (ph_grant[lun] && (own_type == `MNF_PHT_POLL) && bytes_open_reg);
+
       assign internal_reset[lun] = (reset_state_reg == CR_RESET) && ((lun % 2) == 0);
       assign internal_sdr[lun]   = (reset_state_reg == CR_SDR) && (lun == 0);
     end
@@ -252,6 +274,7 @@ module mnf_seq #(
   wire sweep_any = (train_sweep != {N{1'b0}});
   wire          quiet = ((ctx_busy & ~train_wait) == {N{1'b0}}) && !sweep_any && phase_idle &&
                         if_idle && land_idle && (reset_state_reg == CR_IDLE);
+  wire [3:0] train_lun;
   wire [N-1:0] train_first = train_wait & ~(train_wait -{{(N - 1) {1'b0}}, 1'b1});
   wire [N-1:0] phase_allow = sweep_any ? train_sweep : {N{1'b1}};
   reg [3:0] sweep_tap;
@@ -272,6 +295,7 @@ module mnf_seq #(
       .clk        (clk),
       .rst_n      (rst_n),
       .start      (train_go != {N{1'b0}}),
+      .target     (train_lun[3:1]),
       .sweep      (sweep_any),
       .tap        (sweep_tap),
       .step       (train_step != {N{1'b0}}),
@@ -280,7 +304,7 @@ module mnf_seq #(
       .dly_tap    (dly_tap),
       .taps       (train_taps),
       .found      (train_found),
-      .train_ok   (train_ok)
+      .result     (train_result)
   );
 
   // Phase arbiter and generator
@@ -374,6 +398,8 @@ module mnf_seq #(
       end
     end
   endfunction
+
+  assign train_lun = encode(train_first);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -502,8 +528,10 @@ module mnf_seq #(
   assign lun_failed    = failed_reg;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // Only the opcodes of cfg_sched and the scramble bit of CTRL are used here
-  wire unused_ok = ^{cfg_ctrl, lop_data[`MNF_LOP_W-1:OP_W], cfg_sched[71:0], cfg_sched[95:88]};
+  // Only the opcodes of cfg_sched and the scramble bit of CTRL are used here,
+  // and training needs the target of the LUN, not the LUN
+  wire unused_ok = ^{cfg_ctrl, lop_data[`MNF_LOP_W-1:OP_W], cfg_sched[71:0], cfg_sched[95:88],
+                    train_lun[0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -5,7 +5,8 @@
 // longest run of passing taps per bit, and once the sweep has reached the last
 // tap drive each bit whose window was found at the middle of that run. Bits
 // without a window, and every bit before the first sweep or after firmware
-// writes CH_DLY_TAP, take their tap from the register.
+// writes CH_DLY_TAP, take their tap from the register. The trained target is
+// marked as passed when every bit found a window and as failed otherwise.
 `include "mnf_seq_phase.vh"
 
 module mnf_seq_train (
@@ -13,6 +14,7 @@ module mnf_seq_train (
     input  wire        rst_n,
     // sweep
     input  wire        start,
+    input  wire [ 2:0] target,
     input  wire        sweep,
     input  wire [ 3:0] tap,
     input  wire        step,
@@ -22,7 +24,7 @@ module mnf_seq_train (
     output wire [31:0] dly_tap,
     output wire [31:0] taps,
     output wire [ 7:0] found,
-    output wire [ 7:0] train_ok
+    output wire [23:0] result
 );
 
   localparam [3:0] LAST_TAP = 4'd15;
@@ -34,6 +36,10 @@ module mnf_seq_train (
   reg [39:0] best_length_reg;
   reg valid_reg;
   reg [31:0] cfg_prev_reg;
+  reg [2:0] target_reg;
+  reg finish_reg;
+  reg [7:0] target_pass_reg;
+  reg [7:0] target_fail_reg;
 
   // Bit b passes when it matches in all eight bytes
   wire [63:0] match = ~(sample ^ EXPECTED);
@@ -61,12 +67,22 @@ module mnf_seq_train (
       best_length_reg <= 40'd0;
       valid_reg       <= 1'b0;
       cfg_prev_reg    <= 32'd0;
+      target_reg      <= 3'd0;
+      finish_reg      <= 1'b0;
+      target_pass_reg <= 8'd0;
+      target_fail_reg <= 8'd0;
     end else begin
       cfg_prev_reg <= cfg_dly_tap;
+      finish_reg   <= step && (tap == LAST_TAP);
+      if (finish_reg) begin
+        target_pass_reg[target_reg] <= (window == 8'hff);
+        target_fail_reg[target_reg] <= (window != 8'hff);
+      end
       if (start) begin
         run_length_reg  <= 40'd0;
         best_length_reg <= 40'd0;
         valid_reg       <= 1'b0;
+        target_reg      <= target;
       end else if (step) begin
         if (tap == LAST_TAP) valid_reg <= 1'b1;
         for (dq = 0; dq < 8; dq = dq + 1) begin
@@ -112,6 +128,6 @@ module mnf_seq_train (
   assign dly_tap  = tap_out;
   assign taps     = center;
   assign found    = window;
-  assign train_ok = valid_reg ? window : 8'd0;
+  assign result   = {target_fail_reg, target_pass_reg, valid_reg ? window : 8'd0};
 
 endmodule

@@ -102,7 +102,7 @@ module mnf_top (
   wire [           NCH-1:0] buf_reset_req;
   wire [           NCH-1:0] ch_ddr;
   wire [        NCH*16-1:0] ch_lun_failed;
-  wire [         NCH*8-1:0] ch_train_ok;
+  wire [        NCH*24-1:0] ch_train_result;
   wire [               7:0] xor_ctx_free;
 
   // Command token
@@ -380,7 +380,7 @@ module mnf_top (
       .ch_reset_done_rr   (ch_reset_done_rr),
       .ch_ddr             (ch_ddr),
       .ch_lun_failed      (ch_lun_failed),
-      .ch_train_ok        (ch_train_ok),
+      .ch_train_result    (ch_train_result),
       .ch_dly_tap         (phy_dly_tap),
       .xor_ctx_free       (xor_ctx_free),
       .xor_ctx_release    (xor_ctx_release),
@@ -485,7 +485,7 @@ module mnf_top (
           .ch_reset_done  (ch_reset_done_seq[ch]),
           .ch_ddr         (ch_ddr[ch]),
           .lun_failed     (ch_lun_failed[ch*16+:16]),
-          .train_ok       (ch_train_ok[ch*8+:8])
+          .train_result   (ch_train_result[ch*24+:24])
       );
     end
   endgenerate
