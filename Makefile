@@ -138,8 +138,19 @@ uc4: unit-build-tb_ms
 uc5:
 	@echo "uc5: cannot run, the MOVE command is not built"; exit 1
 
-uc6:
-	@echo "uc6: cannot run, bring-up from random initial state is not written"; exit 1
+# Use case 6 from random state on three seeds, side by side
+UC6_SEEDS := 601 602 603
+
+uc6: $(TB_BIN)
+	@for seed in $(UC6_SEEDS); do \
+		$(TB_BIN) +test=uc6 +seed=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed \
+			> $(TB_DIR)/uc6.$$seed.log 2>&1 & \
+	done; wait; \
+	ok=1; for seed in $(UC6_SEEDS); do \
+		log=$(TB_DIR)/uc6.$$seed.log; \
+		grep -E "^(UC6|TEST uc6)" $$log || echo "uc6 seed $$seed: no result in $$log"; \
+		grep -q "^TEST uc6 PASS" $$log && grep -Eq "^UC6 seed $$seed: .*PASS$$" $$log || ok=0; \
+	done; [ $$ok -eq 1 ]
 
 test-top: $(TB_BIN)
 	@rm -f $(TB_DIR)/*.res

@@ -284,6 +284,8 @@ package mnf_tb_pkg;
     longint unsigned done_cycle;
     bit [7:0] got_status;
     bit [3:0] got_unc;
+    bit got_inpar;
+    int got_tag;
     bit lost;
 
     function int lun();

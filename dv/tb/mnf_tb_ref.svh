@@ -317,6 +317,7 @@
       read_plan plan;
       bit exact;
       bit host_error;
+      bit may_abort;
       if (!plans.exists(cmd.cid)) return null;
       plan = plans[cmd.cid];
       plans.delete(cmd.cid);
@@ -370,7 +371,10 @@
         cmd.lenient[k] = plan.host_overlap[k] && !cmd.unc_must[k];
         if (cmd.lenient[k]) host_error = 1;
       end
+      // A test that resets the channel lets the read end ABORTED as well
+      may_abort = cmd.status_set[ST_ABORTED];
       cmd.status_set = 0;
+      cmd.status_set[ST_ABORTED] = may_abort;
       if (host_error) begin
         cmd.status_set[ST_HOST_BUS] = 1;
         if (cmd.unc_must != 0 || cmd.unc_may != 0) cmd.status_set[ST_UNCORR] = 1;
@@ -703,10 +707,19 @@
       completed++;
       cmd.got_status = status;
       cmd.got_unc = unc;
+      cmd.got_inpar = inpar;
+      cmd.got_tag = tag;
       cmd.done_cycle = cycle;
       check(int'(ring) == cmd.ring, $sformatf("%s: completion names ring %0d", cmd.describe(), ring));
       plan = null;
       if (cmd.opcode == OP_READ) plan = ref_model::current.settle_read(cmd);
+      // An aborted read may have landed any of its codewords, each one whole
+      if (plan != null && status == ST_ABORTED && cmd.status_set[ST_ABORTED]) begin
+        plan.iter_known = 0;
+        cmd.unc_must = 0;
+        cmd.unc_may = cmd.mask;
+        for (int k = 0; k < 4; k++) cmd.lenient[k] = 1;
+      end
       check(status < 16 && cmd.status_set[status[3:0]],
             $sformatf("%s: status %02h, model allows %04h", cmd.describe(), status, cmd.status_set));
 

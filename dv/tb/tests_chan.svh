@@ -36,6 +36,135 @@
              $sformatf("%s: feature data %h, expected %h", cmd.describe(), data, expected));
   endtask
 
+  // Work of one channel in each stage, for the channel reset test
+  // Stages are read from the streams between the units: LUN operations in
+  // the sequencer (die), decode jobs on units of the channel (decoder), DMA
+  // jobs without their part (DMA), recovery reads without their end
+  // (recovery), staging jobs without their done (staging) and XOR jobs
+  // without their done (XOR).
+  localparam int STAGES = 6;
+  int stage_channel = -1;
+  int tag_channel[512];
+  bit stage_die[int];
+  bit stage_decoder[2][int];
+  int stage_dma[int];
+  int stage_recovery[int];
+  bit stage_staging[int];
+  bit stage_xor[int];
+  int stage_held[STAGES];
+  bit stage_snapshot_taken;
+  longint unsigned xor_done_cycles[int][$];
+
+  function automatic string stage_name(int stage);
+    case (stage)
+      0: return "die";
+      1: return "decoder";
+      2: return "DMA";
+      3: return "recovery";
+      4: return "staging";
+      default: return "XOR accumulation";
+    endcase
+  endfunction
+
+  function automatic void stage_count(output int held[STAGES]);
+    held[0] = stage_die.num();
+    held[1] = stage_decoder[0].num() + stage_decoder[1].num();
+    held[2] = 0;
+    foreach (stage_dma[tag]) held[2] += stage_dma[tag];
+    held[3] = 0;
+    foreach (stage_recovery[lun]) held[3] += stage_recovery[lun];
+    held[4] = stage_staging.num();
+    held[5] = stage_xor.num();
+  endfunction
+
+  function automatic int stages_held();
+    int held[STAGES];
+    int count;
+    stage_count(held);
+    count = 0;
+    for (int i = 0; i < STAGES; i++) if (held[i] != 0) count++;
+    return count;
+  endfunction
+
+  function automatic bit in_region(bit [13:0] address, int ch);
+    return int'(address) >= 1152 * ch && int'(address) < 1152 * (ch + 1);
+  endfunction
+
+  task automatic watch_stages();
+    forever begin
+      @(posedge clk);
+      if (u_dut.tok_valid && u_dut.tok_ready)
+        tag_channel[u_dut.tok_data[8:0]] = int'(u_dut.tok_data[21:19]);
+      if (stage_channel < 0) continue;
+
+      if (u_dut.lop_valid[stage_channel] && u_dut.lop_ready[stage_channel])
+        stage_die[int'(u_dut.lop_data[160*stage_channel+:9])] = 1;
+      if (u_dut.lev_valid[stage_channel] && u_dut.lev_ready[stage_channel]) begin
+        bit [3:0] event_code;
+        event_code = u_dut.lev_data[32*stage_channel+13+:4];
+        if (event_code inside {4'd3, 4'd4, 4'd7, 4'd8})
+          stage_die.delete(int'(u_dut.lev_data[32*stage_channel+:9]));
+      end
+
+      if (u_dut.dj0_valid && u_dut.dj0_ready && in_region(u_dut.dj0_data[13:0], stage_channel))
+        stage_decoder[0][int'(u_dut.dj0_data[18:15])] = 1;
+      if (u_dut.dr0_valid && u_dut.dr0_ready) stage_decoder[0].delete(int'(u_dut.dr0_data[3:0]));
+      if (u_dut.dj1_valid && u_dut.dj1_ready && in_region(u_dut.dj1_data[13:0], stage_channel))
+        stage_decoder[1][int'(u_dut.dj1_data[18:15])] = 1;
+      if (u_dut.dr1_valid && u_dut.dr1_ready) stage_decoder[1].delete(int'(u_dut.dr1_data[3:0]));
+
+      if (u_dut.dmo_valid && u_dut.dmo_ready && !u_dut.dmo_data[38] &&
+          tag_channel[u_dut.dmo_data[8:0]] == stage_channel)
+        stage_dma[int'(u_dut.dmo_data[8:0])] = stage_dma.exists(int'(u_dut.dmo_data[8:0])) ?
+            stage_dma[int'(u_dut.dmo_data[8:0])] + 1 : 1;
+      if (u_dut.prt_buf_valid && u_dut.prt_buf_ready && stage_dma.exists(int'(u_dut.prt_buf_data[8:0]))) begin
+        int tag;
+        tag = int'(u_dut.prt_buf_data[8:0]);
+        if (stage_dma[tag] > 1) stage_dma[tag]--;
+        else stage_dma.delete(tag);
+      end
+
+      if (u_dut.rcv_valid && u_dut.rcv_ready && int'(u_dut.rcv_data[15:13]) == stage_channel)
+        stage_recovery[int'(u_dut.rcv_data[15:9])] = stage_recovery.exists(int'(u_dut.rcv_data[15:9])) ?
+            stage_recovery[int'(u_dut.rcv_data[15:9])] + 1 : 1;
+      if (u_dut.rcv_end_valid && stage_recovery.exists(int'(u_dut.rcv_end_lun))) begin
+        int lun;
+        lun = int'(u_dut.rcv_end_lun);
+        if (stage_recovery[lun] > 1) stage_recovery[lun]--;
+        else stage_recovery.delete(lun);
+      end
+
+      if (u_dut.stg_valid && u_dut.stg_ready && int'(u_dut.stg_data[11:9]) == stage_channel)
+        stage_staging[int'(u_dut.stg_data[8:0])] = 1;
+      if (u_dut.std_valid && u_dut.std_ready) stage_staging.delete(int'(u_dut.std_data[8:0]));
+
+      if (u_dut.xj_valid && u_dut.xj_ready && u_dut.xj_data[13:12] == 2'd0 &&
+          tag_channel[u_dut.xj_data[8:0]] == stage_channel)
+        stage_xor[int'(u_dut.xj_data[8:0])] = 1;
+      if (u_dut.xjd_valid && u_dut.xjd_ready && stage_xor.exists(int'(u_dut.xjd_data[8:0]))) begin
+        stage_xor.delete(int'(u_dut.xjd_data[8:0]));
+        if (!u_dut.xjd_data[9]) xor_done_cycles[int'(u_dut.xjd_data[8:0])].push_back(cycle);
+      end
+
+      if (!stage_snapshot_taken && u_dut.ch_reset_req[stage_channel]) begin
+        stage_count(stage_held);
+        stage_snapshot_taken = 1;
+      end
+    end
+  endtask
+
+  // An aborted XOR member must report IN_PARITY exactly when its page was
+  // accumulated, which the XOR unit signals with an error-free job done
+  function automatic bit accumulated(nfc_cmd cmd);
+    if (!xor_done_cycles.exists(cmd.got_tag)) return 0;
+    foreach (xor_done_cycles[cmd.got_tag][i]) begin
+      longint unsigned at;
+      at = xor_done_cycles[cmd.got_tag][i];
+      if (at >= cmd.submit_cycle && at <= cmd.done_cycle) return 1;
+    end
+    return 0;
+  endfunction
+
   // Reset (FFh) of a target in NV-DDR3 keeps the die and the channel in
   // NV-DDR3, and the target takes traffic at once
   task automatic test_chan_target_reset();
@@ -270,11 +399,367 @@
     fw.wait_idle(400_000);
   endtask
 
+  // Channel soft reset in mid-traffic, fired once the channel has work in
+  // every stage (die, decoder, DMA, recovery, staging, XOR accumulation).
+  // Commands of the channel that are in flight may complete normally or as
+  // ABORTED, and a read that ends ABORTED may have written some of its
+  // codewords, so its lines must be untouched or correct. An aborted XOR
+  // member reports IN_PARITY exactly when its page was accumulated. Every
+  // other channel keeps its exact prediction.
+  task automatic test_channel_reset();
+    int reset_ch;
+    int aborted;
+    int waited;
+    int offsets[$];
+    int planned[int];
+    bit [31:0] value;
+    bit [31:0] unused;
+    bit slverr;
+    nfc_cmd on_channel[$];
+    nfc_cmd during[$];
+    nfc_cmd programs[$];
+    nfc_cmd reads[$];
+    reset_ch = $urandom % 8;
+    mnf_nand_pkg::set_rber(1.0e-3);
+    bring_up();
+    offsets = '{3, -3, 6, -6};
+    rec_configure(32'h7, offsets, 8'h89);
+    stage_channel = reset_ch;
+    fork
+      watch_stages();
+    join_none
+
+    for (int c = 0; c < 8; c++)
+      for (int t = 0; t < 8; t++) void'(model.preload(c, t, 0, 20'h03000 | t));
+    for (int t = 0; t < 8; t++)
+      for (int c = 0; c < 8; c++) begin
+        nfc_cmd cmd;
+        cmd = make_program(c, t, 1, 20'h04000 + (t << 8));
+        fw.post(cmd);
+        programs.push_back(cmd);
+        cmd = make_read(c, t, 0, 20'h03000 | t, 4'($urandom % 15 + 1));
+        fw.post(cmd);
+        reads.push_back(cmd);
+      end
+
+    // Recovery and stripe members on the channel under reset
+    for (int t = 0; t < 8; t++) begin
+      rec_read_page(reset_ch, t, 0, 20'h03100 | t, REC_DRIFT, planned);
+      reads.push_back(rec_last);
+    end
+    for (int i = 0; i < 16; i++) begin
+      nfc_cmd cmd;
+      cmd = fw.new_cmd(OP_PROGRAM, reset_ch, i % 8, 1, 20'h06000 + ((i % 8) << 8) + i / 8, 4'hf);
+      cmd.flags[FLAG_XOR] = 1'b1;
+      cmd.xctx = i % 4;
+      fw.attach_buffers(cmd);
+      fw.fill_program_buffers(cmd);
+      fw.post(cmd);
+      programs.push_back(cmd);
+    end
+    ring_all();
+
+    waited = 0;
+    fw.wait_cycles(4_000);
+    while (stages_held() < STAGES && waited < 60_000) begin
+      @(posedge clk);
+      waited++;
+    end
+
+    // Reset with completions held back, so that the only interrupt source is
+    // CH_RESET and its first cycle can be found on irq
+    fw.service_on = 0;
+    fw.write_reg(R_IRQ_ENABLE, 32'h4);
+    fw.write_reg(R_IRQ_STATUS, 32'h7);
+    foreach (sb.pending[cid]) begin
+      nfc_cmd cmd;
+      cmd = sb.pending[cid];
+      if (cmd.ch != reset_ch) continue;
+      cmd.status_set[ST_ABORTED] = 1;
+      for (int k = 0; k < 4; k++) cmd.lenient[k] = 1;
+      on_channel.push_back(cmd);
+    end
+    $display("[%0d] soft reset of channel %0d with %0d of its commands in flight", cycle, reset_ch,
+             on_channel.size());
+    fw.write_reg(R_CH0 + 16'(16 * reset_ch), 32'h1);
+    fw.read_reg(R_CH0 + 16'(16 * reset_ch), value);
+    sb.check(value[0], "CH_CTRL.RESET reads 0 right after it was set");
+    sb.check(stage_snapshot_taken, "the stage monitor did not see the reset request");
+    for (int i = 0; i < STAGES; i++) begin
+      $display("channel reset: %0d in %s", stage_held[i], stage_name(i));
+      sb.check(stage_held[i] != 0, $sformatf("nothing of channel %0d in %s at the reset", reset_ch,
+                                             stage_name(i)));
+    end
+
+    // Commands fetched during the reset: the reset channel's wait and then
+    // complete normally, the others run at once
+    for (int t = 0; t < 4; t++) begin
+      nfc_cmd cmd;
+      cmd = make_read(reset_ch, t, 0, 20'h03000 | t, 4'hf);
+      fw.post(cmd);
+      during.push_back(cmd);
+      cmd = make_read((reset_ch + 1 + t) % 8, t + 4, 0, 20'h03000 | (t + 4), 4'hf);
+      fw.post(cmd);
+      during.push_back(cmd);
+    end
+    fw.doorbell(0);
+
+    waited = 0;
+    while (apb.irq !== 1'b1 && waited < 400_000) begin
+      @(posedge clk);
+      waited++;
+    end
+    sb.check(apb.irq === 1'b1, "no CH_RESET interrupt within 400,000 cycles");
+
+    // First cycle after the reset bit clears
+    fw.apb_transfer(0, R_CH0 + 16'(16 * reset_ch), 0, value, slverr);
+    sb.check(!slverr && value[1:0] == 2'b00,
+             $sformatf("CH_CTRL right after the reset reads %h (RESET and DDR must be clear)", value));
+    fw.read_reg(R_IRQ_STATUS, value);
+    sb.check(value[2], "IRQ_STATUS.CH_RESET clear after the reset");
+    fw.apb_transfer(1, R_IRQ_STATUS, 32'h4, unused, slverr);
+    fw.write_reg(R_IRQ_ENABLE, 32'h7);
+    fw.service_on = 1;
+    fw.wait_idle(2_000_000);
+
+    aborted = 0;
+    foreach (on_channel[i]) begin
+      nfc_cmd cmd;
+      cmd = on_channel[i];
+      if (cmd.got_status == ST_ABORTED) aborted++;
+      if (cmd.opcode == OP_PROGRAM && cmd.got_status != ST_OK) model.forget_page(cmd.lun(), cmd.row);
+      if (cmd.opcode == OP_PROGRAM && cmd.got_status == ST_ABORTED)
+        sb.check(cmd.got_inpar == (cmd.flags[FLAG_XOR] && accumulated(cmd)),
+                 $sformatf("%s: aborted with IN_PARITY %0d, its page was %saccumulated", cmd.describe(),
+                           cmd.got_inpar, accumulated(cmd) ? "" : "not "));
+    end
+    $display("channel reset: %0d of %0d commands aborted", aborted, on_channel.size());
+    sb.check(aborted > 0, "the reset aborted no command, so it came too late to test anything");
+
+    // Back to NV-DDR3, then traffic on the freed tags and units
+    fw.submit(fw.new_cmd(OP_MODE_SWITCH, reset_ch, 0, 0, 0, 4'h0));
+    fw.wait_idle(400_000);
+    fw.read_reg(R_CH0 + 16'(16 * reset_ch), value);
+    sb.check(value[1], "reset channel not in NV-DDR3 after the second mode switch");
+    fw.submit(fw.new_cmd(OP_TRAIN, reset_ch, 0, 0, 0, 4'h0));
+    fw.wait_idle(400_000);
+    fw.read_reg(R_CH0 + 16'(16 * reset_ch + 12), value);
+    sb.check(value[7:0] == 8'hff, $sformatf("reset channel trained bits %02h", value[7:0]));
+    foreach (programs[i])
+      if (programs[i].got_status == ST_OK)
+        fw.post(make_read(programs[i].ch, programs[i].tgt, programs[i].lunsel, programs[i].row,
+                          4'hf));
+    for (int t = 0; t < 8; t++) begin
+      fw.post(make_program(reset_ch, t, 1, 20'h05000 + (t << 8)));
+      fw.post(make_read(reset_ch, t, 0, 20'h03000 | t, 4'hf));
+    end
+    ring_all();
+    fw.wait_idle(2_000_000);
+    for (int t = 0; t < 8; t++) fw.post(make_read(reset_ch, t, 1, 20'h05000 + (t << 8), 4'hf));
+    fw.doorbell(0);
+    fw.wait_idle(2_000_000);
+
+    // Late writes into the buffers of reads that had already completed
+    foreach (reads[i]) begin
+      nfc_cmd cmd;
+      cmd = reads[i];
+      for (int k = 0; k < 4; k++) begin
+        if (!cmd.mask[k] || cmd.got_unc[k]) begin
+          sb.check(sb.untouched_errors(cmd.sg[k], DATA_BYTES) == 0,
+                   $sformatf("%s: codeword %0d buffer written after the completion", cmd.describe(), k));
+        end else if (cmd.data_known[k]) begin
+          sb.check(sb.data_errors(cmd.sg[k], DATA_BYTES, cmd.expect_cw[k], 0,
+                                  cmd.got_status == ST_ABORTED) == 0,
+                   $sformatf("%s: codeword %0d buffer changed after the completion", cmd.describe(), k));
+        end
+      end
+    end
+  endtask
+
+  // Skew windows of the PHY models, set by the test
+  `define MNF_SET_WINDOW(C) C: begin \
+    g_channel[C].u_nand.phy.window_lo[dq] = lo; \
+    g_channel[C].u_nand.phy.window_hi[dq] = hi; \
+  end
+
+  int skew_lo[8][8];
+  int skew_hi[8][8];
+
+  task automatic set_skew_window(int ch, int dq, int lo, int hi);
+    skew_lo[ch][dq] = lo;
+    skew_hi[ch][dq] = hi;
+    case (ch)
+      `MNF_SET_WINDOW(0)
+      `MNF_SET_WINDOW(1)
+      `MNF_SET_WINDOW(2)
+      `MNF_SET_WINDOW(3)
+      `MNF_SET_WINDOW(4)
+      `MNF_SET_WINDOW(5)
+      `MNF_SET_WINDOW(6)
+      default: begin
+        g_channel[7].u_nand.phy.window_lo[dq] = lo;
+        g_channel[7].u_nand.phy.window_hi[dq] = hi;
+      end
+    endcase
+  endtask
+
+  `undef MNF_SET_WINDOW
+
+  // A window of 3 to 7 taps anywhere in 0 to 15
+  task automatic random_skew(int ch);
+    for (int dq = 0; dq < 8; dq++) begin
+      int length;
+      int lo;
+      length = 3 + $urandom % 5;
+      lo = $urandom % (17 - length);
+      set_skew_window(ch, dq, lo, lo + length - 1);
+    end
+  endtask
+
+  function automatic bit [3:0] window_center(int ch, int dq);
+    return 4'(skew_lo[ch][dq] + (skew_hi[ch][dq] - skew_lo[ch][dq]) / 2);
+  endfunction
+
+  // CH_DLY_TAP after a TRAIN: the centre of each window, and the written
+  // register value (still 0 here) for a bit without one
+  task automatic expect_trained_taps(int ch, bit [7:0] found);
+    bit [31:0] value;
+    bit [31:0] expected;
+    for (int dq = 0; dq < 8; dq++) expected[4*dq+:4] = found[dq] ? window_center(ch, dq) : 4'd0;
+    fw.read_reg(R_CH0 + 16'(16 * ch + 8), value);
+    sb.check(value == expected, $sformatf("channel %0d CH_DLY_TAP %h after training, the windows give %h", ch,
+                                          value, expected));
+  endtask
+
+  task automatic expect_train_result(int ch, bit [7:0] found, bit [7:0] passed, bit [7:0] failed);
+    bit [31:0] value;
+    fw.read_reg(R_CH0 + 16'(16 * ch + 12), value);
+    sb.check(value == {8'd0, failed, passed, found},
+             $sformatf("channel %0d CH_TRAIN %h, expected failed targets %02h, passed %02h, bits %02h", ch, value,
+                       failed, passed, found));
+  endtask
+
+  // Per-bit skew moved on every channel, one bit of one channel without any
+  // window, TRAIN on a random target of each channel; then the failed bit
+  // gets a window back and its channel is trained again on request
+  task automatic test_chan_train_skew();
+    int bad_ch;
+    int bad_dq;
+    int target[8];
+    bit [7:0] passed[8];
+    bit [7:0] failed[8];
+    nfc_cmd trains[8];
+    bring_up();
+    bad_ch = $urandom % 8;
+    bad_dq = $urandom % 8;
+    for (int c = 0; c < 8; c++) begin
+      random_skew(c);
+      passed[c] = 8'h01;
+      failed[c] = 8'h00;
+    end
+    set_skew_window(bad_ch, bad_dq, 16, -1);
+
+    for (int c = 0; c < 8; c++) begin
+      target[c] = $urandom % 8;
+      trains[c] = fw.new_cmd(OP_TRAIN, c, target[c], $urandom % 2, 0, 4'h0);
+      fw.post(trains[c]);
+    end
+    fw.doorbell(3);
+    fw.wait_idle(600_000);
+    for (int c = 0; c < 8; c++) begin
+      bit [7:0] found;
+      bit [63:0] data;
+      bit present;
+      found = (c == bad_ch) ? ~(8'h01 << bad_dq) : 8'hff;
+      passed[c][target[c]] = (c != bad_ch);
+      failed[c][target[c]] = (c == bad_ch);
+      expect_trained_taps(c, found);
+      expect_train_result(c, found, passed[c], failed[c]);
+      data = completion_data(trains[c], present);
+      sb.check(present && data[39:32] == found,
+               $sformatf("channel %0d TRAIN completion names bits %02h, expected %02h", c, data[39:32], found));
+      for (int dq = 0; dq < 8; dq++)
+        if (found[dq])
+          sb.check(data[4*dq+:4] == window_center(c, dq),
+                   $sformatf("channel %0d TRAIN completion tap %0d of bit %0d, window %0d to %0d", c,
+                             data[4*dq+:4], dq, skew_lo[c][dq], skew_hi[c][dq]));
+    end
+
+    set_skew_window(bad_ch, bad_dq, 5, 9);
+    fw.submit(fw.new_cmd(OP_TRAIN, bad_ch, target[bad_ch], 0, 0, 4'h0));
+    fw.wait_idle(400_000);
+    passed[bad_ch][target[bad_ch]] = 1;
+    failed[bad_ch][target[bad_ch]] = 0;
+    expect_trained_taps(bad_ch, 8'hff);
+    expect_train_result(bad_ch, 8'hff, passed[bad_ch], failed[bad_ch]);
+
+    // Data and status through the new taps
+    for (int c = 0; c < 8; c++) begin
+      void'(model.preload(c, (c + 3) % 8, 1, 20'h01900 + c));
+      fw.post(make_read(c, (c + 3) % 8, 1, 20'h01900 + c, 4'hf));
+      fw.post(make_program(c, (c + 5) % 8, 0, 20'h01a00 + c));
+    end
+    ring_all();
+    fw.wait_idle(600_000);
+    for (int c = 0; c < 8; c++) fw.post(make_read(c, (c + 5) % 8, 0, 20'h01a00 + c, 4'hf));
+    fw.doorbell(0);
+    fw.wait_idle(600_000);
+  endtask
+
+  // Parameter page as firmware checks it: three copies, each with the ONFI
+  // signature and a CRC-16 (polynomial 8005h, seed 4F4Eh) over bytes 0 to 253
+  function automatic bit [15:0] param_crc(byte unsigned page[], int first);
+    bit [15:0] crc;
+    crc = 16'h4f4e;
+    for (int i = 0; i < 254; i++) begin
+      crc ^= {page[first+i], 8'h00};
+      for (int b = 0; b < 8; b++) crc = crc[15] ? ((crc << 1) ^ 16'h8005) : (crc << 1);
+    end
+    return crc;
+  endfunction
+
+  localparam byte unsigned OP_PARAM_PAGE = 8'h15;
+
+  task automatic post_param_page(int ch, int tgt, output nfc_cmd cmd);
+    cmd = fw.new_cmd(OP_PARAM_PAGE, ch, tgt, 0, 0, 4'h0);
+    fw.attach_buffers(cmd);
+    fw.post(cmd);
+    cmd.status_set = 0;
+    cmd.status_set[ST_OK] = 1;
+  endtask
+
+  task automatic check_param_page(nfc_cmd cmd, output bit good);
+    byte unsigned page[];
+    byte unsigned reference[];
+    int differ;
+    good = (cmd.got_status == ST_OK);
+    sb.check(good, $sformatf("%s: parameter page status %02h", cmd.describe(), cmd.got_status));
+    page = new[768];
+    foreach (page[i]) page[i] = host_memory::read_byte(cmd.sg[0] + i);
+    mnf_nand_pkg::param_page(reference);
+    for (int copy = 0; copy < 3; copy++) begin
+      bit [15:0] crc;
+      crc = param_crc(page, 256 * copy);
+      if (page[256*copy] != 8'h4f || page[256*copy+1] != 8'h4e || page[256*copy+2] != 8'h46 ||
+          page[256*copy+3] != 8'h49 || {page[256*copy+255], page[256*copy+254]} != crc)
+        good = 0;
+      sb.check({page[256*copy+255], page[256*copy+254]} == crc,
+               $sformatf("%s: copy %0d CRC %02h%02h, computed %04h", cmd.describe(), copy, page[256*copy+255],
+                         page[256*copy+254], crc));
+      differ = 0;
+      for (int i = 0; i < 256; i++) if (page[256*copy+i] != reference[i]) differ++;
+      if (differ != 0) good = 0;
+      sb.check(differ == 0, $sformatf("%s: copy %0d differs from the die's page in %0d bytes", cmd.describe(), copy,
+                                      differ));
+    end
+  endtask
+
   function automatic bit chan_defaults(string name);
     case (name)
       "chan_target_reset", "chan_train_taps", "chan_phase_unknown": max_cycles = 600_000;
+      "chan_train_skew": max_cycles = 1_000_000;
       "chan_feat_reselect": max_cycles = 1_500_000;
-      "chan_global_reset_ddr": max_cycles = 2_000_000;
+      "chan_global_reset_ddr", "channel_reset": max_cycles = 2_000_000;
       default: return 1'b0;
     endcase
     use_ddr = 1;
@@ -289,6 +774,8 @@
       "chan_train_taps": test_chan_train_taps();
       "chan_global_reset_ddr": test_chan_global_reset_ddr();
       "chan_phase_unknown": test_chan_phase_unknown();
+      "channel_reset": test_channel_reset();
+      "chan_train_skew": test_chan_train_skew();
       default: found = 1'b0;
     endcase
   endtask

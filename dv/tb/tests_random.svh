@@ -370,139 +370,6 @@
              reads.size(), programs.size(), worst, over);
   endtask
 
-  // Channel soft reset in mid-traffic. Commands of the channel that are in
-  // flight may complete normally or as ABORTED, and a read that ends ABORTED
-  // may have written some of its codewords, so its lines must be untouched or
-  // correct. Every other channel keeps its exact prediction.
-  task automatic test_channel_reset();
-    int reset_ch;
-    int aborted;
-    int waited;
-    bit [31:0] value;
-    bit [31:0] unused;
-    bit slverr;
-    nfc_cmd on_channel[$];
-    nfc_cmd during[$];
-    nfc_cmd programs[$];
-    nfc_cmd reads[$];
-    reset_ch = $urandom % 8;
-    bring_up();
-
-    for (int c = 0; c < 8; c++)
-      for (int t = 0; t < 8; t++) void'(model.preload(c, t, 0, 20'h03000 | t));
-    for (int t = 0; t < 8; t++)
-      for (int c = 0; c < 8; c++) begin
-        nfc_cmd cmd;
-        cmd = make_program(c, t, 1, 20'h04000 + (t << 8));
-        fw.post(cmd);
-        programs.push_back(cmd);
-        cmd = make_read(c, t, 0, 20'h03000 | t, 4'($urandom % 15 + 1));
-        fw.post(cmd);
-        reads.push_back(cmd);
-      end
-    ring_all();
-    fw.wait_cycles(4_000 + $urandom % 30_000);
-
-    // Reset with completions held back, so that the only interrupt source is
-    // CH_RESET and its first cycle can be found on irq
-    fw.service_on = 0;
-    fw.write_reg(R_IRQ_ENABLE, 32'h4);
-    fw.write_reg(R_IRQ_STATUS, 32'h7);
-    foreach (sb.pending[cid]) begin
-      nfc_cmd cmd;
-      cmd = sb.pending[cid];
-      if (cmd.ch != reset_ch) continue;
-      cmd.status_set[ST_ABORTED] = 1;
-      for (int k = 0; k < 4; k++) cmd.lenient[k] = 1;
-      on_channel.push_back(cmd);
-    end
-    $display("[%0d] soft reset of channel %0d with %0d of its commands in flight", cycle, reset_ch,
-             on_channel.size());
-    fw.write_reg(R_CH0 + 16'(16 * reset_ch), 32'h1);
-    fw.read_reg(R_CH0 + 16'(16 * reset_ch), value);
-    sb.check(value[0], "CH_CTRL.RESET reads 0 right after it was set");
-
-    // Commands fetched during the reset: the reset channel's wait and then
-    // complete normally, the others run at once
-    for (int t = 0; t < 4; t++) begin
-      nfc_cmd cmd;
-      cmd = make_read(reset_ch, t, 0, 20'h03000 | t, 4'hf);
-      fw.post(cmd);
-      during.push_back(cmd);
-      cmd = make_read((reset_ch + 1 + t) % 8, t + 4, 0, 20'h03000 | (t + 4), 4'hf);
-      fw.post(cmd);
-      during.push_back(cmd);
-    end
-    fw.doorbell(0);
-
-    waited = 0;
-    while (apb.irq !== 1'b1 && waited < 400_000) begin
-      @(posedge clk);
-      waited++;
-    end
-    sb.check(apb.irq === 1'b1, "no CH_RESET interrupt within 400,000 cycles");
-
-    // First cycle after the reset bit clears
-    fw.apb_transfer(0, R_CH0 + 16'(16 * reset_ch), 0, value, slverr);
-    sb.check(!slverr && value[1:0] == 2'b00,
-             $sformatf("CH_CTRL right after the reset reads %h (RESET and DDR must be clear)", value));
-    fw.read_reg(R_IRQ_STATUS, value);
-    sb.check(value[2], "IRQ_STATUS.CH_RESET clear after the reset");
-    fw.apb_transfer(1, R_IRQ_STATUS, 32'h4, unused, slverr);
-    fw.write_reg(R_IRQ_ENABLE, 32'h7);
-    fw.service_on = 1;
-    fw.wait_idle(2_000_000);
-
-    aborted = 0;
-    foreach (on_channel[i]) begin
-      nfc_cmd cmd;
-      cmd = on_channel[i];
-      if (cmd.got_status == ST_ABORTED) aborted++;
-      if (cmd.opcode == OP_PROGRAM && cmd.got_status != ST_OK) model.forget_page(cmd.lun(), cmd.row);
-    end
-    $display("channel reset: %0d of %0d commands aborted", aborted, on_channel.size());
-    sb.check(aborted > 0, "the reset aborted no command, so it came too late to test anything");
-
-    // Back to NV-DDR3, then traffic on the freed tags and units
-    fw.submit(fw.new_cmd(OP_MODE_SWITCH, reset_ch, 0, 0, 0, 4'h0));
-    fw.wait_idle(400_000);
-    fw.read_reg(R_CH0 + 16'(16 * reset_ch), value);
-    sb.check(value[1], "reset channel not in NV-DDR3 after the second mode switch");
-    fw.submit(fw.new_cmd(OP_TRAIN, reset_ch, 0, 0, 0, 4'h0));
-    fw.wait_idle(400_000);
-    fw.read_reg(R_CH0 + 16'(16 * reset_ch + 12), value);
-    sb.check(value[7:0] == 8'hff, $sformatf("reset channel trained bits %02h", value[7:0]));
-    foreach (programs[i])
-      if (programs[i].got_status == ST_OK)
-        fw.post(make_read(programs[i].ch, programs[i].tgt, programs[i].lunsel, programs[i].row,
-                          4'hf));
-    for (int t = 0; t < 8; t++) begin
-      fw.post(make_program(reset_ch, t, 1, 20'h05000 + (t << 8)));
-      fw.post(make_read(reset_ch, t, 0, 20'h03000 | t, 4'hf));
-    end
-    ring_all();
-    fw.wait_idle(2_000_000);
-    for (int t = 0; t < 8; t++) fw.post(make_read(reset_ch, t, 1, 20'h05000 + (t << 8), 4'hf));
-    fw.doorbell(0);
-    fw.wait_idle(2_000_000);
-
-    // Late writes into the buffers of reads that had already completed
-    foreach (reads[i]) begin
-      nfc_cmd cmd;
-      cmd = reads[i];
-      for (int k = 0; k < 4; k++) begin
-        if (!cmd.mask[k] || cmd.got_unc[k]) begin
-          sb.check(sb.untouched_errors(cmd.sg[k], DATA_BYTES) == 0,
-                   $sformatf("%s: codeword %0d buffer written after the completion", cmd.describe(), k));
-        end else if (cmd.data_known[k]) begin
-          sb.check(sb.data_errors(cmd.sg[k], DATA_BYTES, cmd.expect_cw[k], 0,
-                                  cmd.got_status == ST_ABORTED) == 0,
-                   $sformatf("%s: codeword %0d buffer changed after the completion", cmd.describe(), k));
-        end
-      end
-    end
-  endtask
-
   function automatic bit random_defaults(string name);
     case (name)
       "random_mix": begin
@@ -511,10 +378,6 @@
       end
       "read_latency": begin
         max_cycles = 1_500_000;
-        use_ddr = 1;
-      end
-      "channel_reset": begin
-        max_cycles = 2_000_000;
         use_ddr = 1;
       end
       default: return 1'b0;
@@ -527,7 +390,6 @@
     case (name)
       "random_mix": test_random_mix();
       "read_latency": test_read_latency();
-      "channel_reset": test_channel_reset();
       default: found = 1'b0;
     endcase
   endtask

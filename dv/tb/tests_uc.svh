@@ -263,6 +263,80 @@
     fw.wait_idle(2_000_000);
   endtask
 
+  // Use case 6: bring-up from random state. The RTL starts from random
+  // register contents (built with --x-initial unique, run with
+  // +verilator+rand+reset+2 and the seed), and each channel's PHY model gets
+  // random per-bit skew windows. Every target is reset and its parameter
+  // page read and checked in SDR, then the channels switch to NV-DDR3, train,
+  // and carry programs and reads.
+  localparam bit [31:0] UC6_DDR_FEATURE = 32'h0000_0020;
+
+  task automatic test_uc6();
+    bit good;
+    bit [31:0] value;
+    nfc_cmd params[$];
+    nfc_cmd features[8];
+    nfc_cmd programs[$];
+    for (int c = 0; c < 8; c++) random_skew(c);
+    fw.setup();
+    fork
+      fw.service();
+    join_none
+
+    for (int c = 0; c < 8; c++)
+      for (int t = 0; t < 8; t++) fw.post(fw.new_cmd(OP_RESET, c, t, 0, 0, 4'h0));
+    fw.doorbell(3);
+    fw.wait_idle(400_000);
+
+    for (int c = 0; c < 8; c++)
+      for (int t = 0; t < 8; t++) begin
+        nfc_cmd cmd;
+        post_param_page(c, t, cmd);
+        params.push_back(cmd);
+      end
+    fw.doorbell(3);
+    fw.wait_idle(1_000_000);
+    good = 1;
+    foreach (params[i]) begin
+      bit page_good;
+      check_param_page(params[i], page_good);
+      good &= page_good;
+    end
+    $display("UC6 parameter pages: %0d read, CRC and contents %s", params.size(), good ? "correct" : "wrong");
+
+    switch_to_ddr();
+    for (int c = 0; c < 8; c++) begin
+      expect_trained_taps(c, 8'hff);
+      expect_train_result(c, 8'hff, 8'h01, 8'h00);
+      post_feature(OP_GET_FEAT, c, $urandom % 8, 0, 8'h01, 32'd0, features[c]);
+    end
+    fw.doorbell(3);
+    fw.wait_idle(200_000);
+    for (int c = 0; c < 8; c++) expect_feature(features[c], UC6_DDR_FEATURE);
+
+    // Traffic on every channel
+    for (int i = 0; i < 32; i++) begin
+      int ch;
+      int tgt;
+      int lunsel;
+      spread_lun(i * 5, ch, tgt, lunsel);
+      void'(model.preload(ch, tgt, lunsel, 20'h02000 + i));
+      fw.post(make_read(ch, tgt, lunsel, 20'h02000 + i, 4'($urandom % 15 + 1)));
+      spread_lun(i * 7 + 1, ch, tgt, lunsel);
+      programs.push_back(make_program(ch, tgt, lunsel, 20'h02100 + i));
+      fw.post(programs[$]);
+    end
+    ring_all();
+    fw.wait_idle(1_500_000);
+    foreach (programs[i])
+      fw.post(make_read(programs[i].ch, programs[i].tgt, programs[i].lunsel, programs[i].row, 4'hf));
+    fw.doorbell(0);
+    fw.wait_idle(1_500_000);
+
+    $display("UC6 seed %0d: %0d errors in %0d checks, %0d completions: %s", seed, sb.errors, sb.checks,
+             sb.completed, (sb.errors == 0 && sb.pending.num() == 0) ? "PASS" : "FAIL");
+  endtask
+
   function automatic bit uc_defaults(string name);
     case (name)
       "uc1": begin
@@ -285,6 +359,10 @@
         use_ddr = 1;
         max_cycles = 2_000_000;
       end
+      "uc6": begin
+        use_ddr = 0;
+        max_cycles = 3_000_000;
+      end
       default: return 1'b0;
     endcase
     return 1'b1;
@@ -300,6 +378,7 @@
       "uc3_512": test_uc3(512, UC3_RUN_CYCLES, UC3_WARM_CYCLES, 1'b1);
       "uc2": test_uc2(UC2_RUN_CYCLES, UC2_WINDOW_CYCLES, 1'b1);
       "uc2_short": test_uc2(UC2_RUN_CYCLES / 4, UC2_WINDOW_CYCLES / 4, 1'b0);
+      "uc6": test_uc6();
       default: found = 1'b0;
     endcase
   endtask
