@@ -40,6 +40,9 @@ module mnf_seq_train (
   reg finish_reg;
   reg [7:0] target_pass_reg;
   reg [7:0] target_fail_reg;
+  reg [31:0] center;
+  reg [7:0] window;
+  reg [39:0] half;
 
   // Bit b passes when it matches in all eight bytes
   wire [63:0] match = ~(sample ^ EXPECTED);
@@ -105,9 +108,6 @@ module mnf_seq_train (
   end
 
   // Middle of the widest window
-  reg [31:0] center;
-  reg [ 7:0] window;
-  reg [39:0] half;
   always @* begin
     for (dq = 0; dq < 8; dq = dq + 1) begin
       window[dq]      = (best_length_reg[5*dq+:5] != 5'd0);
