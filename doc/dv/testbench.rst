@@ -347,8 +347,20 @@ last 600,000 cycles, and is printed against 85 % of the 11.02 GB/s bus
 bound. ``make uc2`` fails on a miss or on any scoreboard error.
 ``uc2_short`` runs a quarter of the time and is not judged.
 
-``make uc5`` and ``make uc6`` print one line naming what is missing and exit
-non-zero, because the design cannot run those use cases yet.
+``make uc5`` prints one line naming what is missing and exits non-zero,
+because the MOVE command is not built.
+
+``make uc6`` runs use case 6 on seeds 601, 602 and 603 side by side. The
+block starts from random register contents (the build uses
+``--x-initial unique`` and the run ``+verilator+rand+reset+2`` with the
+seed), and each channel's PHY model gets random skew windows of 3 to 7 taps
+per DQ bit. The test resets all 64 targets in SDR, reads every parameter
+page and checks its three copies for the ONFI signature, a CRC-16 computed
+in the test and the die's contents, switches every channel to NV-DDR3, trains
+it and checks the taps against the windows and the timing-mode feature (20h)
+with Get Features. Then it runs 32 reads with random masks and 32 programs
+with their read-back. Each seed prints one ``UC6 seed`` line, and the target
+fails when any seed fails.
 
 At present ``uc1_short`` stops on a die check (``column`` or ``busy_lun``)
 in NV-DDR3 within the first 50,000 cycles for seeds 205, 206 and 207, and in
@@ -556,9 +568,13 @@ random_mix             NV-DDR3, reads of every mask, programs and erases of  eve
                        AXI back-pressure and latency changed every 50 steps
 read_latency           36 programs to new blocks of one LUN, 12 in flight,   every read's latency within the bound derived in the
                        with reads of the LUN posted in between               test from tR, tPROG and the bus time
-channel_reset          64 programs and 64 reads over all channels, a soft    RESET reads busy then clears, ABORTED or OK for the
-                       reset of channel 4 mid-traffic, then retraining and   channel's commands, first-cycle access after the
-                       new traffic on the freed tags                         reset, earlier read buffers unchanged
+channel_reset          64 programs and 64 reads over all channels, eight     RESET reads busy then clears, a codeword of the
+                       drifted pages read with recovery on and 16 XOR        channel in every stage at the reset, ABORTED or OK
+                       members on the reset channel, RBER 1e-3; a soft       for the channel's commands (an aborted read's
+                       reset fired once the channel has work in the die,     codewords untouched or correct), IN_PARITY of an
+                       a decoder, the DMA, recovery, staging and XOR         aborted member set exactly when its accumulation
+                       accumulation, then retraining and new traffic on the  finished, first-cycle access after the reset,
+                       freed tags                                            other channels exact, earlier read buffers unchanged
 mp_pair                NV-DDR3, on LUN 0 of target 2 of channel 3, program,  every completion, exactly the posted groups reach the
                        read and erase groups of four and two planes, each    die (three and one queued planes of each kind), the
                        queued behind an erase, with reads and a program of   die model sees no other LUN of the target inside a
@@ -611,6 +627,11 @@ chan_feat_reselect     NV-DDR3, 24 rounds of a read with mask 1011b on LUN 1 fea
 chan_train_taps        NV-DDR3 bring-up with training, a write of            CH_DLY_TAP equals the middle of every bit's window
                        CH_DLY_TAP, a second TRAIN, then traffic              from the die model on every channel, reads back the
                                                                              written value, then the trained value again
+chan_train_skew        NV-DDR3 bring-up, then new per-bit skew windows of 3  CH_DLY_TAP at the middle of every window set by the
+                       to 7 taps on every channel with one bit of one        test, CH_TRAIN bits and per-target pass and fail,
+                       channel given no window, TRAIN on a random target of  the TRAIN completion's taps and bits, a pass after
+                       each channel, the window restored and that channel    the rerun, then reads and programs on every channel
+                       trained again, then traffic
 chan_global_reset_ddr  global_reset from NV-DDR3, with the dies power        as global_reset, channel back in SDR, traffic in
                        cycled while ``rst_n`` is low, then MODE_SWITCH and   NV-DDR3 after the second bring-up
                        TRAIN again and new traffic

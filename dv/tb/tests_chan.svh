@@ -53,6 +53,7 @@
   bit stage_xor[int];
   int stage_held[STAGES];
   bit stage_snapshot_taken;
+  bit unit_trace = $test$plusargs("unit_trace");
   longint unsigned xor_done_cycles[int][$];
 
   function automatic string stage_name(int stage);
@@ -150,8 +151,32 @@
         stage_count(stage_held);
         stage_snapshot_taken = 1;
       end
+
+      // Unit grants and frees of the channel from the reset on, to find a
+      // free that the buffer checker rejects
+      if (stage_snapshot_taken && unit_trace) begin
+        if (u_dut.ualloc_valid[stage_channel] && u_dut.ualloc_ready[stage_channel])
+          $display("[%0d] unit %h granted to seq", cycle, u_dut.ualloc_addr[14*stage_channel+:14]);
+        if (u_dut.ufree_valid[stage_channel])
+          $display("[%0d] unit %h freed by seq", cycle, u_dut.ufree_addr[14*stage_channel+:14]);
+        if (u_dut.u_buf.drop_free_valid && in_region(u_dut.u_buf.drop_free_addr, stage_channel))
+          $display("[%0d] unit %h freed by a dropped DMA job", cycle, u_dut.u_buf.drop_free_addr);
+        if (u_dut.u_buf.wbeat_free_valid && in_region(u_dut.u_buf.wbeat_free_addr, stage_channel))
+          $display("[%0d] unit %h freed by its last DMA beat", cycle, u_dut.u_buf.wbeat_free_addr);
+        if (u_dut.u_buf.free_all[stage_channel]) $display("[%0d] all units of the channel freed", cycle);
+        if (u_dut.dmo_valid && u_dut.dmo_ready && in_region(u_dut.dmo_data[22:9], stage_channel))
+          $display("[%0d] DMA job tag %0d unit %h%s", cycle, u_dut.dmo_data[8:0], u_dut.dmo_data[22:9],
+                   u_dut.dmo_data[38] ? " dropped" : "");
+      end
     end
   endtask
+
+  function automatic int on_channel_count(int ch);
+    int count;
+    count = 0;
+    foreach (sb.pending[cid]) if (sb.pending[cid].ch == ch) count++;
+    return count;
+  endfunction
 
   // An aborted XOR member must report IN_PARITY exactly when its page was
   // accumulated, which the XOR unit signals with an error-free job done
@@ -412,6 +437,7 @@
     int waited;
     int offsets[$];
     int planned[int];
+    int refills;
     bit [31:0] value;
     bit [31:0] unused;
     bit slverr;
@@ -459,12 +485,37 @@
     end
     ring_all();
 
+    // More reads and members on the channel until every stage holds work
+    // at once, or 200,000 cycles have gone
     waited = 0;
     fw.wait_cycles(4_000);
-    while (stages_held() < STAGES && waited < 60_000) begin
+    while (stages_held() < STAGES && waited < 200_000) begin
+      if (waited % 2_000 == 0 && on_channel_count(reset_ch) < 40) begin
+        nfc_cmd cmd;
+        int tgt;
+        tgt = $urandom % 8;
+        cmd = make_read(reset_ch, tgt, 0, 20'h03000 | tgt, 4'($urandom % 15 + 1));
+        fw.post(cmd);
+        reads.push_back(cmd);
+        if (waited % 8_000 == 0) begin
+          rec_read_page(reset_ch, tgt, 0, 20'h03200 + 16 * tgt + refills % 16, REC_DRIFT, planned);
+          reads.push_back(rec_last);
+        end
+        fw.doorbell(0);
+        cmd = fw.new_cmd(OP_PROGRAM, reset_ch, tgt, 1, 20'h06800 + (tgt << 8) + refills, 4'hf);
+        cmd.flags[FLAG_XOR] = 1'b1;
+        cmd.xctx = refills % 4;
+        fw.attach_buffers(cmd);
+        fw.fill_program_buffers(cmd);
+        fw.post(cmd);
+        programs.push_back(cmd);
+        fw.doorbell(1);
+        refills++;
+      end
       @(posedge clk);
       waited++;
     end
+    $display("[%0d] %0d stages hold work after %0d refills", cycle, stages_held(), refills);
 
     // Reset with completions held back, so that the only interrupt source is
     // CH_RESET and its first cycle can be found on irq
