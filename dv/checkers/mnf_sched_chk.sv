@@ -98,9 +98,13 @@ module mnf_sched_chk (
   wire push_overlay = (lop_push_data[`MNF_LOP_OP] == `MNF_LOPC_SUSPEND) ||
                       (lop_push_data[`MNF_LOP_OP] == `MNF_LOPC_RESUME);
   wire push_read = (lop_push_data[`MNF_LOP_OP] == `MNF_LOPC_READ);
+  // A cache read may follow the one read in seq, and CACHE_END the last one
+  wire push_close = (lop_push_data[`MNF_LOP_OP] == `MNF_LOPC_CACHE_END);
   a_one_op_per_lun :
   assert property (lop_push |-> (lun_ops[push_lun*3+:3] == 3'd0) || lun_open[push_lun] ||
-                   push_overlay || (push_read && susp_busy[push_lun]));
+                   push_overlay || (push_read && susp_busy[push_lun]) ||
+                   (push_read && lop_push_data[`MNF_LOP_CACHE] && (lun_ops[push_lun*3+:3] == 3'd1)) ||
+                   (push_close && (lun_ops[push_lun*3+:3] == 3'd1)));
 
   // A program is staged only for a LUN that can take it at once, which
   // includes the next member of an open group

@@ -159,7 +159,8 @@
 `define MNF_LEV_LUN        12:9
 `define MNF_LEV_EVT        16:13
 `define MNF_LEV_STATUS     24:17
-`define MNF_LEV_RSVD       31:25
+`define MNF_LEV_CLOSE      25
+`define MNF_LEV_RSVD       31:26
 
 `define MNF_EVT_W          4
 `define MNF_EVT_ACCEPTED   4'd0

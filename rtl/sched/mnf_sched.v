@@ -7,6 +7,8 @@
 // the next dispatch: round-robin over the LUNs of each channel, reads first
 // within a LUN, then round-robin over the channels, and we hold back LUNs
 // covered by a mode-switch or target Set Features barrier until it has run.
+// A read may follow a read still in seq as a cache read, and CACHE_END
+// closes such a sequence before the LUN takes anything else.
 module mnf_sched (
     input wire clk,
     input wire rst_n,
@@ -39,7 +41,7 @@ module mnf_sched (
     output wire [`MNF_EVT_W-1:0] rcv_end_evt,
 
     /* verilator lint_off UNUSEDSIGNAL */
-    // cache fields belong to rules not built yet
+    // cache program and the opcode fields are used elsewhere
     input wire [           31:0] cfg_ctrl,
     input wire [`MNF_SCFG_W-1:0] cfg_sched,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -150,6 +152,10 @@ module mnf_sched (
   wire [      NLUN-1:0] lun_slot;
   wire [      NLUN-1:0] lun_form;
   wire [      NLUN-1:0] lun_aged;
+  wire [      NLUN-1:0] lun_chain;
+  wire [      NLUN-1:0] lun_cache;
+  wire                  conf_valid;
+  wire [     LUN_W-1:0] conf_lun;
   /* verilator lint_off UNUSEDSIGNAL */
   // group open at seq, read by the bound checker only
   wire [      NLUN-1:0] lun_open;
@@ -198,6 +204,7 @@ module mnf_sched (
       .stg_push     (stg_push),
       .stg_push_data(stg_push_data),
       .cfg_mplane   (cfg_sched[`MNF_SCFG_MPLANE]),
+      .cfg_cache_read(cfg_sched[`MNF_SCFG_CACHE_RD]),
       .no_group     (susp_busy),
       .no_program_group(no_program_group),
       .cfg_aging    (cfg_sched[`MNF_SCFG_AGING]),
@@ -216,6 +223,8 @@ module mnf_sched (
       .lun_form     (lun_form),
       .lun_open     (lun_open),
       .lun_aged     (lun_aged),
+      .lun_chain    (lun_chain),
+      .lun_cache    (lun_cache),
       .ch_room      (ch_room),
       .stg_room     (stg_room),
       .ch_quiet     (ch_quiet),
@@ -226,6 +235,8 @@ module mnf_sched (
       .ans_valid    (ans_valid),
       .ans_resumed  (ans_resumed),
       .ans_lun      (ans_lun),
+      .conf_valid   (conf_valid),
+      .conf_lun     (conf_lun),
       .rcv_end_valid(rcv_end_valid),
       .rcv_end_lun  (rcv_end_lun),
       .rcv_end_evt  (rcv_end_evt)
@@ -295,7 +306,7 @@ module mnf_sched (
       localparam integer LOCAL_I = gl % LUNS_CH;
       localparam [LUN_CH_W-1:0] LOCAL = LOCAL_I[LUN_CH_W-1:0];
       assign lun_free[gl] = (lun_ops[gl*3+:3] == 3'd0) && !lun_grp[gl] && !lun_slot[gl] &&
-                            !susp_busy[gl];
+                            !susp_busy[gl] && !lun_cache[gl];
       assign lun_idle[gl] = lun_free[gl] && !lun_stg[gl] && !lun_sel[gl];
       assign in_scope[gl] = bar_act_reg[CH] &&
                             (bar_chscope_reg[CH] || (bar_lun_reg[CH][LUN_CH_W-1:1] == LOCAL[LUN_CH_W-1:1]));
@@ -373,6 +384,8 @@ module mnf_sched (
       .push_op       (lop_push_data[`MNF_LOP_OP]),
       .push_last     (lop_push_data[`MNF_LOP_LAST]),
       .push_tag      (lop_push_data[`MNF_LOP_TAG]),
+      .confirm_valid (conf_valid),
+      .confirm_lun   (conf_lun),
       .final_valid   (fin_valid),
       .final_lun     (fin_lun),
       .final_write   (fin_write),
@@ -482,6 +495,7 @@ module mnf_sched (
   wire [NLUN-1:0] elig_other;
   wire [NLUN-1:0] elig_suspend;
   wire [NLUN-1:0] elig_resume;
+  wire [NLUN-1:0] elig_close;
 
   generate
     for (gl = 0; gl < NLUN; gl = gl + 1) begin : g_elig
@@ -495,8 +509,15 @@ module mnf_sched (
       wire owner = bar_act_reg[CH] && (bar_lun_reg[CH] == LOCAL);
       // Group members go even if a later write now holds their block,
       // because the die is waiting for the rest of the group.
+      // A cache read stops when the write head has aged, so that the write
+      // is not kept waiting behind a long chain.
+      wire chain = cfg_sched[`MNF_SCFG_CACHE_RD] && lun_chain[gl] && !lun_grp[gl] && !lun_slot[gl] &&
+                   !susp_busy[gl] && !in_scope[gl] && !lun_aged[gl];
       assign elig_read[gl] = base && (grp_read ? lun_ne[gl*2] :
-                             (((lun_free[gl] && !in_scope[gl]) || susp_read_ok[gl]) && lun_rdy[gl*3]));
+                             (((lun_free[gl] && !in_scope[gl]) || susp_read_ok[gl] || chain) &&
+                              lun_rdy[gl*3]));
+      assign elig_close[gl] = base && lun_cache[gl] && (lun_ops[gl*3+:3] <= 3'd1) &&
+                              !(chain && lun_rdy[gl*3]);
       assign elig_write[gl] = base && (!lun_wprog[gl] || stg_room) &&
                               (grp_write ? lun_ne[gl*2+1] :
                                (lun_free[gl] && lun_rdy[gl*3+1] && !in_scope[gl]));
@@ -531,6 +552,7 @@ module mnf_sched (
           .aged(lun_aged[gc*LUNS_CH+:LUNS_CH]),
           .suspend(elig_suspend[gc*LUNS_CH+:LUNS_CH]),
           .resume(elig_resume[gc*LUNS_CH+:LUNS_CH]),
+          .close(elig_close[gc*LUNS_CH+:LUNS_CH]),
           .take(disp_take && ch_grant[gc]),
           .valid(pick_valid[gc]),
           .lun(pick_lun[gc*LUN_CH_W+:LUN_CH_W]),

@@ -2,7 +2,8 @@
 //
 // Round-robin over the channel's LUNs. Hazard-row claims go first because
 // they take no channel resource. Within a LUN the class order is recovery,
-// read, write, other, except that an aged write goes ahead of reads.
+// read, write, other, except that an aged write goes ahead of reads. A
+// CACHE_END goes only when no cache read of the LUN can.
 module mnf_sched_pick #(
     parameter LUNS  = 16,
     parameter LUN_W = 4
@@ -17,6 +18,7 @@ module mnf_sched_pick #(
     input  wire [ LUNS-1:0] aged,
     input  wire [ LUNS-1:0] suspend,
     input  wire [ LUNS-1:0] resume,
+    input  wire [ LUNS-1:0] close,
     input  wire             take,
     output wire             valid,
     output reg  [LUN_W-1:0] lun,
@@ -31,8 +33,9 @@ module mnf_sched_pick #(
   localparam [1:0] CTL_SUSPEND = 2'd0;
   localparam [1:0] CTL_RESUME = 2'd1;
   localparam [1:0] CTL_RECOVERY = 2'd2;
+  localparam [1:0] CTL_CLOSE = 2'd3;
 
-  wire [LUNS-1:0] req = (|claim) ? claim : (recovery | read | write | other | suspend | resume);
+  wire [LUNS-1:0] req = (|claim) ? claim : (recovery | read | write | other | suspend | resume | close);
   wire [LUNS-1:0] grant;
   integer i;
 
@@ -61,6 +64,9 @@ module mnf_sched_pick #(
     end else if (suspend[lun] || resume[lun]) begin
       ctl = 1'b1;
       cls = suspend[lun] ? CTL_SUSPEND : CTL_RESUME;
+    end else if (close[lun]) begin
+      ctl = 1'b1;
+      cls = CTL_CLOSE;
     end else if (write[lun] && aged[lun]) cls = CLS_WRITE;
     else if (read[lun]) cls = CLS_READ;
     else if (write[lun]) cls = CLS_WRITE;

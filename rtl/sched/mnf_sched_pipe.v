@@ -55,6 +55,7 @@ module mnf_sched_pipe (
 
     // configuration
     input wire cfg_mplane,
+    input wire cfg_cache_read,
     input wire [`MNF_NLUN-1:0] no_group,
     input wire [`MNF_NLUN-1:0] no_program_group,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -78,6 +79,8 @@ module mnf_sched_pipe (
     output wire [  `MNF_NLUN-1:0] lun_form,
     output wire [  `MNF_NLUN-1:0] lun_open,
     output wire [  `MNF_NLUN-1:0] lun_aged,
+    output wire [  `MNF_NLUN-1:0] lun_chain,
+    output wire [  `MNF_NLUN-1:0] lun_cache,
     output wire [   `MNF_NCH-1:0] ch_room,
     output wire                   stg_room,
     output wire [   `MNF_NCH-1:0] ch_quiet,
@@ -90,6 +93,8 @@ module mnf_sched_pipe (
     output wire ans_valid,
     output wire ans_resumed,
     output wire [`MNF_LUN_W-1:0] ans_lun,
+    output wire conf_valid,
+    output wire [`MNF_LUN_W-1:0] conf_lun,
     output wire rcv_end_valid,
     output wire [`MNF_LUN_W-1:0] rcv_end_lun,
     output wire [`MNF_EVT_W-1:0] rcv_end_evt
@@ -101,6 +106,7 @@ module mnf_sched_pipe (
   localparam [1:0] CLS_OTHER = 2'd2;
   localparam [1:0] CLS_CLAIM = 2'd3;
   localparam [1:0] CTL_RECOVERY = 2'd2;
+  localparam [1:0] CTL_CLOSE = 2'd3;
 
   localparam [2:0] EV_NONE = 3'd0;
   localparam [2:0] EV_TOK = 3'd1;
@@ -219,6 +225,8 @@ module mnf_sched_pipe (
   reg [NLUN-1:0] claim_reg;
   reg [NLUN-1:0] open_reg;
   reg [NLUN-1:0] aged_reg;
+  reg [NLUN-1:0] chain_reg;
+  reg [NLUN-1:0] cache_reg;
 
   generate
     for (gc = 0; gc < NLUN; gc = gc + 1) begin : g_lun_out
@@ -226,6 +234,7 @@ module mnf_sched_pipe (
       assign lun_grp_cls[gc*2+:2] = grp_cls_reg[gc];
       assign lun_rdy[gc*3+:3] = rdy_reg[gc];
       assign lun_ne[gc*2+:2] = ne_reg[gc];
+      assign lun_chain[gc] = chain_reg[gc] && (ops_reg[gc] == 3'd1);
     end
   endgenerate
 
@@ -238,6 +247,7 @@ module mnf_sched_pipe (
   assign lun_claim = claim_reg;
   assign lun_open  = open_reg;
   assign lun_aged  = aged_reg;
+  assign lun_cache = cache_reg;
 
   // ---------------------------------------------------------------------
   // Stage registers
@@ -249,6 +259,7 @@ module mnf_sched_pipe (
   reg  [     TAG_W-1:0] s1_tag_reg;
   reg  [           1:0] s1_cls_reg;
   reg  [`MNF_EVT_W-1:0] s1_evt_reg;
+  reg                   s1_close_reg;
   reg                   s1_mk_lop_reg;
   reg                   s1_mk_stg_reg;
   reg  [      OP_W-1:0] s1_opf_reg;
@@ -269,6 +280,7 @@ module mnf_sched_pipe (
   reg  [     TAG_W-1:0] s2_tag_reg;
   reg  [           1:0] s2_cls_reg;
   reg  [`MNF_EVT_W-1:0] s2_evt_reg;
+  reg                   s2_close_reg;
   reg                   s2_mk_lop_reg;
   reg                   s2_mk_stg_reg;
   reg  [      OP_W-1:0] s2_opf_reg;
@@ -603,6 +615,8 @@ module mnf_sched_pipe (
   assign ans_valid = take_lev && ((lev_evt == `MNF_EVT_SUSPENDED) || (lev_evt == `MNF_EVT_RESUMED));
   assign ans_resumed = (lev_evt == `MNF_EVT_RESUMED);
   assign ans_lun = lun0;
+  assign conf_valid = take_lev && (lev_evt == `MNF_EVT_BUSY);
+  assign conf_lun = lun0;
   assign std_ready = take_std;
   assign disp_take = take_disp;
   assign tok_ready = take_tok;
@@ -660,24 +674,28 @@ module mnf_sched_pipe (
   wire ev_disp = s2_valid_reg && (s2_ev_reg == EV_DISP);
   wire ev_claim = s2_valid_reg && (s2_ev_reg == EV_CLAIM);
   wire ev_ctl = s2_valid_reg && (s2_ev_reg == EV_CTL);
-  // a recovery read is pushed like a control operation but has a final event
+  // a recovery read is pushed like a control operation but has a final event,
+  // and so has the CACHE_END that closes a cache read sequence
   wire ev_rcv = ev_ctl && (s2_cls_reg == CTL_RECOVERY);
-  wire ev_ctl_only = ev_ctl && !ev_rcv;
+  wire ev_close = ev_ctl && (s2_cls_reg == CTL_CLOSE);
+  wire ev_ctl_only = ev_ctl && !ev_rcv && !ev_close;
+  // the final event of a CACHE_END has no command behind its tag
+  wire ev_lev_cmd = ev_lev && !s2_close_reg;
 
   // rr hears of the end of every recovery read, because one that ends
   // without DONE may have landed nothing
   reg [NLUN-1:0] rcv_run_reg;
-  assign rcv_end_valid = ev_lev && rcv_run_reg[s2_lun_reg];
+  assign rcv_end_valid = ev_lev_cmd && rcv_run_reg[s2_lun_reg];
   assign rcv_end_lun = s2_lun_reg;
   assign rcv_end_evt = s2_evt_reg;
 
-  assign fin_valid = ev_lev;
+  assign fin_valid = ev_lev_cmd;
   assign fin_lun = s2_lun_reg;
   assign fin_write = (opd[OP_CLS+:2] == CLS_WRITE);
 
   wire tok_write = ev_tok && (s2_cls_reg == CLS_WRITE);
   wire claim_go = ev_claim && cur_ne_write && cur[LS_WNOENT];
-  wire write_leave = (ev_lev && opd[OP_CLS+:2] == CLS_WRITE) || (ev_std && s2_std_err_reg);
+  wire write_leave = (ev_lev_cmd && opd[OP_CLS+:2] == CLS_WRITE) || (ev_std && s2_std_err_reg);
 
   // Hazard row operation of this event
   reg [1:0] hz_op;
@@ -905,7 +923,8 @@ module mnf_sched_pipe (
   always @* begin
     group_more = 1'b0;
     if (ev_disp && cfg_mplane && !no_group[s2_lun_reg] && !pop_last && same_block_group) begin
-      if (s2_cls_reg == CLS_READ) group_more = same_page && !read_held;
+      // a read behind a running read is a cache read, never a group member
+      if (s2_cls_reg == CLS_READ) group_more = same_page && !read_held && (ops_reg[s2_lun_reg] == 3'd0);
       else if (s2_cls_reg == CLS_WRITE && opd[OP_ERASE])
         group_more = link2[LK_NERASE] && !link2[LK_NNOENT];
       else if (s2_cls_reg == CLS_WRITE)
@@ -936,6 +955,12 @@ module mnf_sched_pipe (
   assign slot_done = ev_std;
   assign slot_flushed = ev_flush;
 
+  // A read that follows a read still in seq continues the LUN's cache read
+  // sequence. Stage 0 only picks it while exactly that one read is in seq;
+  // if its final event overtakes the dispatch, the read goes plain.
+  wire cache_push = ev_disp && (s2_cls_reg == CLS_READ) && !group_more && cfg_cache_read &&
+                    chain_reg[s2_lun_reg] && (ops_reg[s2_lun_reg] != 3'd0) && !no_group[s2_lun_reg];
+
   // Outputs of stage 2
   always @* begin
     lop_push = 1'b0;
@@ -948,6 +973,7 @@ module mnf_sched_pipe (
     lop_push_data[`MNF_LOP_ROW] = op_row;
     lop_push_data[`MNF_LOP_CWMASK] = opd[OP_CWMASK+:4];
     lop_push_data[`MNF_LOP_LAST] = !group_more;
+    lop_push_data[`MNF_LOP_CACHE] = cache_push;
     lop_push_data[`MNF_LOP_PURPOSE] = `MNF_PURP_HOST;
     lop_push_data[`MNF_LOP_FADDR] = opd[OP_FADDR+:8];
     lop_push_data[`MNF_LOP_FDATA] = opd[OP_FDATA+:32];
@@ -967,6 +993,15 @@ module mnf_sched_pipe (
     end
     if (ev_ctl_only) begin
       lop_push_data[`MNF_LOP_OP] = (s2_cls_reg == 2'd0) ? `MNF_LOPC_SUSPEND : `MNF_LOPC_RESUME;
+      lop_push_data[`MNF_LOP_ROW] = {ROW_W{1'b0}};
+      lop_push_data[`MNF_LOP_CWMASK] = 4'h0;
+      lop_push_data[`MNF_LOP_LAST] = 1'b1;
+      lop_push_data[`MNF_LOP_FADDR] = 8'h00;
+      lop_push_data[`MNF_LOP_FDATA] = 32'h0;
+    end
+    if (ev_close) begin
+      lop_push_data[`MNF_LOP_TAG] = {TAG_W{1'b0}};
+      lop_push_data[`MNF_LOP_OP] = `MNF_LOPC_CACHE_END;
       lop_push_data[`MNF_LOP_ROW] = {ROW_W{1'b0}};
       lop_push_data[`MNF_LOP_CWMASK] = 4'h0;
       lop_push_data[`MNF_LOP_LAST] = 1'b1;
@@ -1054,6 +1089,7 @@ module mnf_sched_pipe (
     s1_tag_reg <= tag0;
     s1_cls_reg <= cls0;
     s1_evt_reg <= lev_evt;
+    s1_close_reg <= lev_word[`MNF_LEV_CLOSE];
     s1_mk_lop_reg <= mk_lop0;
     s1_mk_stg_reg <= mk_stg0;
     s1_opf_reg <= tok_opf;
@@ -1071,6 +1107,7 @@ module mnf_sched_pipe (
     s2_tag_reg <= tag1;
     s2_cls_reg <= s1_cls_reg;
     s2_evt_reg <= s1_evt_reg;
+    s2_close_reg <= s1_close_reg;
     s2_mk_lop_reg <= s1_mk_lop_reg;
     s2_mk_stg_reg <= s1_mk_stg_reg;
     s2_opf_reg <= s1_opf_reg;
@@ -1107,8 +1144,10 @@ module mnf_sched_pipe (
       open_reg <= {NLUN{1'b0}};
       aged_reg <= {NLUN{1'b0}};
       rcv_run_reg <= {NLUN{1'b0}};
+      chain_reg <= {NLUN{1'b0}};
+      cache_reg <= {NLUN{1'b0}};
     end else begin
-      if (ev_lev) rcv_run_reg[s2_lun_reg] <= 1'b0;
+      if (ev_lev_cmd) rcv_run_reg[s2_lun_reg] <= 1'b0;
       if (ev_rcv) rcv_run_reg[s2_lun_reg] <= 1'b1;
       if (s2_valid_reg && (s2_ev_reg != EV_NONE)) begin
         rdy_reg[s2_lun_reg] <= {
@@ -1133,6 +1172,14 @@ module mnf_sched_pipe (
       if (ev_std) stg_reg[s2_lun_reg] <= 1'b0;
       if (ev_std && s2_std_err_reg) grp_reg[s2_lun_reg] <= 1'b0;
       if (lop_push && !ev_ctl_only) open_reg[s2_lun_reg] <= !lop_push_data[`MNF_LOP_LAST];
+
+      // cache read chain: a plain host read in seq can be followed by a
+      // cache read, and CACHE_END closes the sequence
+      if (lop_push && !ev_ctl_only)
+        chain_reg[s2_lun_reg] <= ev_disp && (s2_cls_reg == CLS_READ) && !group_more &&
+                                 !no_group[s2_lun_reg];
+      if (cache_push) cache_reg[s2_lun_reg] <= 1'b1;
+      if (ev_close) cache_reg[s2_lun_reg] <= 1'b0;
 
       // stage 0 marks a LUN picked for dispatch or claim
       if (take_disp) sel_reg[disp_lun] <= 1'b1;

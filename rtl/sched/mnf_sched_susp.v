@@ -10,9 +10,10 @@
 // the operation has finished, so the state here only moves on those answers.
 //
 // The minimum time is counted exactly with one deadline queue instead of a
-// timer per LUN. Every write start queues its LUN with the cycle at which it
-// may be suspended, and because all starts share one minimum and come at
-// most one per cycle, the deadlines leave the queue in order.
+// timer per LUN. A write starts when seq reports its confirm (10h, 15h or
+// D0h on the die), which queues its LUN with the cycle at which it may be
+// suspended. All starts share one minimum and come at most one per cycle,
+// so the deadlines leave the queue in order.
 module mnf_sched_susp (
     input wire clk,
     input wire rst_n,
@@ -29,6 +30,10 @@ module mnf_sched_susp (
     input wire [`MNF_LOP_OP_W-1:0] push_op,
     input wire                     push_last,
     input wire [   `MNF_TAG_W-1:0] push_tag,
+
+    // confirm of a write on the die, stage 0
+    input wire                  confirm_valid,
+    input wire [`MNF_LUN_W-1:0] confirm_lun,
 
     // final events, stage 2
     input wire                  final_valid,
@@ -81,6 +86,7 @@ module mnf_sched_susp (
   reg [NLUN-1:0] run_reg;
   reg [NLUN-1:0] rd_busy_reg;
   reg [NLUN-1:0] aged_reg;
+  reg [NLUN-1:0] confirm_wait_reg;
 
   wire push_write = (push_op == `MNF_LOPC_PROGRAM) || (push_op == `MNF_LOPC_ERASE);
   wire push_read = (push_op == `MNF_LOPC_READ);
@@ -108,7 +114,8 @@ module mnf_sched_susp (
   wire [LUN_W-1:0] head_lun = queue_head[TIME_W+:LUN_W];
   wire [TIME_W-1:0] head_late = time_reg - queue_head[0+:TIME_W];
   wire due = queue_valid && !head_late[TIME_W-1];
-  wire head_newest = (queued_reg[head_lun] == 2'd1) && !(arm_valid_reg && (arm_lun_reg == head_lun));
+  wire head_newest = (queued_reg[head_lun] == 2'd1) && !(arm_valid_reg && (arm_lun_reg == head_lun)) &&
+                     !confirm_wait_reg[head_lun];
   /* verilator lint_off UNUSEDSIGNAL */
   wire [7:0] queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -156,6 +163,7 @@ module mnf_sched_susp (
       lost_reg <= {NLUN{1'b0}};
       rd_busy_reg <= {NLUN{1'b0}};
       aged_reg <= {NLUN{1'b0}};
+      confirm_wait_reg <= {NLUN{1'b0}};
       for (i = 0; i < NLUN; i = i + 1) begin
         state_reg[i]  <= ST_NONE;
         count_reg[i]  <= 4'd0;
@@ -165,8 +173,9 @@ module mnf_sched_susp (
     end else begin
       time_reg <= time_reg + 1'b1;
 
-      // deadlines
-      arm_valid_reg <= push && push_write && push_last;
+      // deadlines, from the write's confirm
+      arm_valid_reg <= confirm_valid && confirm_wait_reg[confirm_lun];
+      if (confirm_valid) confirm_wait_reg[confirm_lun] <= 1'b0;
       if (arm_valid_reg) lost_reg[arm_lun_reg] <= !arm_room;
       if (due && head_newest && run_reg[head_lun] && !lost_reg[head_lun])
         ripe_reg[head_lun] <= 1'b1;
@@ -182,6 +191,7 @@ module mnf_sched_susp (
         run_reg[push_lun]   <= 1'b1;
         ripe_reg[push_lun]  <= 1'b0;
         count_reg[push_lun] <= 4'd0;
+        confirm_wait_reg[push_lun] <= 1'b1;
       end
       if (push && push_read && (state_reg[push_lun] == ST_ON)) begin
         rd_busy_reg[push_lun] <= 1'b1;
@@ -201,6 +211,7 @@ module mnf_sched_susp (
       if (final_valid && final_write) begin
         run_reg[final_lun]  <= 1'b0;
         ripe_reg[final_lun] <= 1'b0;
+        confirm_wait_reg[final_lun] <= 1'b0;
       end
       if (final_valid && !final_write) rd_busy_reg[final_lun] <= 1'b0;
 
@@ -213,7 +224,7 @@ module mnf_sched_susp (
   end
 
   always @(posedge clk) begin
-    arm_lun_reg  <= push_lun;
+    arm_lun_reg  <= confirm_lun;
     arm_time_reg <= time_reg;
     if (push && push_write && push_last) tag_reg[push_lun] <= push_tag;
   end

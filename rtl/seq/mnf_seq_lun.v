@@ -6,6 +6,8 @@
 // poll intervals, tWHR, tRR and tCCS), so the bus is free for the other LUNs
 // meanwhile. It also collects the units of read data, holds the tags of an
 // open multi-plane group and reports the final events and completion parts.
+// A read with a cache read queued behind it starts that read's array time
+// with 31h before its own data goes out, and the chain ends with 3Fh.
 `include "mnf_defs.vh"
 `include "mnf_seq_phase.vh"
 
@@ -109,6 +111,13 @@ module mnf_seq_lun #(
   localparam [4:0] L_TRAIN_WAIT = 5'd23;
   localparam [4:0] L_TRAIN_STEP = 5'd24;
   localparam [4:0] L_TRAIN_END = 5'd25;
+  localparam [4:0] L_CACHE_WAIT = 5'd26;
+  localparam [4:0] L_CACHE_REQ = 5'd27;
+  localparam [4:0] L_CACHE_INFL = 5'd28;
+
+  localparam [1:0] CACHE_SEQUENTIAL = 2'd0;
+  localparam [1:0] CACHE_RANDOM = 2'd1;
+  localparam [1:0] CACHE_CLOSE = 2'd2;
 
   localparam [3:0] TRAIN_LAST_TAP = 4'd15;
 
@@ -156,6 +165,13 @@ module mnf_seq_lun #(
   reg reselect_reg;
   reg out_change_reg;
   reg [1:0] offset_step_reg;
+  reg conf_pend_reg;
+  reg rep_close_reg;
+  reg cache_head_reg;
+  reg chain_next_reg;
+  reg cache_step_reg;
+  reg close_poll_reg;
+  reg [1:0] cache_cmd_reg;
 
   // While the head is suspended, the context runs the second entry
   wire op_valid = suspended_reg ? next_valid : head_valid;
@@ -187,6 +203,19 @@ module mnf_seq_lun #(
   wire read_like = is_read || is_param || is_getf;
   wire plane_step = (is_prog || is_erase) && !op_last;
 
+  // Cache read behind the head. The sequential form (31h alone) takes the
+  // next row on the LUN the die selected last, so it is only used while no
+  // other LUN of the target has had a phase since our own.
+  wire [19:0] next_row = next_data[`MNF_LOP_ROW];
+  wire [3:0] next_mask = next_data[`MNF_LOP_CWMASK];
+  wire [1:0] next_first_cw = next_mask[0] ? 2'd0 : next_mask[1] ? 2'd1 : next_mask[2] ? 2'd2 : 2'd3;
+  wire next_cache_read = next_valid && (next_code == `MNF_LOPC_READ) && next_data[`MNF_LOP_CACHE] &&
+                         (next_data[`MNF_LOP_LEVEL] == 4'd0);
+  wire chain_ok = is_read && !offset_op && !suspended_reg && !internal_reg &&
+                  (susp_step_reg == SUSP_NONE) && next_cache_read;
+  wire next_sequential = (next_row == op_row + 20'd1) && (op_row[7:0] != 8'hff) && next_mask[0];
+  wire cache_sequential = (cache_cmd_reg == CACHE_SEQUENTIAL) && !reselect_reg;
+
   // Timing fields
   wire [7:0] t_whr = tim[`MNF_TIM_TWHR];
   wire [7:0] t_rr = tim[`MNF_TIM_TRR];
@@ -208,6 +237,8 @@ module mnf_seq_lun #(
     // Entering a suspend is polled at once, a resumed operation at the poll interval
     if (susp_step_reg == SUSP_ENTER) array_time = 32'd0;
     if (susp_step_reg == SUSP_RESUMED) array_time = ltim[`MNF_LTIM_POLL];
+    // the die is busy only for the cache register move, and its R/B_n rise cuts this short
+    if (cache_step_reg) array_time = ltim[`MNF_LTIM_POLL];
   end
 
   // Codeword bookkeeping
@@ -255,19 +286,25 @@ module mnf_seq_lun #(
   wire out_plain = first_out_reg && !(is_read && reselect_reg);
 
   // Phase requests
+  wire close_blocked = (cache_cmd_reg == CACHE_CLOSE) && reselect_reg;
   assign req = (state_reg == L_CMD_REQ) || (state_reg == L_POLL_REQ) || (state_reg == L_SUSP_REQ) ||
                (state_reg == L_STAT_REQ) || (state_reg == L_OCMD_REQ) ||
-               (state_reg == L_OUT_REQ) || (state_reg == L_MODE_REQ);
+               (state_reg == L_OUT_REQ) || (state_reg == L_MODE_REQ) ||
+               ((state_reg == L_CACHE_REQ) && !close_blocked);
   assign req_pair = (state_reg == L_STAT_REQ) || (state_reg == L_OUT_REQ);
   // Feature and parameter page bytes cannot be re-selected with 06h-E0h, so
   // the other LUN of the target is kept off the die from the command to the
   // end of their output. Not in L_CMD_REQ, where both LUNs could then wait.
   wire target_bytes = (is_getf || is_param) && (state_reg != L_IDLE) &&
                       (state_reg != L_CMD_REQ) && (state_reg != L_REPORT);
+  // 3Fh has no address, so after the poll that selects us the other LUN is
+  // kept off the die until the 3Fh is granted. The lock starts with our own
+  // poll grant, so the other LUN cannot be holding one.
+  wire close_lock = close_poll_reg && ((state_reg == L_STAT_WAIT) || (state_reg == L_CACHE_REQ));
   assign lock = group_lock_reg || (state_reg == L_POLL_INFL) || (state_reg == L_POLL_GAP) ||
                 (state_reg == L_STAT_REQ) || (state_reg == L_OCMD_INFL) ||
                 (state_reg == L_OUT_GAP) || (state_reg == L_OUT_REQ) || target_bytes ||
-                ((is_id || is_train) && (state_reg == L_CMD_INFL));
+                ((is_id || is_train) && (state_reg == L_CMD_INFL)) || close_lock;
 
   always @* begin
     params = {`MNF_PH_W{1'b0}};
@@ -339,6 +376,18 @@ module mnf_seq_lun #(
       end
       L_POLL_REQ: params[`MNF_PH_TYPE] = is_lun_level ? `MNF_PHT_POLL : `MNF_PHT_POLL70;
       L_STAT_REQ: params[`MNF_PH_TYPE] = `MNF_PHT_STATUS;
+      L_CACHE_REQ: begin
+        if ((cache_cmd_reg == CACHE_CLOSE) || cache_sequential) begin
+          params[`MNF_PH_TYPE] = `MNF_PHT_CMD;
+          params[`MNF_PH_CMD]  = (cache_cmd_reg == CACHE_CLOSE) ? `MNF_ONFI_CACHE_END :
+                                 `MNF_ONFI_CACHE_RD;
+        end else begin
+          params[`MNF_PH_TYPE] = `MNF_PHT_RDCMD;
+          params[`MNF_PH_CMD]  = `MNF_ONFI_CACHE_RD;
+          params[`MNF_PH_ROW]  = next_row;
+          params[`MNF_PH_CW]   = next_first_cw;
+        end
+      end
       L_SUSP_REQ: begin
         params[`MNF_PH_TYPE] = `MNF_PHT_SUSP;
         params[`MNF_PH_CMD]  = (susp_step_reg == SUSP_ENTER) ? suspend_opcode : resume_opcode;
@@ -377,10 +426,13 @@ module mnf_seq_lun #(
   wire [2:0] rep_count = rep_is_head ? rep_count_reg : 3'd1;
   wire       rep_active = (state_reg == L_REPORT) &&
                           ((rep_index_reg < {1'b0, rep_group}) || (rep_is_head && rep_head_reg));
-  wire lev_done = lev_sent_reg || lev_ack;
+  // The array-busy event of a program or erase confirm goes ahead of any report
+  wire conf_ack = lev_ack && conf_pend_reg;
+  wire rep_ack = lev_ack && !conf_pend_reg;
+  wire lev_done = lev_sent_reg || rep_ack;
   wire prt_done = !rep_part || prt_sent_reg || prt_ack;
 
-  assign lev_req = rep_active && !lev_sent_reg;
+  assign lev_req = conf_pend_reg || (rep_active && !lev_sent_reg);
   assign prt_req = rep_active && rep_part && !prt_sent_reg;
 
   reg [`MNF_LEV_W-1:0] lev_word;
@@ -391,6 +443,13 @@ module mnf_seq_lun #(
     lev_word[`MNF_LEV_LUN]    = LUN[3:0];
     lev_word[`MNF_LEV_EVT]    = rep_event_reg;
     lev_word[`MNF_LEV_STATUS] = status_reg;
+    lev_word[`MNF_LEV_CLOSE]  = rep_close_reg;
+    if (conf_pend_reg) begin
+      lev_word                  = {`MNF_LEV_W{1'b0}};
+      lev_word[`MNF_LEV_TAG]    = op_tag;
+      lev_word[`MNF_LEV_LUN]    = LUN[3:0];
+      lev_word[`MNF_LEV_EVT]    = `MNF_EVT_BUSY;
+    end
     prt_word                  = {`MNF_PRT_W{1'b0}};
     prt_word[`MNF_PRT_TAG]    = rep_tag;
     prt_word[`MNF_PRT_STATUS] = rep_code_reg;
@@ -487,7 +546,16 @@ module mnf_seq_lun #(
       reselect_reg      <= 1'b0;
       out_change_reg    <= 1'b0;
       offset_step_reg   <= OFFSET_NONE;
+      conf_pend_reg     <= 1'b0;
+      rep_close_reg     <= 1'b0;
+      cache_head_reg    <= 1'b0;
+      chain_next_reg    <= 1'b0;
+      cache_step_reg    <= 1'b0;
+      close_poll_reg    <= 1'b0;
+      cache_cmd_reg     <= CACHE_SEQUENTIAL;
     end else begin
+      if (conf_ack) conf_pend_reg <= 1'b0;
+
       if (sibling_grant) reselect_reg <= 1'b1;
       else if (grant && ((state_reg == L_POLL_REQ) || ((state_reg == L_OCMD_REQ) && !out_plain)))
         reselect_reg <= 1'b0;
@@ -517,6 +585,7 @@ module mnf_seq_lun #(
             rep_head_reg     <= 1'b0;
             state_reg        <= L_CMD_REQ;
           end else if ((state_reg == L_GROUP) && abort) begin
+            rep_close_reg <= 1'b0;
             rep_event_reg <= `MNF_EVT_ABORTED;
             rep_code_reg  <= `MNF_ST_ABORTED;
             rep_head_reg  <= 1'b0;
@@ -527,6 +596,7 @@ module mnf_seq_lun #(
           end else if (op_valid && suspended_reg && !abort && (op_code == `MNF_LOPC_RESUME)) begin
             rep_event_reg <= `MNF_EVT_RESUMED;
             rep_code_reg  <= `MNF_ST_OK;
+            rep_close_reg <= 1'b0;
             rep_part_reg  <= 1'b0;
             rep_head_reg  <= 1'b1;
             susp_step_reg <= SUSP_LEAVE;
@@ -547,8 +617,13 @@ module mnf_seq_lun #(
             rep_part_reg     <= start_part;
             rep_count_reg    <= start_count;
             rep_head_reg     <= 1'b1;
-            if (start_report) state_reg <= L_REPORT;
-            else if (start_ok && is_train) state_reg <= L_TRAIN_WAIT;
+            rep_close_reg    <= (op_code == `MNF_LOPC_CACHE_END);
+            if (start_report) begin
+              cache_head_reg <= 1'b0;
+              chain_next_reg <= 1'b0;
+              state_reg      <= L_REPORT;
+            end else if (start_ok && is_train) state_reg <= L_TRAIN_WAIT;
+            else if (start_ok && cache_head_reg) state_reg <= L_CACHE_WAIT;
             else if (start_ok) state_reg <= L_CMD_REQ;
           end
         end
@@ -564,6 +639,7 @@ module mnf_seq_lun #(
           if (mine_done) begin
             elapsed_reg <= 32'd0;
             if ((is_prog || is_erase) && op_last) group_lock_reg <= 1'b0;
+            if ((is_prog || is_erase) && op_last && !internal_reg) conf_pend_reg <= 1'b1;
             if (is_id || is_train) begin
               timer_reg <= {24'd0, t_whr};
               state_reg <= L_OUT_GAP;
@@ -635,7 +711,10 @@ module mnf_seq_lun #(
             status_reg <= sr_byte;
             if (!sr_ready) begin
               if (timed_out) begin
-                susp_step_reg <= SUSP_NONE;
+                susp_step_reg  <= SUSP_NONE;
+                cache_step_reg <= 1'b0;
+                close_poll_reg <= 1'b0;
+                chain_next_reg <= 1'b0;
                 rep_event_reg <= `MNF_EVT_TIMEOUT;
                 rep_code_reg  <= `MNF_ST_TIMEOUT;
                 rep_part_reg  <= !offset_op;
@@ -652,9 +731,16 @@ module mnf_seq_lun #(
               rep_head_reg  <= 1'b1;
               rep_next_reg  <= 1'b1;
               state_reg     <= L_REPORT;
+            end else if (close_poll_reg) begin
+              state_reg <= L_CACHE_REQ;
+            end else if (chain_ok && !cache_step_reg) begin
+              cache_cmd_reg  <= next_sequential ? CACHE_SEQUENTIAL : CACHE_RANDOM;
+              chain_next_reg <= 1'b1;
+              state_reg      <= L_CACHE_REQ;
             end else if (is_read || is_param) begin
-              alloc_on_reg <= 1'b1;
-              state_reg    <= L_ALLOC;
+              cache_step_reg <= 1'b0;
+              alloc_on_reg   <= 1'b1;
+              state_reg      <= L_ALLOC;
             end else if (is_getf) begin
               state_reg <= L_OCMD_REQ;
             end else if (offset_step_reg == OFFSET_SET) begin
@@ -672,6 +758,37 @@ module mnf_seq_lun #(
                                is_erase ? `MNF_ST_ERASE_FAIL : `MNF_ST_OK;
               state_reg <= L_REPORT;
             end
+          end
+        end
+
+        // Cache read steps
+        L_CACHE_WAIT: begin
+          if (next_cache_read) begin
+            cache_cmd_reg  <= next_sequential ? CACHE_SEQUENTIAL : CACHE_RANDOM;
+            chain_next_reg <= 1'b1;
+            state_reg      <= L_CACHE_REQ;
+          end else if (next_valid) begin
+            cache_cmd_reg <= CACHE_CLOSE;
+            state_reg     <= L_CACHE_REQ;
+          end
+        end
+
+        L_CACHE_REQ: begin
+          if (close_blocked) begin
+            close_poll_reg <= 1'b1;
+            state_reg      <= L_POLL_REQ;
+          end else if (grant) begin
+            close_poll_reg <= 1'b0;
+            state_reg      <= L_CACHE_INFL;
+          end
+        end
+
+        L_CACHE_INFL: begin
+          if (mine_done) begin
+            elapsed_reg    <= 32'd0;
+            cache_step_reg <= 1'b1;
+            timer_reg      <= {24'd0, t_wb};
+            state_reg      <= L_WB;
           end
         end
 
@@ -778,7 +895,7 @@ module mnf_seq_lun #(
         // Events and parts, group members first
         L_REPORT: begin
           if (rep_active) begin
-            if (lev_ack) lev_sent_reg <= 1'b1;
+            if (rep_ack) lev_sent_reg <= 1'b1;
             if (prt_ack) prt_sent_reg <= 1'b1;
             if (lev_done && prt_done) begin
               rep_index_reg <= rep_index_reg + 3'd1;
@@ -807,6 +924,8 @@ module mnf_seq_lun #(
               group_count_reg <= 2'd0;
               group_lock_reg  <= 1'b0;
               susp_step_reg   <= SUSP_NONE;
+              cache_head_reg  <= chain_next_reg;
+              chain_next_reg  <= 1'b0;
             end else if (abort) begin
               suspended_reg <= 1'b0;
             end
@@ -824,6 +943,10 @@ module mnf_seq_lun #(
       // Channel reset takes every waiting operation out of the sequence
       if (abort_now) begin
         susp_step_reg   <= SUSP_NONE;
+        cache_head_reg  <= 1'b0;
+        chain_next_reg  <= 1'b0;
+        cache_step_reg  <= 1'b0;
+        close_poll_reg  <= 1'b0;
         rep_next_reg    <= 1'b0;
         rep_event_reg   <= `MNF_EVT_ABORTED;
         rep_code_reg    <= `MNF_ST_ABORTED;
@@ -853,7 +976,7 @@ module mnf_seq_lun #(
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Target and LUN are fixed by the queue, and the other timing fields are mnf_if's
-  wire unused_ok = ^{op_data[`MNF_LOP_STAGED], op_data[`MNF_LOP_TGT],
+  wire unused_ok = ^{op_data[`MNF_LOP_STAGED], op_data[`MNF_LOP_TGT], next_mask[3],
                     op_data[`MNF_LOP_LUNSEL], tim[127:80], tim[55:48], tim[39:0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
