@@ -713,7 +713,10 @@ every SUSPEND and RESUME, also when the operation has already finished or a
 channel reset drops it. A READ with ``CACHE`` set that finds no read in
 progress on its LUN is issued as a plain read, and a CACHE_END with no open
 cache sequence is taken without bus activity. ``STATUS`` carries the last
-status byte.
+status byte. ``CLOSE`` is set on the final event of a CACHE_END, whose tag
+names no command. The one non-final event seq sends is ``BUSY``, once per
+program or erase when the confirm of its last plane has gone out, and
+``SUSP_MIN_TIME`` counts from it.
 
 Staging
 -------

@@ -168,6 +168,47 @@ the larger of tWHR, tRR and tCCS. Without this the two LUNs of a target
 reading at once could each take the other's page, and the second output ran
 past the end of the page.
 
+Cache read
+----------
+
+A read whose queue entry behind it holds a read with ``CACHE`` set starts
+that read's array time before its own data goes out. When the head read's
+poll finds RDY, the context sends 31h for the next read, waits tWB, and
+polls until RDY again, which the die raises once it has moved the head's
+page to the cache register and started sensing the next row. Only then
+does the head's data output run, from the cache register, with the next
+page's tR going on behind it. The head's final event goes out as usual
+after its last codeword, and the chained read becomes the head with its
+array read already started.
+
+The chained read cannot be read out before the die moves its page to the
+cache register, which takes either the next 31h or 3Fh. Its context
+therefore waits until the queue entry behind it is filled: another read
+with ``CACHE`` set gets 31h and the chain goes on, and anything else
+(normally the CACHE_END that sched sends) gets 3Fh. After either one the
+context polls until RDY and reads its page out as above.
+
+31h comes in two forms. The sequential one is the bare opcode and senses the
+next page of the LUN that the die selected last. We use it when the next
+read is the following page in the same block (row plus one, page not 0xFF),
+starts at codeword 0, and no phase of the other LUN of the target was
+granted since our own last poll or change column. Otherwise we send the
+random form, 00h, the next read's column and row, and 31h. 3Fh has no
+address either, so when the other LUN has had a phase since ours, the
+context first polls with 78h, which selects its LUN again, and holds the
+other LUN off the bus from that poll until the 3Fh is granted.
+
+For example, reads of rows 0x26000 to 0x26002 of one LUN, all codewords,
+give 00h-30h for 0x26000, 31h after its poll, the output of 0x26000, 31h
+again once 0x26001 is the head and 0x26002 is queued behind it, the output
+of 0x26001, then 3Fh when the CACHE_END arrives, and the output of 0x26002.
+
+A read with ``CACHE`` set that reaches the head with no cache read started
+for it runs as a plain read with 30h, and a CACHE_END that reaches the head
+is answered with ``DONE`` at once. Its event has ``CLOSE`` set, because it
+belongs to no command. A channel reset or a timeout forgets the chain, and
+the FFh of the reset ends the die's cache sequence as well.
+
 Suspend and resume
 ------------------
 
@@ -241,6 +282,11 @@ ERASE, RESET, the four feature operations, READ_ID and MODE_SW, all with count
 ``ABORTED`` or ``LUN_FAILED``). A READ that ends normally is completed by the
 buffer's parts after decoding. ``cwl`` for a codeword goes out after the
 ``nwr_ack`` of its last word, in landing order.
+
+The only non-final event is ``BUSY``. It goes out once for every program or
+erase, when the confirm of its last plane (10h, 15h or D0h) has left the
+bus, and goes ahead of any report of the same context. sched starts the
+minimum suspend time from it. A resumed operation sends no second one.
 
 Data path
 =========
@@ -375,10 +421,9 @@ switch runs.
 Not built
 =========
 
-* Cache read. A read with ``CACHE`` set runs as a plain read with 30h, and
-  CACHE_END is answered with ``DONE`` and no bus activity.
-* Cache program. 15h is sent, but the context waits for ARDY as for 10h, so
-  consecutive cache pages do not overlap.
+* Cache program. sched never sets ``CACHE`` on a program. If it did, 15h
+  would be sent, but the context waits for ARDY as for 10h, so consecutive
+  cache pages would not overlap.
 * Multi-plane reads. Each plane of a read group runs as its own read.
 * The ``LEVEL`` field of a read is not used, so a read-offset level must be
   set by a separate LUN Set Features.

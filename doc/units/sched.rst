@@ -19,9 +19,9 @@ cycle.
 
 The ports are listed under "Unit ports" in the interface document.
 ``cfg_ctrl`` bit ``SUSPEND_EN`` and the ``SUSP_*`` fields of ``cfg_sched``
-control suspend, ``MULTI_PLANE`` enables grouping and ``AGING`` sets the
-write aging limit. The cache fields of ``cfg_sched`` belong to a rule that is
-not built yet (see `Not built yet`_).
+control suspend, ``MULTI_PLANE`` enables grouping, ``CACHE_READ`` enables
+cache read chains and ``AGING`` sets the write aging limit. ``CACHE_PROG``
+belongs to cache program, which is not built yet (see `Not built yet`_).
 
 Submodules
 ==========
@@ -70,8 +70,9 @@ MOVE, REGEN_PARITY none     none             not built yet, the token is
 ================== ======== ================ ==================================
 
 The LUN of a token is ``{CH, TGT, LUNSEL}``, which is the LUN number of the
-interface document. Every LUN operation carries ``PURPOSE`` host, ``LEVEL``
-0 and ``CACHE`` 0.
+interface document. Every LUN operation carries ``PURPOSE`` host and
+``LEVEL`` 0. ``CACHE`` is set only on a read that continues a cache read
+chain (see `Cache read`_).
 
 Pipeline
 ========
@@ -92,8 +93,12 @@ Stage       Work
 Stage 0 takes, in this order: a LUN event (round-robin over the channels), a
 staging result, a flush, then a dispatch or a token, alternating when both
 wait. Non-final LUN events (``ACCEPTED``, ``BUSY``, ``FREE``, ``SUSPENDED``,
-``RESUMED``) are taken and dropped. Only ``DONE``, ``FAIL``, ``TIMEOUT`` and
-``ABORTED`` count as the final event of an operation.
+``RESUMED``) need no table work. ``SUSPENDED`` and ``RESUMED`` go to the
+suspend module, and so does ``BUSY``, which starts the minimum suspend time.
+Only ``DONE``, ``FAIL``, ``TIMEOUT`` and ``ABORTED`` count as the final event
+of an operation. A final event with ``CLOSE`` set belongs to a CACHE_END,
+which has no command behind its tag, so it only lowers the LUN's count of
+operations in seq.
 
 Three forwards are needed, and the pipeline model found each of them (see
 `Model checking`_). The tables are ``mnf_ram_1r1w`` wrappers, which return the old
@@ -171,10 +176,11 @@ Per-LUN flags in flops (128 each): operations outstanding in seq (0 to 4),
 group being formed and its class, group open at seq (last operation sent had
 ``LAST`` clear), staging outstanding, picked, ready per class, list not
 empty, write head is a program, write head aged, other head is a barrier and
-its scope, claim wanted. The suspend module keeps, per LUN, the suspend state,
-the suspend count of the running operation, its tag, a write running flag,
-the minimum-time flags (ripe, lost, deadlines queued), the reads taken while
-suspended and a read in flight.
+its scope, claim wanted, last operation sent was a plain host read (chain),
+and cache read sequence open. The suspend module keeps, per LUN, the suspend
+state, the suspend count of the running operation, its tag, a write running
+flag, the minimum-time flags (waiting for the confirm, ripe, lost, deadlines
+queued), the reads taken while suspended and a read in flight.
 
 Sixteen staging slots hold the tag, LUN and row of each program sent to buf,
 because ``std`` carries only the tag. After ``std`` a group member keeps its
@@ -184,8 +190,8 @@ groups`_).
 Dispatch
 ========
 
-A LUN can take a new operation when it has none outstanding, no staging slot
-and no group being formed. Each channel's pick goes round-robin over its 16
+A LUN can take a new operation when it has none outstanding, no staging slot,
+no group being formed and no cache read sequence open. Each channel's pick goes round-robin over its 16
 LUNs, claims first. Within a LUN the order is read, write, other. Reads are
 not preferred across LUNs, because a LUN takes one operation at a time and
 a channel-wide read preference would hold back the writes of every other LUN
@@ -257,6 +263,39 @@ group later. For example, with a read of LUN 1 of target 2 in seq, a program
 of LUN 0 of that target goes with ``LAST`` set, and a read of LUN 1 fetched
 while LUN 0 forms a group waits until the group's last member is sent.
 
+Cache read
+----------
+
+With ``CACHE_READ`` set, consecutive reads queued for one LUN form a cache
+read chain. While exactly one operation is in seq for the LUN and it is a
+plain host read (not a group member, not a recovery read, not a read during a
+suspend), the next read at the head of the LUN's read list may go at once
+with ``CACHE`` set, so seq can sense it while the first one is read out. The
+LUN then has two operations in seq, and when the first one's final event is
+in, the chained read is again the only one, so the chain goes on for as long
+as reads are ready. A read behind a running read never joins a multi-plane
+group.
+
+Once a chained read has been sent, the LUN's cache sequence is open and the
+LUN takes nothing but the next chained read or a CACHE_END. The CACHE_END is
+a control operation like SUSPEND, with no tag behind it, picked when the
+sequence is open, at most one operation is in seq and no chained read can go.
+That is the case when no read is ready, when the next read is held, when a
+barrier covers the LUN, or when the LUN's write head has aged. seq holds the
+last chained read until it sees what follows, because the die needs 31h or
+3Fh before that page can be read out, so the CACHE_END must not wait for
+anything else. It ignores barriers for that reason, and a barrier waits for
+it like for any other operation.
+
+A chained read whose predecessor has already left seq (its final event
+overtook the dispatch) is run by seq as a plain read, and a CACHE_END with no
+open sequence at seq is a no-op (counterexamples P1 and P4 below). For
+example, with reads of rows 0x26000 to 0x26005 queued on an idle LUN, seq
+gets 0x26000 plain, 0x26001 with ``CACHE`` at once, 0x26002 with ``CACHE``
+when 0x26000 is done, and so on, and a CACHE_END when 0x26005 is the only
+read left. A program queued behind the chain waits for the CACHE_END and the
+last read's final event, because the sequence must be closed with 3Fh first.
+
 Barriers
 --------
 
@@ -272,8 +311,8 @@ Suspend and resume
 
 With ``SUSPEND_EN`` set, a LUN whose program or erase is running (its last
 plane has gone to seq) gets a SUSPEND when all of these hold: a read of that
-LUN could go at once (not held), the operation started at least
-``SUSP_MIN_TIME`` ago, it has been suspended fewer than ``SUSP_MAX_COUNT``
+LUN could go at once (not held), the operation has run at least
+``SUSP_MIN_TIME`` on the die, it has been suspended fewer than ``SUSP_MAX_COUNT``
 times, it did not go out aged, the LUN has no staging slot, and no barrier
 covers it. SUSPEND and
 RESUME are LUN operations with the running operation's tag. They take a
@@ -285,15 +324,25 @@ After ``SUSPENDED`` the LUN takes up to ``SUSP_READS`` plain reads, one at a
 time and never grouped. It gets a RESUME when no read is in flight and it has
 taken them all, or no read can go, or a barrier covers it. After
 ``RESUMED`` it is back to normal. A second suspend can follow a resume at
-once, because the minimum time counts from the start of the operation. The state only moves on ``SUSPENDED`` and ``RESUMED``, which
+once, because the minimum time counts from the start of the operation. The
+state only moves on ``SUSPENDED`` and ``RESUMED``, which
 is why seq must answer every SUSPEND and RESUME, also when the program has
 finished before the SUSPEND reached it (counterexample P2 below).
 
+The minimum time is counted from the operation's start on the die, which is
+the confirm of its last plane (10h or 15h for a program, D0h for an erase).
+seq sends a ``BUSY`` event when that confirm has gone out on the bus, and
+sched starts the time when it takes the event, a few cycles later. The page
+transfer of a program therefore does not count, and the SUSPEND reaches the
+die no earlier than ``SUSP_MIN_TIME`` cycles after the confirm.
+
 ``SUSP_MIN_TIME`` is counted exactly in cycles. We did not want a 25-bit timer
 and comparator for each of the 128 LUNs, so the unit keeps one deadline
-queue of 128 entries instead. When the last plane of a program or erase goes
-to seq, its LUN is queued with the cycle at which the operation may first be
-suspended (start plus ``SUSP_MIN_TIME``, from a 25-bit cycle counter). All
+queue of 128 entries instead. When the ``BUSY`` event of a running write is
+taken, its LUN is queued with the cycle at which the operation may first be
+suspended (confirm plus ``SUSP_MIN_TIME``, from a 25-bit cycle counter). A
+write that has gone to seq but whose confirm has not been reported is never
+ripe, even if an older deadline of its LUN comes due meanwhile. All
 writes share the register and start at most one per cycle, so deadlines
 leave the queue in order, and the head is compared with the counter every
 cycle. When the head's deadline is reached it is popped, and the LUN turns
@@ -302,9 +351,9 @@ may have three deadlines queued, because a write that ends before its
 deadline leaves it behind. The cost is one comparator, a 128 x 32 array and
 four bits per LUN.
 
-A SUSPEND goes out no earlier than ``SUSP_MIN_TIME`` cycles after the
-write's LUN operation. When a read has waited since before then and the unit
-has no other events, it goes no later than ``SUSP_MIN_TIME`` plus 8 cycles.
+A SUSPEND goes out no earlier than ``SUSP_MIN_TIME`` cycles after sched took
+the ``BUSY`` event. When a read has waited since before then and the unit has
+no other events, it goes no later than ``SUSP_MIN_TIME`` plus 8 cycles.
 Two limits follow from the queue. A write that starts while its LUN already
 has three deadlines queued, or while the queue is full, is never suspended,
 which needs more than 128 writes to start within ``SUSP_MIN_TIME``. A change
@@ -425,7 +474,8 @@ touches no list and no hazard row.
 Not built yet
 =============
 
-The following are not built: cache read and cache program (rule 5), MOVE and
+The following are not built: cache program (rule 5, so ``CACHE_PROG`` has
+no effect and no 15h is sent), MOVE and
 REGEN_PARITY tokens (dropped, and the checker fails on them), the
 read-after-program hold for recovery reads, and aborting commands that are
 still queued at a channel reset.
@@ -444,6 +494,10 @@ LUN protocol model
 through per-LUN message queues (LUN operations down, LUN events up). It covers
 plain reads, programs, suspend and resume with one read per suspend, cache
 read with 31h and 3Fh, the read hold, and one channel soft reset at any point.
+Its cache read rules are those of `Cache read`_: a cache read only behind the
+one read in seq, a CACHE_END once no cache read can follow, and no program,
+plain read or suspend while a sequence is open. The RTL's extra reasons to
+close a chain (an aged write, a barrier) are not in the model.
 Any message that the receiving state does not expect is an error. Firmware
 fetches three commands, each a read or program of one of two pages. It checks
 that every command gets exactly one final event, that one LUN at a time holds
@@ -573,11 +627,15 @@ overflow hold counting every unclaimed write, as the RTL did before.
 Directed tests
 --------------
 
-P1 to P4 concern seq and the die as much as sched, and sched has no cache
-read yet, so they are top-level tests. S1 to S5 are sched unit tests with a
+P1 to P4 concern seq and the die as much as sched, so they belong at the top
+level. Of them, the cache read chain itself is run by the top-level tests
+``cache_read_seq`` and ``cache_read_random``, while P1 and P4 as stated (a
+chained read that finds its predecessor gone, a reset in the middle of a
+chain) have no directed test yet. S1 to S5 are sched unit tests with a
 seq model that finishes every operation after a set time (reads 30 cycles,
-programs 300, erases 500) and a buf model that answers a staging job after 20
-cycles.
+programs 300, erases 500), reports ``BUSY`` one cycle after it takes the last
+plane of a program or erase, and a buf model that answers a staging job after
+20 cycles.
 
 ==== ======================================================= ==================
 Test Stimulus                                                Expected outcome
@@ -691,7 +749,7 @@ U2   as U1, but seq sends the program's final event before   ``RESUME`` still
                                                              write
 U3   ``SUSP_MIN_TIME`` 700: PROGRAM A on LUN 13 with tPROG    SUSPEND 700 to 708
      100, after it PROGRAM B with tPROG 3,000 and 40 cycles  cycles after B's
-     later a READ, so A's deadline is still queued           LUN operation
+     later a READ, so A's deadline is still queued           ``BUSY`` event
 U4   ``SUSP_MIN_TIME`` 0: PROGRAM row 0x42005 on LUN 14 and  no SUSPEND, each
      ERASE of block 0x430 on LUN 15, then a READ of that     read after its
      page and of row 0x43007                                 write's final

@@ -75,6 +75,8 @@
     lunsel = 1;
     row = 20'h00d40;
     reads = 5;
+    // plain page reads, so no cache read chain
+    fw.sched_ctrl = 32'h6;
     bring_up();
     void'(model.preload(ch, tgt, lunsel, row));
     sb.check_trace();

@@ -585,6 +585,112 @@
     sb.check(cache_reads >= 1, "no cache read reached the die, so no cache read was pending");
   endtask
 
+  // Count of one trace kind on a LUN
+  function automatic int susp_count(mnf_nand_pkg::trace_kind_e kind, int ch, int tgt, int lunsel);
+    int count;
+    count = 0;
+    foreach (sb.kept_trace[i])
+      if (sb.kept_trace[i].kind == kind && susp_on_lun(sb.kept_trace[i], ch, tgt, lunsel)) count++;
+    return count;
+  endfunction
+
+  // Six reads of one LUN queued together run as one cache read chain: the
+  // first page with 30h, the other five with 31h, each sensed while the page
+  // before it is read out, and one 3Fh for the last page. The sequential
+  // variant reads consecutive pages, the other one scattered rows and
+  // codeword masks with holes. The reads are checked against the reference
+  // model like every completion. The other LUN of the target reads beside
+  // the chain, so that its polls change the die's selected LUN.
+  task automatic test_cache_read_chain(bit sequential);
+    localparam int READS = 6;
+    int ch;
+    int tgt;
+    int lunsel;
+    int rows[$];
+    int other_rows[$];
+    bit [3:0] masks[READS] = '{4'hf, 4'b0110, 4'b1000, 4'b0101, 4'hf, 4'b1011};
+    nfc_cmd reads[$];
+    int plain_reads;
+    int cache_reads;
+    int cache_ends;
+    int order_ok;
+    ch = 1;
+    tgt = 5;
+    lunsel = 0;
+    bring_up();
+    for (int i = 0; i < READS; i++) begin
+      int row;
+      row = sequential ? 20'h26000 + i : 20'h26000 + 20'h105 * i;
+      void'(model.preload(ch, tgt, lunsel, row));
+      rows.push_back(row);
+    end
+    void'(susp_preload(ch, tgt, 1, 12'h270, 2, other_rows));
+    sb.check_trace();
+    sb.keep_trace = 1;
+
+    foreach (rows[i]) begin
+      nfc_cmd cmd;
+      cmd = make_read(ch, tgt, lunsel, rows[i], sequential ? 4'hf : masks[i]);
+      fw.post(cmd);
+      reads.push_back(cmd);
+    end
+    foreach (other_rows[i]) fw.post(make_read(ch, tgt, 1, other_rows[i], 4'hf));
+    fw.doorbell(0);
+    fw.wait_idle(400_000);
+    sb.check_trace();
+
+    plain_reads = susp_count(mnf_nand_pkg::TR_READ, ch, tgt, lunsel);
+    cache_reads = susp_count(mnf_nand_pkg::TR_CACHE_READ, ch, tgt, lunsel);
+    cache_ends = susp_count(mnf_nand_pkg::TR_CACHE_END, ch, tgt, lunsel);
+    $display("CACHE %s: %0d page reads, %0d cache reads, %0d 3Fh", sequential ? "sequential" : "random",
+             plain_reads, cache_reads, cache_ends);
+    sb.check(plain_reads == 1, $sformatf("%0d page reads (30h), expected 1", plain_reads));
+    sb.check(cache_reads == READS - 1, $sformatf("%0d cache reads (31h), expected %0d", cache_reads, READS - 1));
+    sb.check(cache_ends == 1, $sformatf("%0d 3Fh, expected 1", cache_ends));
+
+    // The die senses the rows in the posted order
+    order_ok = 1;
+    foreach (sb.kept_trace[i]) begin
+      susp_entry_t entry;
+      entry = sb.kept_trace[i];
+      if (!susp_on_lun(entry, ch, tgt, lunsel)) continue;
+      if (entry.kind != mnf_nand_pkg::TR_READ && entry.kind != mnf_nand_pkg::TR_CACHE_READ) continue;
+      if (rows.size() == 0 || entry.row != rows[0]) order_ok = 0;
+      if (rows.size() != 0) void'(rows.pop_front());
+    end
+    sb.check(order_ok && rows.size() == 0, "the die did not sense the rows in the posted order");
+    foreach (reads[i])
+      sb.check(reads[i].got_status == ST_OK, $sformatf("read %0d completed with status %02h", i,
+                                                        reads[i].got_status));
+  endtask
+
+  // Eight programs of consecutive pages of one LUN, queued together, go as
+  // cache programs (15h) and read back through the reference model.
+  task automatic test_cache_program_chain();
+    localparam int PAGES = 8;
+    int ch;
+    int tgt;
+    int lunsel;
+    int cache_programs;
+    ch = 6;
+    tgt = 1;
+    lunsel = 1;
+    bring_up();
+    sb.check_trace();
+    sb.keep_trace = 1;
+    for (int page = 0; page < PAGES; page++) fw.post(make_program(ch, tgt, lunsel, 20'h07b00 + page));
+    fw.doorbell(1);
+    fw.wait_idle(600_000);
+    for (int page = 0; page < PAGES; page++) fw.post(make_read(ch, tgt, lunsel, 20'h07b00 + page, 4'hf));
+    fw.doorbell(0);
+    fw.wait_idle(400_000);
+    sb.check_trace();
+    cache_programs = susp_count(mnf_nand_pkg::TR_CACHE_PROGRAM, ch, tgt, lunsel);
+    $display("CACHE program: %0d pages with 15h of %0d", cache_programs, PAGES);
+    sb.check(cache_programs >= PAGES - 1,
+             $sformatf("%0d cache programs (15h), expected at least %0d", cache_programs, PAGES - 1));
+  endtask
+
   // Four-plane program and erase groups on one LUN while the other LUN of
   // its target is busy with reads. The die fails any address or data of
   // the other LUN between a group's first 80h and its 10h.
@@ -648,6 +754,8 @@
       "susp_mode_switch": max_cycles = 1_200_000;
       "susp_dr6_cache_program", "susp_dr14_cache_suspend", "susp_cache_read": max_cycles = 2_000_000;
       "susp_mp_other_lun": max_cycles = 1_200_000;
+      "cache_read_seq", "cache_read_random": max_cycles = 800_000;
+      "cache_program": max_cycles = 1_500_000;
       default: return 1'b0;
     endcase
     use_ddr = 1;
@@ -671,6 +779,9 @@
       "susp_dr14_cache_suspend": test_susp_cache_program(1'b1);
       "susp_cache_read": test_susp_cache_read();
       "susp_mp_other_lun": test_susp_mp_other_lun();
+      "cache_read_seq": test_cache_read_chain(1'b1);
+      "cache_read_random": test_cache_read_chain(1'b0);
+      "cache_program": test_cache_program_chain();
       default: found = 1'b0;
     endcase
   endtask

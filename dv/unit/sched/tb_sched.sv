@@ -136,6 +136,7 @@ module tb_sched;
   int l_susp[NLUN];  // 0 none, 1 SUSPEND sent, 2 suspended, 3 RESUME sent
   int l_susp_tag[NLUN];
   int l_susp_reads[NLUN];
+  longint l_confirm[NLUN];
   int l_susp_inflight[NLUN];
   bit l_was_free[NLUN];
   longint l_tfree[NLUN];
@@ -695,7 +696,7 @@ module tb_sched;
     lev_pend[c].push_back(e);
   endfunction
 
-  function automatic void answer_op(int c, int tag, int lun4, int lopc);
+  function automatic void answer_op(int c, int tag, int lun4, int lopc, bit last);
     int lat;
     int evt = `MNF_EVT_DONE;
     case (lopc)
@@ -705,7 +706,11 @@ module tb_sched;
       default: lat = urange(other_min, other_max);
     endcase
     if (chance(p_nonfinal)) push_event(c, now + 2, tag, lun4, `MNF_EVT_ACCEPTED, 0);
-    if (chance(p_nonfinal)) push_event(c, now + 4, tag, lun4, `MNF_EVT_BUSY, 0);
+    // seq reports the confirm of a write's last plane, which starts its suspend time
+    if ((lopc == `MNF_LOPC_PROGRAM || lopc == `MNF_LOPC_ERASE) && last) begin
+      push_event(c, now + 1, tag, lun4, `MNF_EVT_BUSY, 0);
+      l_confirm[c*16+lun4] = now + 1;
+    end else if (chance(p_nonfinal)) push_event(c, now + 4, tag, lun4, `MNF_EVT_BUSY, 0);
     if (chance(p_fail)) evt = `MNF_EVT_FAIL;
     else if (chance(p_timeout)) evt = `MNF_EVT_TIMEOUT;
     push_event(c, now + lat, tag, lun4, evt, 1);
@@ -915,7 +920,7 @@ module tb_sched;
     n_lop++;
     if (!last) n_group++;
     l_ops[l]++;
-    answer_op(c, tag, l % 16, op);
+    answer_op(c, tag, l % 16, op, last);
     update_free(l);
   endfunction
 
@@ -1637,13 +1642,13 @@ module tb_sched;
     wait_cycles(40);
     r = send(`MNF_OP_READ, 13, 20'h07000);
     drain(40000);
-    t_b = lop_time(b);
+    t_b = l_confirm[13];
     t_s = first_ctl(13, `MNF_LOPC_SUSPEND);
     if (lop_time(a) < 0 || t_b < 0) fail("U3: a program never reached seq");
     else if (t_b - lop_time(a) >= min_time) fail("U3: second program started after the first one's deadline");
     else if (t_s < 0) fail("U3: no SUSPEND");
     else if (t_s - t_b < min_time || t_s - t_b > min_time + SUSP_SLACK)
-      fail($sformatf("U3: SUSPEND %0d cycles after the program, expected %0d to %0d", t_s - t_b, min_time,
+      fail($sformatf("U3: SUSPEND %0d cycles after the program's confirm, expected %0d to %0d", t_s - t_b, min_time,
                      min_time + SUSP_SLACK));
     expect_after("U3", r, t_s, "the SUSPEND");
     end_test("u3_exact_min_time");
