@@ -445,6 +445,13 @@ susp_cache_read         sequential reads of one LUN around a program     a suspe
 susp_mp_other_lun       suspend off: two four-plane erase groups and     four-plane programs and erases on the die, no
                         four four-plane program groups on one LUN,       address or data of the other LUN inside a group
                         24 reads on the other LUN of its target          (die checks ``multi_lun``)
+cache_read_seq          six reads of consecutive pages of one LUN,       one 30h, five 31h and one 3Fh on the LUN, rows
+                        queued together, two reads of the other LUN of   sensed in the posted order, every read OK
+                        the target beside them
+cache_read_random       the same with scattered rows and codeword masks  the same
+                        with holes
+cache_program           eight programs of consecutive pages of one LUN,  at least seven 15h on the LUN, every page read
+                        queued together, then reads of them              back as programmed
 ======================= ================================================ ================================================
 
 The aging bound is the limit, one read already running (tR and one

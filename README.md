@@ -36,8 +36,8 @@ SystemVerilog.
 - Per-LUN queues for 128 LUNs with read priority, the read-after-program and
   read-after-erase holds on a hazard row of eight open blocks (a read waits
   only for writes of its LUN fetched before it), multi-plane grouping,
-  suspend and resume with an exact minimum time, write aging and channel
-  barriers.
+  suspend and resume with an exact minimum time from the die's confirm,
+  cache read chains (31h and 3Fh), write aging and channel barriers.
 - ONFI sequencers with Read Status Enhanced polling over interleaved LUNs,
   program, erase, features, parameter page, Read ID, the switch from SDR to
   NV-DDR3, read DQ training with a delay-tap sweep per bit, LUN timeout and
@@ -140,7 +140,7 @@ has no figure either.
 | Top-level test chan_feat_reselect | a read of LUN 1 beside a LUN Get Features of LUN 0 on the same target returns codeword 0 uncorrectable where the model predicts a pass (seed 232, first round); not yet explained |
 | Channel reset during MODE_SWITCH | a channel reset that aborts a mode switch between its first and last Set Features leaves the targets in mixed modes, and the FFh then goes out in the wrong mode to some of them |
 | MOVE, REGEN_PARITY | not built; sched drops MOVE and REGEN_PARITY tokens, so such a command never completes |
-| Cache read and cache program | not built; a cache read runs as a plain read |
+| Cache program | not built: sched never sets CACHE on a program, so no 15h reaches the die; top-level tests cache_program, susp_dr6_cache_program and susp_dr14_cache_suspend fail on it |
 | PROG_PARITY wait | a parity page that waits for members holds its LUN and a stager slot until they are accumulated, so reads of that LUN wait with it |
 | Member count | a member that completes without staging (LUN_FAILED, or a channel reset that aborts it before sched stages it) is never cancelled, so its context's PROG_PARITY would wait forever |
 | Parity page aborted by a channel reset | the reset frees its units and so releases the context; firmware must regenerate the parity, and REGEN_PARITY is not built |
