@@ -36,8 +36,8 @@ SystemVerilog.
 - Per-LUN queues for 128 LUNs with read priority, the read-after-program and
   read-after-erase holds on a hazard row of eight open blocks (a read waits
   only for writes of its LUN fetched before it), multi-plane grouping,
-  suspend and resume with an exact minimum time, write aging and channel
-  barriers.
+  suspend and resume with an exact minimum time from the die's confirm,
+  cache read chains (31h and 3Fh), write aging and channel barriers.
 - ONFI sequencers with Read Status Enhanced polling over interleaved LUNs,
   program, erase, features, parameter page, Read ID, the switch from SDR to
   NV-DDR3, read DQ training with a delay-tap sweep per bit, LUN timeout and
@@ -142,7 +142,7 @@ the rest of the machine, so it has no figure either.
 | Top-level test chan_feat_reselect | a read of LUN 1 beside a LUN Get Features of LUN 0 on the same target returns codeword 0 uncorrectable where the model predicts a pass (seed 232, first round); not yet explained |
 | Channel reset during MODE_SWITCH | a channel reset that aborts a mode switch between its first and last Set Features leaves the targets in mixed modes, and the FFh then goes out in the wrong mode to some of them |
 | MOVE, REGEN_PARITY | not built; sched drops MOVE and REGEN_PARITY tokens, so such a command never completes |
-| Cache read and cache program | not built; a cache read runs as a plain read |
+| Cache program | not built: sched never sets CACHE on a program, so no 15h reaches the die; top-level tests cache_program, susp_dr6_cache_program and susp_dr14_cache_suspend fail on it |
 | PROG_PARITY wait | a parity page that waits for members holds its LUN and a stager slot until they are accumulated, so reads of that LUN wait with it |
 | Member count | a member that completes without staging (LUN_FAILED, or a channel reset that aborts it before sched stages it) is never cancelled, so its context's PROG_PARITY would wait forever |
 | Parity page aborted by a channel reset | the reset frees its units and so releases the context; firmware must regenerate the parity, and REGEN_PARITY is not built |
@@ -157,7 +157,6 @@ the rest of the machine, so it has no figure either.
 | Top-level test mp_pair | the read groups did not reach the die as posted (seed 401); the expected plane counts were taken from the die model by reading, not from a run, and the cause is not traced |
 | Top-level test susp_mp_other_lun | channel 5 hangs after the first member (11h) of a four-plane program group while a read of the other LUN of the target waits for its output (seed 409) |
 | Top-level test cq_wrap | the hazard-row property checker (`mnf_sched_prop_chk`, `a_leave`) fires at cycle 1,000: a write leaves the hazard row without an entry holding a count. It passed before the checker was bound; whether the scheduler or the property is wrong is not known |
-| SUSP_MIN_TIME origin | sched counts it from the LUN operation, so a suspend can come 109 cycles after the program's 10h on the die; the interface defines it as the time an operation runs. Top-level tests susp_min_time and susp_erase_min_time fail on it; the specification must settle which is meant |
 | Use case 3 runs | uc3_512 (seed 333) reported a codeword UNCORR with ITER 20 where the model predicts a pass at ITER 2, then `mnf_sched_chk` `a_final_has_op` fired; uc3_256 (seed 332) left four-plane program groups uncompleted for 2.8 M cycles |
 | Top-level tests xor_stripe and xor_reuse | a READ with NO_CRC never reaches the decoder as such (sched sets it only for programs, and seq does not drive the codeword's NOCRC), so a parity page, whose CRC slots hold the XOR of the members' CRCs, reads back uncorrectable. After integration xor_reuse (seed 1) hits the cycle watchdog at 3,000,000 cycles, which costs about 25 minutes of CI time, and the cause is not traced |
 | Use case 2 | `make uc2` (seed 301) stops after 20 scoreboard errors at about cycle 61,700: programs of the second stripe group (ring 1, channels 0 and 1, targets 4 and 5) complete with status 08, invalid context, where the model expects OK. XOR_CTX_FREE now reports a context free only when it is neither open nor pending, and the firmware model waits for that, so a context still closes or reopens out of step with the register; not traced further, and there is no throughput figure |
