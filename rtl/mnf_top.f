@@ -56,6 +56,7 @@ rtl/sched/mnf_sched_hz.v
 rtl/sched/mnf_sched_look.v
 rtl/sched/mnf_sched_map.v
 rtl/sched/mnf_sched_pick.v
+rtl/sched/mnf_sched_move.v
 rtl/sched/mnf_sched_pipe.v
 rtl/sched/mnf_sched_slots.v
 rtl/sched/mnf_sched_susp.v

@@ -65,6 +65,11 @@ module mnf_rr (
     input  wire                  prt_ready,
     output wire [`MNF_PRT_W-1:0] prt_data,
 
+    // Decode verdict of a relocation slot, always taken
+    output wire mvd_valid,
+    output wire mvd_slot,
+    output wire mvd_fail,
+
     // Buffer port, reserved for the rebuild
     output wire                    rr_req_valid,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -321,6 +326,53 @@ module mnf_rr (
   wire                    recovery_on = (cfg_rr[`MNF_RRCFG_RETRY] && (cfg_rr[`MNF_RRCFG_LEVELS] != 4'd0)) ||
                                         cfg_rr[`MNF_RRCFG_SOFT];
 
+  // Relocation codewords stay in their slot and are only counted. Once all
+  // four of a slot are decoded, sched hears the verdict, and a move with an
+  // uncorrectable codeword completes here with UNCORR.
+  localparam [`MNF_BADDR_W-1:0] RELOC_SLOT1 = `MNF_REG_RELOC_BASE + 14'd576;
+  reg  [IDS-1:0] ctx_move_reg;
+  wire           result_move = result_decoded && ctx_move_reg[result_id];
+  wire           move_slot = (result_addr >= RELOC_SLOT1);
+  reg  [    3:0] move_done_reg   [0:1];
+  reg  [    3:0] move_unc_reg    [0:1];
+  reg  [    6:0] move_iter_reg   [0:1];
+  wire [    3:0] move_bit = 4'd1 << result_cwidx;
+  wire [    3:0] move_done = move_done_reg[move_slot] | move_bit;
+  wire [    3:0] move_unc = move_unc_reg[move_slot] | (result_pass ? 4'd0 : move_bit);
+  wire [    6:0] move_iter = (result_iter7 > move_iter_reg[move_slot]) ? result_iter7 : move_iter_reg[move_slot];
+  wire           move_end = result_move && (move_done == 4'hf);
+  wire           move_unc_end = move_end && (move_unc != 4'd0);
+  reg            mvd_valid_reg;
+  reg            mvd_slot_reg;
+  reg            mvd_fail_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      move_done_reg[0] <= 4'd0;
+      move_done_reg[1] <= 4'd0;
+      move_unc_reg[0]  <= 4'd0;
+      move_unc_reg[1]  <= 4'd0;
+      move_iter_reg[0] <= 7'd0;
+      move_iter_reg[1] <= 7'd0;
+      mvd_valid_reg    <= 1'b0;
+      mvd_slot_reg     <= 1'b0;
+      mvd_fail_reg     <= 1'b0;
+    end else begin
+      mvd_valid_reg <= move_end;
+      mvd_slot_reg  <= move_slot;
+      mvd_fail_reg  <= move_unc_end;
+      if (result_move) begin
+        move_done_reg[move_slot] <= move_end ? 4'd0 : move_done;
+        move_unc_reg[move_slot]  <= move_end ? 4'd0 : move_unc;
+        move_iter_reg[move_slot] <= move_end ? 7'd0 : move_iter;
+      end
+    end
+  end
+
+  assign mvd_valid = mvd_valid_reg;
+  assign mvd_slot  = mvd_slot_reg;
+  assign mvd_fail  = mvd_fail_reg;
+
   // Outcome of this result
   wire step_valid = (result_decoded && result_rcv) || msr_take;
   wire step_final;
@@ -331,10 +383,10 @@ module mnf_rr (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [1:0] soft_context;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire first_fail = result_decoded && !result_rcv && !result_pass;
+  wire first_fail = result_decoded && !result_rcv && !result_pass && !result_move;
   wire fail_enter = first_fail && recovery_on;
   wire unc_now = (first_fail && !recovery_on) || (step_valid && step_final) || drop_take;
-  wire dmo_push = result_fire && !(step_valid && !result_pass) && !drop_take;
+  wire dmo_push = result_fire && !(step_valid && !result_pass) && !drop_take && !result_move;
   // 128 words wrap to 0, which the DMA reads as 4,096 bytes
   wire [6:0] raw_words = head_cwl[CWL_LEN_HI-1:CWL_LEN_LO];
   wire [11:0] raw_bytes = {raw_words, 5'd0};
@@ -374,6 +426,10 @@ module mnf_rr (
       prt_entry[`MNF_PRT_TAG]  = step_tag;
       prt_entry[`MNF_PRT_UNC]  = 4'd1 << step_cwidx;
       prt_entry[`MNF_PRT_ITER] = step_iter_max;
+    end else if (result_move) begin
+      prt_entry[`MNF_PRT_TAG]  = result_tag;
+      prt_entry[`MNF_PRT_UNC]  = move_unc;
+      prt_entry[`MNF_PRT_ITER] = move_iter;
     end else begin
       prt_entry[`MNF_PRT_TAG]  = result_tag;
       prt_entry[`MNF_PRT_UNC]  = 4'd1 << result_cwidx;
@@ -460,7 +516,7 @@ module mnf_rr (
   ) u_prt_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(result_fire && unc_now),
+      .s_valid(result_fire && (unc_now || move_unc_end)),
       .s_ready(prt_in_ready),
       .s_data (prt_entry),
       .m_valid(prt_fifo_valid),
@@ -473,6 +529,7 @@ module mnf_rr (
   // take it should it fail, so decode results never wait for room.
   reg  [4:0] host_flight_reg;
   wire       host_dispatch = dispatch && !pick_rcv;
+  wire       job_move = (job_cwl[`MNF_CWL_PURPOSE] == `MNF_PURP_MOVE) && !pick_rcv;
   wire       host_result = result_decoded && !result_rcv;
   wire [5:0] host_claim = {1'b0, host_flight_reg} + {1'b0, pend_count};
 
@@ -497,6 +554,7 @@ module mnf_rr (
       assigned1_reg   <= 3'd0;
       tie_reg         <= 1'b0;
       ctx_busy_reg    <= {IDS{1'b0}};
+      ctx_move_reg    <= {IDS{1'b0}};
     end else begin
       if (dispatch && to_slot0) slot0_valid_reg <= 1'b1;
       else if (dj0_fire) slot0_valid_reg <= 1'b0;
@@ -511,6 +569,7 @@ module mnf_rr (
       if (dispatch && (assigned0_reg == assigned1_reg) && slot0_open && slot1_open)
         tie_reg <= !tie_reg;
 
+      if (dispatch) ctx_move_reg[ctx_pick_id] <= job_move;
       ctx_busy_reg <= (ctx_busy_reg | (dispatch ? ctx_pick : {IDS{1'b0}}))
                     & ~(result_decoded ? ({{(IDS - 1) {1'b0}}, 1'b1} << result_id) : {IDS{1'b0}});
     end

@@ -9,5 +9,6 @@ rtl/sched/mnf_sched_map.v
 rtl/sched/mnf_sched_pick.v
 rtl/sched/mnf_sched_slots.v
 rtl/sched/mnf_sched_susp.v
+rtl/sched/mnf_sched_move.v
 rtl/sched/mnf_sched_pipe.v
 rtl/sched/mnf_sched.v

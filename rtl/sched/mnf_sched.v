@@ -38,6 +38,11 @@ module mnf_sched (
     output wire [`MNF_LUN_W-1:0] rcv_end_lun,
     output wire [`MNF_EVT_W-1:0] rcv_end_evt,
 
+    // decode verdict of a relocation slot
+    input wire mvd_valid,
+    input wire mvd_slot,
+    input wire mvd_fail,
+
     /* verilator lint_off UNUSEDSIGNAL */
     // cache fields belong to rules not built yet
     input wire [           31:0] cfg_ctrl,
@@ -135,7 +140,7 @@ module mnf_sched (
   wire [`MNF_LOP_W-1:0] lop_push_data;
   wire [           1:0] stg_count;
   wire                  stg_push;
-  wire [`MNF_STG_W-1:0] stg_push_data;
+  reg  [`MNF_STG_W-1:0] stg_push_data;
   wire [    NLUN*3-1:0] lun_ops;
   wire [      NLUN-1:0] lun_grp;
   wire [    NLUN*2-1:0] lun_grp_cls;
@@ -170,12 +175,19 @@ module mnf_sched (
   wire [`MNF_RCV_W-1:0] disp_rcv;
   wire [      NLUN-1:0] write_running;
   wire [      NLUN-1:0] no_program_group;
+  wire [      NLUN-1:0] lun_wmove;
+  wire                  disp_drop;
+  wire [`MNF_TAG_W-1:0] fin_tag;
+  wire [`MNF_EVT_W-1:0] fin_evt;
+  wire                  pipe_tok_valid;
+  wire                  pipe_tok_ready;
+  wire [`MNF_STG_W-1:0] stg_pipe_data;
 
   mnf_sched_pipe u_pipe (
       .clk          (clk),
       .rst_n        (rst_n),
-      .tok_valid    (tok_s_valid),
-      .tok_ready    (tok_s_ready),
+      .tok_valid    (pipe_tok_valid),
+      .tok_ready    (pipe_tok_ready),
       .tok_data     (tok_s_data),
       .lev_valid    (lev_s_valid),
       .lev_ready    (lev_s_ready),
@@ -189,6 +201,7 @@ module mnf_sched (
       .disp_ctl     (disp_ctl),
       .disp_tag     (disp_tag),
       .disp_rcv     (disp_rcv),
+      .disp_drop    (disp_drop),
       .disp_take    (disp_take),
       .lop_count    (lop_count),
       .lop_push     (lop_push),
@@ -196,7 +209,7 @@ module mnf_sched (
       .lop_push_data(lop_push_data),
       .stg_count    (stg_count),
       .stg_push     (stg_push),
-      .stg_push_data(stg_push_data),
+      .stg_push_data(stg_pipe_data),
       .cfg_mplane   (cfg_sched[`MNF_SCFG_MPLANE]),
       .no_group     (susp_busy),
       .no_program_group(no_program_group),
@@ -216,6 +229,7 @@ module mnf_sched (
       .lun_form     (lun_form),
       .lun_open     (lun_open),
       .lun_aged     (lun_aged),
+      .lun_wmove    (lun_wmove),
       .ch_room      (ch_room),
       .stg_room     (stg_room),
       .ch_quiet     (ch_quiet),
@@ -223,6 +237,8 @@ module mnf_sched (
       .fin_valid    (fin_valid),
       .fin_write    (fin_write),
       .fin_lun      (fin_lun),
+      .fin_tag      (fin_tag),
+      .fin_evt      (fin_evt),
       .ans_valid    (ans_valid),
       .ans_resumed  (ans_resumed),
       .ans_lun      (ans_lun),
@@ -428,7 +444,7 @@ module mnf_sched (
     end
   end
 
-  assign disp_rcv = rcv_out;
+  assign disp_rcv = (|rcv_hit) ? rcv_out : move_read_word;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -443,6 +459,57 @@ module mnf_sched (
     for (i = 0; i < RCV_ENTRIES; i = i + 1) begin
       if (rcv_valid && rcv_ready && rcv_pick[i]) rcv_entry_reg[i] <= rcv_data;
     end
+  end
+
+  // ---------------------------------------------------------------------
+  // Moves. A move token waits while the queue of moves without a slot is
+  // full, because slots are granted in fetch order.
+
+  wire tok_move = (tok_s_data[`MNF_TOK_OPCODE] == `MNF_OP_MOVE);
+  wire move_push_ready;
+  wire [NLUN-1:0] lun_move_read;
+  wire [`MNF_RCV_W-1:0] move_read_word;
+  wire [NLUN-1:0] move_go;
+  wire [NLUN-1:0] move_drop;
+  wire move_write_take = disp_take && !disp_ctl && (disp_cls == CLS_WRITE) && lun_wmove[disp_lun];
+  wire stage_slot;
+
+  assign pipe_tok_valid = tok_s_valid && (!tok_move || move_push_ready);
+  assign tok_s_ready = pipe_tok_ready;
+
+  mnf_sched_move u_move (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .push_valid   (tok_s_valid && tok_s_ready && tok_move),
+      .push_ready   (move_push_ready),
+      .push_tag     (tok_s_data[`MNF_TOK_TAG]),
+      .push_src_lun ({tok_s_data[`MNF_TOK_CH], tok_s_data[`MNF_TOK_TGT], tok_s_data[`MNF_TOK_LUNSEL]}),
+      .push_src_row (tok_s_data[`MNF_TOK_ROW]),
+      .push_dst_lun ({tok_s_data[`MNF_TOK_DCH], tok_s_data[`MNF_TOK_DTGT], tok_s_data[`MNF_TOK_DLUNSEL]}),
+      .lun_read     (lun_move_read),
+      .read_lun     (disp_lun),
+      .read_word    (move_read_word),
+      .read_take    (rcv_take && !(|rcv_hit)),
+      .verdict_valid(mvd_valid),
+      .verdict_slot (mvd_slot),
+      .verdict_fail (mvd_fail),
+      .final_valid  (fin_valid),
+      .final_tag    (fin_tag),
+      .final_lun    (fin_lun),
+      .final_evt    (fin_evt),
+      .lun_go       (move_go),
+      .lun_drop     (move_drop),
+      .write_take   (move_write_take),
+      .write_lun    (disp_lun),
+      .stage_tag    (stg_pipe_data[`MNF_STG_TAG]),
+      .stage_slot   (stage_slot)
+  );
+
+  assign disp_drop = lun_wmove[disp_lun] && move_drop[disp_lun];
+
+  always @* begin
+    stg_push_data = stg_pipe_data;
+    stg_push_data[`MNF_STG_RSLOT] = (stg_pipe_data[`MNF_STG_SRC] == `MNF_SRC_RELOC) && stage_slot;
   end
 
   // Program groups and the other LUN of the target
@@ -497,13 +564,15 @@ module mnf_sched (
       // because the die is waiting for the rest of the group.
       assign elig_read[gl] = base && (grp_read ? lun_ne[gl*2] :
                              (((lun_free[gl] && !in_scope[gl]) || susp_read_ok[gl]) && lun_rdy[gl*3]));
+      // a move program waits at the head until its slot is decoded
       assign elig_write[gl] = base && (!lun_wprog[gl] || stg_room) &&
+                              (!lun_wmove[gl] || move_go[gl] || move_drop[gl]) &&
                               (grp_write ? lun_ne[gl*2+1] :
                                (lun_free[gl] && lun_rdy[gl*3+1] && !in_scope[gl]));
       assign elig_other[gl] = base && lun_free[gl] && lun_rdy[gl*3+2] &&
                               (lun_bar[gl] ? (owner && scope_idle[CH] && !bar_sent_reg[CH]) : !in_scope[gl]);
       assign elig_claim[gl] = lun_claim[gl] && !lun_sel[gl] && !init_busy;
-      assign elig_recovery[gl] = base && lun_rcv[gl] && lun_free[gl] && !in_scope[gl];
+      assign elig_recovery[gl] = base && (lun_rcv[gl] || lun_move_read[gl]) && lun_free[gl] && !in_scope[gl];
       assign elig_suspend[gl] = base && suspend_ok[gl];
       assign elig_resume[gl] = base && resume_ok[gl];
     end

@@ -62,6 +62,14 @@ module mnf_sched_map (
         nocrc = 1'b1;
         full_page = 1'b1;
       end
+      `MNF_OP_MOVE: begin
+        lopc = `MNF_LOPC_PROGRAM;
+        cls = CLS_WRITE;
+        stage = 1'b1;
+        src = `MNF_SRC_RELOC;
+        nocrc = flags[`MNF_FLAG_NO_CRC];
+        full_page = 1'b1;
+      end
       `MNF_OP_ERASE: begin
         lopc  = `MNF_LOPC_ERASE;
         cls   = CLS_WRITE;

@@ -18,7 +18,7 @@ module mnf_sched_pipe (
     input wire tok_valid,
     output wire tok_ready,
     /* verilator lint_off UNUSEDSIGNAL */
-    // ring and move destination are not used here
+    // ring is not used here
     input wire [`MNF_TOK_W-1:0] tok_data,
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -42,6 +42,7 @@ module mnf_sched_pipe (
     input  wire                  disp_ctl,
     input  wire [`MNF_TAG_W-1:0] disp_tag,
     input  wire [`MNF_RCV_W-1:0] disp_rcv,
+    input  wire                  disp_drop,
     output wire                  disp_take,
 
     // output queues
@@ -78,6 +79,7 @@ module mnf_sched_pipe (
     output wire [  `MNF_NLUN-1:0] lun_form,
     output wire [  `MNF_NLUN-1:0] lun_open,
     output wire [  `MNF_NLUN-1:0] lun_aged,
+    output wire [  `MNF_NLUN-1:0] lun_wmove,
     output wire [   `MNF_NCH-1:0] ch_room,
     output wire                   stg_room,
     output wire [   `MNF_NCH-1:0] ch_quiet,
@@ -87,6 +89,8 @@ module mnf_sched_pipe (
     output wire fin_valid,
     output wire fin_write,
     output wire [`MNF_LUN_W-1:0] fin_lun,
+    output wire [`MNF_TAG_W-1:0] fin_tag,
+    output wire [`MNF_EVT_W-1:0] fin_evt,
     output wire ans_valid,
     output wire ans_resumed,
     output wire [`MNF_LUN_W-1:0] ans_lun,
@@ -168,7 +172,8 @@ module mnf_sched_pipe (
   localparam LS_HZ = LS_GCNT + 2;
   localparam LS_WSTAMP = LS_HZ + HZ_W;
   localparam LS_WAGED = LS_WSTAMP + STAMP_W;
-  localparam LS_W = LS_WAGED + 1;
+  localparam LS_WMOVE = LS_WAGED + 1;
+  localparam LS_W = LS_WMOVE + 1;
 
   // Link word: next tag and the fields of the next command
   localparam LK_NEXT = 0;
@@ -179,7 +184,8 @@ module mnf_sched_pipe (
   localparam LK_NBARCH = LK_NBAR + 1;
   localparam LK_NSTAMP = LK_NBARCH + 1;
   localparam LK_NMARK = LK_NSTAMP + STAMP_W;
-  localparam LK_W = LK_NMARK + MARK_W;
+  localparam LK_NMOVE = LK_NMARK + MARK_W;
+  localparam LK_W = LK_NMOVE + 1;
   // read lists keep the write mark where write lists keep the fetch time
   localparam LK_NSEQ = LK_NSTAMP;
 
@@ -219,6 +225,7 @@ module mnf_sched_pipe (
   reg [NLUN-1:0] claim_reg;
   reg [NLUN-1:0] open_reg;
   reg [NLUN-1:0] aged_reg;
+  reg [NLUN-1:0] wmove_reg;
 
   generate
     for (gc = 0; gc < NLUN; gc = gc + 1) begin : g_lun_out
@@ -238,6 +245,7 @@ module mnf_sched_pipe (
   assign lun_claim = claim_reg;
   assign lun_open  = open_reg;
   assign lun_aged  = aged_reg;
+  assign lun_wmove = wmove_reg;
 
   // ---------------------------------------------------------------------
   // Stage registers
@@ -258,6 +266,7 @@ module mnf_sched_pipe (
   reg                   s1_held_reg;
   reg  [    SLOT_W-1:0] s1_held_slot_reg;
   reg  [    4*CW_W-1:0] s1_std_cw_reg;
+  reg                   s1_drop_reg;
 
   reg                   s2_valid_reg;
   reg  [           2:0] s2_ev_reg;
@@ -278,6 +287,7 @@ module mnf_sched_pipe (
   reg                   s2_held_reg;
   reg  [    SLOT_W-1:0] s2_held_slot_reg;
   reg  [    4*CW_W-1:0] s2_std_cw_reg;
+  reg                   s2_drop_reg;
   reg  [      LS_W-1:0] s2_row_reg;
 
   reg                   wb_valid_reg;
@@ -367,9 +377,11 @@ module mnf_sched_pipe (
   // ---------------------------------------------------------------------
   // Operation word of a token
 
-  wire [LUN_W-1:0] tok_lun = {
-    tok_data[`MNF_TOK_CH], tok_data[`MNF_TOK_TGT], tok_data[`MNF_TOK_LUNSEL]
-  };
+  // A move joins the lists of its destination LUN
+  wire tok_move = (tok_data[`MNF_TOK_OPCODE] == `MNF_OP_MOVE);
+  wire [LUN_W-1:0] tok_lun = tok_move ?
+      {tok_data[`MNF_TOK_DCH], tok_data[`MNF_TOK_DTGT], tok_data[`MNF_TOK_DLUNSEL]} :
+      {tok_data[`MNF_TOK_CH], tok_data[`MNF_TOK_TGT], tok_data[`MNF_TOK_LUNSEL]};
   wire tok_known;
   wire [1:0] map_cls;
   wire [3:0] map_lopc;
@@ -401,7 +413,7 @@ module mnf_sched_pipe (
   always @* begin
     tok_opf = {OP_W{1'b0}};
     tok_opf[OP_LOPC+:4] = map_lopc;
-    tok_opf[OP_ROW+:ROW_W] = tok_data[`MNF_TOK_ROW];
+    tok_opf[OP_ROW+:ROW_W] = tok_move ? tok_data[`MNF_TOK_DROW] : tok_data[`MNF_TOK_ROW];
     tok_opf[OP_CWMASK+:4] = map_full_page ? 4'hf : tok_data[`MNF_TOK_CWMASK];
     tok_opf[OP_FADDR+:8] = tok_data[`MNF_TOK_FADDR];
     tok_opf[OP_FDATA+:32] = tok_data[`MNF_TOK_FDATA];
@@ -547,6 +559,7 @@ module mnf_sched_pipe (
   reg [1:0] cls0;
   reg mk_lop0;
   reg mk_stg0;
+  reg drop0;
   reg take_lev;
   reg take_std;
   reg take_disp;
@@ -559,6 +572,7 @@ module mnf_sched_pipe (
     cls0 = CLS_READ;
     mk_lop0 = 1'b0;
     mk_stg0 = 1'b0;
+    drop0 = 1'b0;
     take_lev = 1'b0;
     take_std = 1'b0;
     take_disp = 1'b0;
@@ -588,8 +602,9 @@ module mnf_sched_pipe (
       lun0 = disp_lun;
       tag0 = (disp_ctl && (disp_cls == CTL_RECOVERY)) ? disp_rcv[`MNF_RCV_TAG] : disp_tag;
       cls0 = disp_cls;
-      mk_stg0 = !disp_ctl && (disp_cls == CLS_WRITE) && wprog_reg[disp_lun];
-      mk_lop0 = disp_ctl || ((disp_cls != CLS_CLAIM) && !mk_stg0);
+      drop0 = !disp_ctl && (disp_cls == CLS_WRITE) && disp_drop;
+      mk_stg0 = !disp_ctl && (disp_cls == CLS_WRITE) && wprog_reg[disp_lun] && !drop0;
+      mk_lop0 = disp_ctl || ((disp_cls != CLS_CLAIM) && !mk_stg0 && !drop0);
     end else if (tok_valid) begin
       take_tok = 1'b1;
       ev0 = tok_known ? EV_TOK : EV_NONE;
@@ -665,19 +680,28 @@ module mnf_sched_pipe (
   wire ev_ctl_only = ev_ctl && !ev_rcv;
 
   // rr hears of the end of every recovery read, because one that ends
-  // without DONE may have landed nothing
+  // without DONE may have landed nothing. The source read of a move carries
+  // the move's tag, whose operation word is the destination program, so its
+  // final event must not count as a write.
   reg [NLUN-1:0] rcv_run_reg;
+  reg [NLUN-1:0] move_run_reg;
+  wire ev_move_read = ev_rcv && (s2_rcv_reg[`MNF_RCV_LEVEL] == 4'd0);
+  wire lev_move_read = ev_lev && move_run_reg[s2_lun_reg];
+  wire ev_drop = ev_disp && s2_drop_reg;
   assign rcv_end_valid = ev_lev && rcv_run_reg[s2_lun_reg];
   assign rcv_end_lun = s2_lun_reg;
   assign rcv_end_evt = s2_evt_reg;
 
   assign fin_valid = ev_lev;
   assign fin_lun = s2_lun_reg;
-  assign fin_write = (opd[OP_CLS+:2] == CLS_WRITE);
+  assign fin_write = (opd[OP_CLS+:2] == CLS_WRITE) && !lev_move_read;
+  assign fin_tag = s2_tag_reg;
+  assign fin_evt = s2_evt_reg;
 
   wire tok_write = ev_tok && (s2_cls_reg == CLS_WRITE);
   wire claim_go = ev_claim && cur_ne_write && cur[LS_WNOENT];
-  wire write_leave = (ev_lev && opd[OP_CLS+:2] == CLS_WRITE) || (ev_std && s2_std_err_reg);
+  wire write_leave = (ev_lev && opd[OP_CLS+:2] == CLS_WRITE && !lev_move_read) ||
+                     (ev_std && s2_std_err_reg) || ev_drop;
 
   // Hazard row operation of this event
   reg [1:0] hz_op;
@@ -761,6 +785,7 @@ module mnf_sched_pipe (
             mid[LS_WNOENT] = tok_noent;
             mid[LS_WSTAMP+:STAMP_W] = now;
             mid[LS_WAGED] = 1'b0;
+            mid[LS_WMOVE] = (s2_opf_reg[OP_SRC+:2] == `MNF_SRC_RELOC);
           end else begin
             link_we = 1'b1;
             link_waddr = cur_tail_write;
@@ -769,6 +794,7 @@ module mnf_sched_pipe (
             link_wdata[LK_NERASE] = s2_opf_reg[OP_ERASE];
             link_wdata[LK_NNOENT] = tok_noent;
             link_wdata[LK_NSTAMP+:STAMP_W] = now;
+            link_wdata[LK_NMOVE] = (s2_opf_reg[OP_SRC+:2] == `MNF_SRC_RELOC);
           end
           mid[LS_WTAIL+:TAG_W] = s2_tag_reg;
           mid[LS_WNE] = 1'b1;
@@ -813,9 +839,11 @@ module mnf_sched_pipe (
           mid[LS_WNOENT] = link2[LK_NNOENT];
           mid[LS_WSTAMP+:STAMP_W] = link2[LK_NSTAMP+:STAMP_W];
           mid[LS_WAGED] = 1'b0;
+          mid[LS_WMOVE] = link2[LK_NMOVE];
           if (pop_last) begin
             mid[LS_WNE] = 1'b0;
             mid[LS_WNOENT] = 1'b0;
+            mid[LS_WMOVE] = 1'b0;
           end
         end
         default: begin
@@ -829,7 +857,8 @@ module mnf_sched_pipe (
     end
 
     // write left the die or was dropped
-    if (write_leave) mid[LS_WFLIGHT+:FLIGHT_W] = cur_wflight - 1'b1;
+    // a dropped move is dispatched and finished in the same event
+    if (write_leave) mid[LS_WFLIGHT+:FLIGHT_W] = ev_drop ? cur_wflight : cur_wflight - 1'b1;
 
     // write head without an entry takes one
     if (claim_go && hz_ok) begin
@@ -910,6 +939,7 @@ module mnf_sched_pipe (
         group_more = link2[LK_NERASE] && !link2[LK_NNOENT];
       else if (s2_cls_reg == CLS_WRITE)
         group_more = !link2[LK_NERASE] && !link2[LK_NNOENT] && same_page && !form_other &&
+                     !link2[LK_NMOVE] && (opd[OP_SRC+:2] != `MNF_SRC_RELOC) &&
                      !(no_program_group[s2_lun_reg] && !grp_reg[s2_lun_reg]);
     end
     nxt = mid;
@@ -984,6 +1014,15 @@ module mnf_sched_pipe (
       lop_push_data[`MNF_LOP_FADDR] = s2_rcv_reg[`MNF_RCV_FADDR];
       lop_push_data[`MNF_LOP_FDATA] = s2_rcv_reg[`MNF_RCV_FDATA];
       lop_push_data[`MNF_LOP_FDEF] = s2_rcv_reg[`MNF_RCV_FDEF];
+      if (ev_move_read) begin
+        lop_push_data[`MNF_LOP_CWMASK] = 4'hf;
+        lop_push_data[`MNF_LOP_PURPOSE] = `MNF_PURP_MOVE;
+        lop_push_data[`MNF_LOP_FADDR] = 8'h00;
+        lop_push_data[`MNF_LOP_FDATA] = 32'h0;
+        lop_push_data[`MNF_LOP_CW1] = s2_rcv_reg[`MNF_RCV_ADDR] + 14'd144;
+        lop_push_data[`MNF_LOP_CW2] = s2_rcv_reg[`MNF_RCV_ADDR] + 14'd288;
+        lop_push_data[`MNF_LOP_CW3] = s2_rcv_reg[`MNF_RCV_ADDR] + 14'd432;
+      end
     end
     if ((ev_disp && s2_mk_lop_reg) || staged_push || ev_ctl) lop_push = 1'b1;
 
@@ -1060,6 +1099,7 @@ module mnf_sched_pipe (
     s1_std_err_reg <= std_err;
     s1_std_slot_reg <= (ev0 == EV_FLUSH) ? flush_slot : std_slot;
     s1_std_more_reg <= std_more;
+    s1_drop_reg <= drop0;
     s1_held_reg <= held_any;
     s1_held_slot_reg <= held_slot;
     s1_std_cw_reg <= {
@@ -1077,6 +1117,7 @@ module mnf_sched_pipe (
     s2_std_err_reg <= s1_std_err_reg;
     s2_std_slot_reg <= s1_std_slot_reg;
     s2_std_more_reg <= s1_std_more_reg;
+    s2_drop_reg <= s1_drop_reg;
     s2_held_reg <= s1_held_reg;
     s2_held_slot_reg <= s1_held_slot_reg;
     s2_std_cw_reg <= s1_std_cw_reg;
@@ -1106,16 +1147,21 @@ module mnf_sched_pipe (
       claim_reg <= {NLUN{1'b0}};
       open_reg <= {NLUN{1'b0}};
       aged_reg <= {NLUN{1'b0}};
+      wmove_reg <= {NLUN{1'b0}};
       rcv_run_reg <= {NLUN{1'b0}};
+      move_run_reg <= {NLUN{1'b0}};
     end else begin
       if (ev_lev) rcv_run_reg[s2_lun_reg] <= 1'b0;
-      if (ev_rcv) rcv_run_reg[s2_lun_reg] <= 1'b1;
+      if (ev_rcv && !ev_move_read) rcv_run_reg[s2_lun_reg] <= 1'b1;
+      if (ev_lev) move_run_reg[s2_lun_reg] <= 1'b0;
+      if (ev_move_read) move_run_reg[s2_lun_reg] <= 1'b1;
       if (s2_valid_reg && (s2_ev_reg != EV_NONE)) begin
         rdy_reg[s2_lun_reg] <= {
           mid_ne_other, mid_ne_write && !mid[LS_WNOENT], mid_ne_read && !read_held
         };
         ne_reg[s2_lun_reg] <= {mid_ne_write, mid_ne_read};
         wprog_reg[s2_lun_reg] <= mid_ne_write && !mid[LS_WERASE];
+        wmove_reg[s2_lun_reg] <= mid_ne_write && mid[LS_WMOVE];
         bar_reg[s2_lun_reg] <= mid_ne_other && mid[LS_OBAR];
         barch_reg[s2_lun_reg] <= mid[LS_OBARCH];
         claim_reg[s2_lun_reg] <= mid_ne_write && mid[LS_WNOENT] && look_room;

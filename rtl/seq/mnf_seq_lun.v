@@ -166,6 +166,10 @@ module mnf_seq_lun #(
   // the read, and LUN Set Features again.
   wire [8:0] op_tag = op_data[`MNF_LOP_TAG];
   wire offset_op = (op_data[`MNF_LOP_OP] == `MNF_LOPC_READ) && (op_data[`MNF_LOP_LEVEL] != 4'd0);
+  // The source read of a move lands in its relocation slot and sends no part
+  wire move_op = (op_data[`MNF_LOP_OP] == `MNF_LOPC_READ) && (op_data[`MNF_LOP_LEVEL] == 4'd0) &&
+                 (op_data[`MNF_LOP_PURPOSE] == `MNF_PURP_MOVE);
+  wire no_part_op = offset_op || move_op;
   wire offset_feat = (offset_step_reg == OFFSET_SET) || (offset_step_reg == OFFSET_RESTORE);
   wire [3:0] op_code = internal_reg ? (to_sdr_reg ? `MNF_LOPC_MODE_SW : `MNF_LOPC_RESET) :
                        offset_feat ? `MNF_LOPC_LSET_FEAT : op_data[`MNF_LOP_OP];
@@ -413,7 +417,7 @@ module mnf_seq_lun #(
     start_report = 1'b0;
     start_event  = `MNF_EVT_FAIL;
     start_code   = `MNF_ST_OK;
-    start_part   = !offset_op;
+    start_part   = !no_part_op;
     start_count  = is_read ? mask_count : 3'd1;
     if (abort) begin
       start_report = 1'b1;
@@ -437,7 +441,7 @@ module mnf_seq_lun #(
       endcase
     end
     if ((op_code == `MNF_LOPC_SUSPEND) || (op_code == `MNF_LOPC_RESUME) ||
-        (op_code == `MNF_LOPC_CACHE_END) || offset_op)
+        (op_code == `MNF_LOPC_CACHE_END) || no_part_op)
       start_part = 1'b0;
   end
 
@@ -534,8 +538,13 @@ module mnf_seq_lun #(
           end else if (op_valid) begin
             left_reg       <= is_param ? 4'b0001 : op_mask;
             // an offset read lands in the buffer at CW0 and takes no unit
-            unit_valid_reg <= offset_op ? op_mask : 4'd0;
+            unit_valid_reg <= no_part_op ? op_mask : 4'd0;
             if (offset_op) unit_addr_reg <= {4{op_data[`MNF_LOP_CW0]}};
+            if (move_op) begin
+              unit_addr_reg <= {
+                op_data[`MNF_LOP_CW3], op_data[`MNF_LOP_CW2], op_data[`MNF_LOP_CW1], op_data[`MNF_LOP_CW0]
+              };
+            end
             if (start_ok && offset_op) offset_step_reg <= OFFSET_SET;
             first_out_reg    <= 1'b1;
             alloc_on_reg     <= 1'b0;
@@ -638,7 +647,7 @@ module mnf_seq_lun #(
                 susp_step_reg <= SUSP_NONE;
                 rep_event_reg <= `MNF_EVT_TIMEOUT;
                 rep_code_reg  <= `MNF_ST_TIMEOUT;
-                rep_part_reg  <= !offset_op;
+                rep_part_reg  <= !no_part_op;
                 rep_count_reg <= is_read ? left_count : 3'd1;
                 state_reg     <= L_REPORT;
               end else begin

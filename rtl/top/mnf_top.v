@@ -389,6 +389,10 @@ module mnf_top (
   );
 
   // Scheduler
+  wire mvd_valid;
+  wire mvd_slot;
+  wire mvd_fail;
+
   mnf_sched u_sched (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -413,6 +417,9 @@ module mnf_top (
       .rcv_end_valid(rcv_end_valid),
       .rcv_end_lun  (rcv_end_lun),
       .rcv_end_evt  (rcv_end_evt),
+      .mvd_valid    (mvd_valid),
+      .mvd_slot     (mvd_slot),
+      .mvd_fail     (mvd_fail),
       .cfg_ctrl     (cfg_ctrl),
       .cfg_sched    (cfg_sched),
       .ch_reset_req (ch_reset_req),
@@ -806,6 +813,9 @@ module mnf_top (
       .prt_valid      (prt_rr_valid),
       .prt_ready      (prt_rr_ready),
       .prt_data       (prt_rr_data),
+      .mvd_valid      (mvd_valid),
+      .mvd_slot       (mvd_slot),
+      .mvd_fail       (mvd_fail),
       .rr_req_valid   (rr_req_valid),
       .rr_req_ready   (rr_req_ready),
       .rr_req_we      (rr_req_we),

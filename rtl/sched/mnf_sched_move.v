@@ -1,0 +1,234 @@
+`include "mnf_defs.vh"
+
+// Relocation slots of the moves
+//
+// Moves wait in fetch order for one of the two relocation slots, so slots are
+// granted in fetch order and two crossed moves can never hold each other's
+// slot. A move with a slot sends its source read as a recovery-class read of
+// the source LUN, and its destination program, which sits in the destination
+// LUN's write list since fetch, may go only when the read has ended and rr has
+// decoded all four codewords. The slot is freed at the program's final event,
+// or at once when the program is dropped after an uncorrectable source.
+module mnf_sched_move #(
+    parameter DEPTH = 32,
+    parameter CNT_W = 6
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // moves in fetch order
+    input  wire                  push_valid,
+    output wire                  push_ready,
+    input  wire [`MNF_TAG_W-1:0] push_tag,
+    input  wire [`MNF_LUN_W-1:0] push_src_lun,
+    input  wire [`MNF_ROW_W-1:0] push_src_row,
+    input  wire [`MNF_LUN_W-1:0] push_dst_lun,
+
+    // source reads
+    output reg  [ `MNF_NLUN-1:0] lun_read,
+    input  wire [`MNF_LUN_W-1:0] read_lun,
+    output reg  [`MNF_RCV_W-1:0] read_word,
+    input  wire                  read_take,
+
+    // decode verdict of a slot from rr
+    input wire verdict_valid,
+    input wire verdict_slot,
+    input wire verdict_fail,
+
+    // final LUN events
+    input wire                  final_valid,
+    input wire [`MNF_TAG_W-1:0] final_tag,
+    input wire [`MNF_LUN_W-1:0] final_lun,
+    input wire [`MNF_EVT_W-1:0] final_evt,
+
+    // destination programs
+    output reg  [ `MNF_NLUN-1:0] lun_go,
+    output reg  [ `MNF_NLUN-1:0] lun_drop,
+    input  wire                  write_take,
+    input  wire [`MNF_LUN_W-1:0] write_lun,
+    input  wire [`MNF_TAG_W-1:0] stage_tag,
+    output wire                  stage_slot
+);
+
+  localparam TAG_W = `MNF_TAG_W;
+  localparam LUN_W = `MNF_LUN_W;
+  localparam ROW_W = `MNF_ROW_W;
+  localparam NLUN = `MNF_NLUN;
+  localparam WAIT_W = TAG_W + LUN_W + ROW_W + LUN_W;
+  localparam [`MNF_BADDR_W-1:0] SLOT_SIZE = 14'd576;
+
+  integer i;
+  integer e;
+
+  // Moves waiting for a slot
+  wire              wait_valid;
+  wire              wait_pop;
+  wire [WAIT_W-1:0] wait_head;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ CNT_W-1:0] wait_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mnf_fifo #(
+      .WIDTH(WAIT_W),
+      .DEPTH(DEPTH),
+      .CNT_W(CNT_W)
+  ) u_wait (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(push_valid),
+      .s_ready(push_ready),
+      .s_data ({push_tag, push_src_lun, push_src_row, push_dst_lun}),
+      .m_valid(wait_valid),
+      .m_ready(wait_pop),
+      .m_data (wait_head),
+      .count  (wait_count)
+  );
+
+  // One entry per slot
+  reg [      1:0] valid_reg;
+  reg [      1:0] read_wait_reg;
+  reg [      1:0] read_run_reg;
+  reg [      1:0] read_done_reg;
+  reg [      1:0] read_ok_reg;
+  reg [      1:0] verdict_reg;
+  reg [      1:0] verdict_ok_reg;
+  reg [      1:0] staged_reg;
+  // entry 1 was granted before entry 0
+  reg             second_first_reg;
+  reg [TAG_W-1:0] tag_reg           [0:1];
+  reg [LUN_W-1:0] src_reg           [0:1];
+  reg [ROW_W-1:0] row_reg           [0:1];
+  reg [LUN_W-1:0] dst_reg           [0:1];
+
+  wire grant_any = wait_valid && !(&valid_reg);
+  wire grant_slot = valid_reg[0];
+  assign wait_pop = grant_any;
+
+  // Entry 0 is older when both are valid unless entry 1 came first
+  wire [1:0] older = second_first_reg ? 2'b10 : 2'b01;
+
+  // Source reads
+  reg [1:0] read_hit;
+  reg [1:0] read_pick;
+
+  // Kept apart from the lookups by read_lun and write_lun, which depend on
+  // the pick that these per-LUN flags feed.
+  always @* begin
+    lun_read = {NLUN{1'b0}};
+    for (e = 0; e < 2; e = e + 1) begin
+      if (valid_reg[e] && read_wait_reg[e]) lun_read[src_reg[e]] = 1'b1;
+    end
+  end
+
+  always @* begin
+    for (e = 0; e < 2; e = e + 1) begin
+      read_hit[e] = valid_reg[e] && read_wait_reg[e] && (src_reg[e] == read_lun);
+    end
+    read_pick = (&read_hit) ? older : read_hit;
+    read_word = {`MNF_RCV_W{1'b0}};
+    for (e = 0; e < 2; e = e + 1) begin
+      if (read_pick[e]) begin
+        read_word[`MNF_RCV_TAG]  = tag_reg[e];
+        read_word[`MNF_RCV_LUN]  = src_reg[e];
+        read_word[`MNF_RCV_ROW]  = row_reg[e];
+        read_word[`MNF_RCV_ADDR] = `MNF_REG_RELOC_BASE + (e[0] ? SLOT_SIZE : {`MNF_BADDR_W{1'b0}});
+      end
+    end
+  end
+
+  // Destination programs. The oldest unstaged move of a LUN is the one at
+  // the head of its write list whenever the head is a move.
+  reg [1:0] pending;
+  reg [1:0] ready;
+  reg [1:0] good;
+  reg [1:0] write_hit;
+  reg [1:0] write_pick;
+
+  always @* begin
+    for (e = 0; e < 2; e = e + 1) begin
+      pending[e] = valid_reg[e] && !staged_reg[e];
+      ready[e]   = read_done_reg[e] && verdict_reg[e];
+      good[e]    = read_ok_reg[e] && verdict_ok_reg[e];
+    end
+    lun_go   = {NLUN{1'b0}};
+    lun_drop = {NLUN{1'b0}};
+    for (e = 0; e < 2; e = e + 1) begin
+      // an older pending move of the same LUN goes first
+      if (pending[e] && !(pending[1-e] && (dst_reg[1-e] == dst_reg[e]) && older[1-e])) begin
+        if (ready[e] && good[e]) lun_go[dst_reg[e]] = 1'b1;
+        if (ready[e] && !good[e]) lun_drop[dst_reg[e]] = 1'b1;
+      end
+    end
+  end
+
+  always @* begin
+    for (e = 0; e < 2; e = e + 1) begin
+      write_hit[e] = valid_reg[e] && !staged_reg[e] && (dst_reg[e] == write_lun);
+    end
+    write_pick = (&write_hit) ? older : write_hit;
+  end
+
+  assign stage_slot = valid_reg[1] && (tag_reg[1] == stage_tag);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_reg        <= 2'b00;
+      read_wait_reg    <= 2'b00;
+      read_run_reg     <= 2'b00;
+      read_done_reg    <= 2'b00;
+      read_ok_reg      <= 2'b00;
+      verdict_reg      <= 2'b00;
+      verdict_ok_reg   <= 2'b00;
+      staged_reg       <= 2'b00;
+      second_first_reg <= 1'b0;
+    end else begin
+      for (i = 0; i < 2; i = i + 1) begin
+        if (read_take && read_pick[i]) begin
+          read_wait_reg[i] <= 1'b0;
+          read_run_reg[i]  <= 1'b1;
+        end
+
+        if (final_valid && valid_reg[i] && (final_tag == tag_reg[i])) begin
+          if (read_run_reg[i] && (final_lun == src_reg[i])) begin
+            read_run_reg[i]  <= 1'b0;
+            read_done_reg[i] <= 1'b1;
+            read_ok_reg[i]   <= (final_evt == `MNF_EVT_DONE);
+            // a failed read may land nothing, so no verdict is awaited
+            if (final_evt != `MNF_EVT_DONE) verdict_reg[i] <= 1'b1;
+          end else if (staged_reg[i] && (final_lun == dst_reg[i])) begin
+            valid_reg[i] <= 1'b0;
+          end
+        end
+
+        if (verdict_valid && (verdict_slot == i[0])) begin
+          verdict_reg[i]    <= 1'b1;
+          verdict_ok_reg[i] <= !verdict_fail;
+        end
+
+        if (write_take && write_pick[i]) begin
+          if (good[i]) staged_reg[i] <= 1'b1;
+          else valid_reg[i] <= 1'b0;
+        end
+      end
+
+      if (grant_any) begin
+        valid_reg[grant_slot]      <= 1'b1;
+        read_wait_reg[grant_slot]  <= 1'b1;
+        read_run_reg[grant_slot]   <= 1'b0;
+        read_done_reg[grant_slot]  <= 1'b0;
+        read_ok_reg[grant_slot]    <= 1'b0;
+        verdict_reg[grant_slot]    <= 1'b0;
+        verdict_ok_reg[grant_slot] <= 1'b0;
+        staged_reg[grant_slot]     <= 1'b0;
+        second_first_reg           <= !grant_slot && valid_reg[1];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (grant_any) begin
+      {tag_reg[grant_slot], src_reg[grant_slot], row_reg[grant_slot], dst_reg[grant_slot]} <= wait_head;
+    end
+  end
+
+endmodule
