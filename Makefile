@@ -135,8 +135,11 @@ uc4: unit-build-tb_ms
 	grep -h "^UC4\|^NUMPY\|^FAIL" $(BUILD)/uc4/*.log; \
 	python3 scripts/uc4.py compare $(BUILD)/uc4/*.log
 
-uc5:
-	@echo "uc5: cannot run, the MOVE command is not built"; exit 1
+uc5: $(TB_BIN)
+	@log=$(TB_DIR)/uc5.log; \
+	$(TB_BIN) +test=uc5 +seed=501 +verilator+rand+reset+2 +verilator+seed+501 > $$log 2>&1; \
+	rc=$$?; grep -E "^(UC5|TEST uc5)" $$log; \
+	[ $$rc -eq 0 ] && grep -q "^TEST uc5 PASS" $$log && grep -Eq "^UC5 .*: PASS$$" $$log
 
 uc6:
 	@echo "uc6: cannot run, bring-up from random initial state is not written"; exit 1

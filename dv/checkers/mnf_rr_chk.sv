@@ -54,7 +54,8 @@ module mnf_rr_chk (
   default disable iff (!rst_n);
 
   // Jobs held: every codeword landed by a host read leaves as exactly one
-  // dmo from outside the recovery regions. Recovery landings are not counted.
+  // dmo from outside the recovery regions. Recovery and relocation landings
+  // are not counted.
   int jobs_open;
   int first_landed;
 
@@ -62,7 +63,7 @@ module mnf_rr_chk (
     first_landed = 0;
     for (int c = 0; c < `MNF_NCH; c++) begin
       if (cwl_valid[c] && cwl_ready[c] &&
-          cwl_data[c*CWL_W+52+:2] != `MNF_PURP_RCV)
+          cwl_data[c*CWL_W+52+:2] != `MNF_PURP_RCV && cwl_data[c*CWL_W+52+:2] != `MNF_PURP_MOVE)
         first_landed++;
     end
   end

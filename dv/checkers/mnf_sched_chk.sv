@@ -129,7 +129,7 @@ module mnf_sched_chk (
   a_std_known :
   assert property (pipe_std_take |-> pipe_std_hit);
 
-  // MOVE and REGEN_PARITY are not scheduled yet, and such a token would never
+  // REGEN_PARITY is not scheduled yet, and such a token would never
   // complete, so a test that sends one fails here.
   a_tok_opcode_built :
   assert property (pipe_tok_take |-> pipe_tok_known);
@@ -270,7 +270,7 @@ bind mnf_sched_pipe mnf_sched_pipe_chk u_mnf_sched_pipe_chk (
     .rst_n         (rst_n),
     .row_valid     (s2_valid_reg && (s2_ev_reg != EV_NONE)),
     .write_dispatch(ev_disp && (s2_cls_reg == CLS_WRITE)),
-    .write_leave   (write_leave),
+    .write_leave   (write_leave && !ev_drop),
     .write_flight  (cur_wflight),
     .claim         (claim_go && hz_ok),
     .overflow_in   (cur_ovf_in),

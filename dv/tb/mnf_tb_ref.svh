@@ -383,6 +383,41 @@
       return plan;
     endfunction
 
+    // Outcome of a move at its completion: every source codeword through the
+    // first decode and, where that fails, the recovery steps
+    function void settle_move(nfc_cmd cmd);
+      read_plan plan;
+      bit exact;
+      if (!plans.exists(cmd.cid)) return;
+      plan = plans[cmd.cid];
+      plans.delete(cmd.cid);
+      cmd.unc_must = 0;
+      cmd.unc_may = 0;
+      exact = plan.page != null && plan.page.kind == PAGE_DATA && die_matches(cmd, plan);
+      for (int k = 0; k < 4; k++) begin
+        cw_image decided;
+        int iter;
+        cmd.data_known[k] = 0;
+        if (!exact) begin
+          cmd.unc_may[k] = 1;
+        end else if (decode_from_die(cmd, plan, k, decided, iter)) begin
+          cmd.data_known[k] = 1;
+          cmd.expect_cw[k] = decided;
+        end else if (plan.recovery) begin
+          settle_recovery(cmd, plan, k);
+        end else begin
+          cmd.unc_must[k] = 1;
+        end
+      end
+      cmd.status_set = 0;
+      if (cmd.unc_must != 0) begin
+        cmd.status_set[ST_UNCORR] = 1;
+      end else begin
+        cmd.status_set[ST_OK] = 1;
+        if (cmd.unc_may != 0) cmd.status_set[ST_UNCORR] = 1;
+      end
+    endfunction
+
     // Random page contents put straight into the die
     function page_state preload(int ch, int tgt, int lunsel, int row);
       page_state page;
@@ -505,6 +540,22 @@
           end
           set_page(cmd.lun(), cmd.row, page);
           xor_closing[x] = 1;
+        end
+
+        // The destination takes the decoded source page, settled at completion
+        OP_MOVE: begin
+          int dest_lun;
+          dest_lun = cmd.dch * 16 + cmd.dtgt * 2 + cmd.dlunsel;
+          plans[cmd.cid] = new();
+          plans[cmd.cid].page = lookup(cmd.lun(), cmd.row);
+          plans[cmd.cid].scramble = scramble;
+          plans[cmd.cid].max_iter = bf_max_iter;
+          plans[cmd.cid].crc_en = !cmd.flags[FLAG_NO_CRC];
+          plans[cmd.cid].recovery = !cmd.flags[FLAG_NO_RCV] && rr_ctrl[2:0] != 0;
+          cmd.nand_expect_erased = (lookup(dest_lun, cmd.drow) == null);
+          forget_page(dest_lun, cmd.drow);
+          cmd.status_set[ST_OK] = 1;
+          cmd.status_set[ST_UNCORR] = 1;
         end
 
         OP_ERASE: begin
@@ -707,6 +758,7 @@
       check(int'(ring) == cmd.ring, $sformatf("%s: completion names ring %0d", cmd.describe(), ring));
       plan = null;
       if (cmd.opcode == OP_READ) plan = ref_model::current.settle_read(cmd);
+      if (cmd.opcode == OP_MOVE) ref_model::current.settle_move(cmd);
       check(status < 16 && cmd.status_set[status[3:0]],
             $sformatf("%s: status %02h, model allows %04h", cmd.describe(), status, cmd.status_set));
 
@@ -742,10 +794,58 @@
         OP_ERASE: begin
           if (status == ST_OK) check_nand_erase(cmd);
         end
+        OP_MOVE: check_move(cmd, status, unc);
         default: begin
           check(unc == 0, $sformatf("%s: uncorrectable mask %h", cmd.describe(), unc));
         end
       endcase
+    endfunction
+
+    // A move's destination on the die against the decoded source. The model
+    // learns the destination page only here, so reads of it are posted after
+    // the move completes.
+    function void check_move(nfc_cmd cmd, bit [7:0] status, bit [3:0] unc);
+      ref_model model;
+      nfc_cmd dest;
+      page_state page;
+      int dest_lun;
+      bit known;
+      model = ref_model::current;
+      dest_lun = cmd.dch * 16 + cmd.dtgt * 2 + cmd.dlunsel;
+      known = 1;
+      for (int k = 0; k < 4; k++) if (!cmd.data_known[k]) known = 0;
+      if (status == ST_OK) begin
+        check(unc == 0, $sformatf("%s: move OK with uncorrectable mask %h", cmd.describe(), unc));
+        if (!known) return;
+        dest = new();
+        dest.cid = cmd.cid;
+        dest.opcode = OP_PROGRAM;
+        dest.ch = cmd.dch;
+        dest.tgt = cmd.dtgt;
+        dest.lunsel = cmd.dlunsel;
+        dest.row = cmd.drow;
+        dest.mask = 4'hf;
+        dest.scramble = cmd.scramble;
+        dest.got_status = ST_OK;
+        dest.nand_expect_erased = 0;
+        for (int k = 0; k < 4; k++) dest.expect_cw[k] = cmd.expect_cw[k];
+        check_nand_program(dest);
+        page = new();
+        page.kind = PAGE_DATA;
+        page.scrambled = cmd.scramble;
+        for (int k = 0; k < 4; k++) page.cw[k] = cmd.expect_cw[k];
+        model.set_page(dest_lun, cmd.drow, page);
+      end else if (status == ST_UNCORR) begin
+        check_outcome((unc & cmd.unc_must) == cmd.unc_must && (unc & ~(cmd.unc_must | cmd.unc_may)) == 0,
+                      $sformatf("%s: move uncorrectable mask %h, model must %h may %h", cmd.describe(), unc,
+                                cmd.unc_must, cmd.unc_may));
+        if (cmd.nand_expect_erased) begin
+          check(!mnf_nand_pkg::page_programmed(cmd.dch, cmd.dtgt, cmd.dlunsel, 20'(cmd.drow)),
+                $sformatf("%s: destination row %05h programmed although the source is uncorrectable",
+                          cmd.describe(), cmd.drow));
+          model.pages.delete(ref_model::key(dest_lun, cmd.drow));
+        end
+      end
     endfunction
 
     // A programmed page as the die holds it, one codeword at a time
@@ -805,6 +905,10 @@
       int key;
       if ((cmd.opcode == OP_PROGRAM || cmd.opcode == OP_PROG_PARITY) && cmd.status_set[ST_OK]) begin
         key = mnf_nand_pkg::page_key(cmd.ch, cmd.tgt, cmd.lunsel, 20'(cmd.row));
+        allowed_program[key] = allowed_program.exists(key) ? allowed_program[key] + 1 : 1;
+      end
+      if (cmd.opcode == OP_MOVE) begin
+        key = mnf_nand_pkg::page_key(cmd.dch, cmd.dtgt, cmd.dlunsel, 20'(cmd.drow));
         allowed_program[key] = allowed_program.exists(key) ? allowed_program[key] + 1 : 1;
       end
       if (cmd.opcode == OP_ERASE && cmd.status_set[ST_OK]) begin

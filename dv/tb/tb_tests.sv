@@ -105,6 +105,7 @@
   `include "tests_rr.svh"
   `include "tests_mp.svh"
   `include "tests_chan.svh"
+  `include "tests_move.svh"
 
   // Cycle budget and bus mode of each test, overridden by +max_cycles, +ddr and +scale
   function automatic void test_defaults();
@@ -122,6 +123,7 @@
     if (rr_defaults(test_name)) return;
     if (mp_defaults(test_name)) return;
     if (chan_defaults(test_name)) return;
+    if (move_defaults(test_name)) return;
   endfunction
 
   task automatic run_test();
@@ -147,6 +149,8 @@
     mp_run(test_name, found);
     if (found) return;
     chan_run(test_name, found);
+    if (found) return;
+    move_run(test_name, found);
     if (found) return;
     $display("TEST %s FAIL: unknown test", test_name);
     $fatal(1, "unknown test %s", test_name);

@@ -263,6 +263,57 @@
     fw.wait_idle(2_000_000);
   endtask
 
+  // Use case 5: moves of pages on every LUN to a LUN of another channel, at
+  // RBER 1e-3, then every destination read back. The helpers are in
+  // tests_move.svh.
+  localparam int UC5_MOVES_PER_LUN = 2;
+
+  task automatic test_uc5();
+    nfc_cmd moves[$];
+    int errors_before;
+    int beats;
+    int unc;
+    longint unsigned start;
+    longint unsigned cycles;
+    real gbps;
+    mnf_nand_pkg::set_rber(1.0e-3);
+    fw.sq_log2[0] = 9;
+    fw.sq_log2[2] = 9;
+    fw.cq_log2 = 9;
+    bring_up();
+    for (int lun = 0; lun < 128; lun++) begin
+      for (int i = 0; i < UC5_MOVES_PER_LUN; i++) begin
+        int dest_lun;
+        int row;
+        dest_lun = (lun + 16 * (3 + i) + 1) % 128;
+        row = ((32 + i) << 8) | (lun % 256);
+        void'(model.preload(lun / 16, (lun / 2) % 8, lun % 2, row));
+        moves.push_back(make_move(move_lun(lun / 16, (lun / 2) % 8, lun % 2), row,
+                                  move_lun(dest_lun / 16, (dest_lun / 2) % 8, dest_lun % 2),
+                                  ((48 + i) << 8) | lun));
+      end
+    end
+    errors_before = sb.errors;
+    start = sb.cycle;
+    foreach (moves[i]) fw.post(moves[i]);
+    move_beats_start();
+    fw.doorbell(2);
+    fw.wait_idle(4_000_000);
+    cycles = sb.cycle - start;
+    beats = move_data_beats(moves.size());
+    unc = 0;
+    foreach (moves[i]) begin
+      if (moves[i].got_status != ST_OK) unc++;
+      fw.post(make_read(moves[i].dch, moves[i].dtgt, moves[i].dlunsel, moves[i].drow, 4'hf));
+    end
+    fw.doorbell(0);
+    fw.wait_idle(4_000_000);
+    gbps = real'(moves.size()) * 4.0 * real'(DATA_BYTES) / (real'(cycles) * 2.5);
+    $display("UC5 %0d moves in %0d cycles (%.2f GB/s of user data relocated), %0d not OK, %0d AXI data beats, %0d errors in the completion, die and read-back checks: %s",
+             moves.size(), cycles, gbps, unc, beats, sb.errors - errors_before,
+             (unc == 0 && beats == 0 && sb.errors == errors_before) ? "PASS" : "FAIL");
+  endtask
+
   function automatic bit uc_defaults(string name);
     case (name)
       "uc1": begin
@@ -285,6 +336,10 @@
         use_ddr = 1;
         max_cycles = 2_000_000;
       end
+      "uc5": begin
+        use_ddr = 1;
+        max_cycles = 6_000_000;
+      end
       default: return 1'b0;
     endcase
     return 1'b1;
@@ -300,6 +355,7 @@
       "uc3_512": test_uc3(512, UC3_RUN_CYCLES, UC3_WARM_CYCLES, 1'b1);
       "uc2": test_uc2(UC2_RUN_CYCLES, UC2_WINDOW_CYCLES, 1'b1);
       "uc2_short": test_uc2(UC2_RUN_CYCLES / 4, UC2_WINDOW_CYCLES / 4, 1'b0);
+      "uc5": test_uc5();
       default: found = 1'b0;
     endcase
   endtask

@@ -413,6 +413,8 @@ module mnf_sched (
   // Recovery reads, one entry per LUN. rr keeps at most four in flight, so
   // four entries never turn one away for long.
 
+  wire [NLUN-1:0] lun_move_read;
+  wire [`MNF_RCV_W-1:0] move_read_word;
   reg [RCV_ENTRIES-1:0] rcv_busy_reg;
   reg [`MNF_RCV_W-1:0] rcv_entry_reg[0:RCV_ENTRIES-1];
   wire [RCV_ENTRIES-1:0] rcv_free = ~rcv_busy_reg;
@@ -467,8 +469,6 @@ module mnf_sched (
 
   wire tok_move = (tok_s_data[`MNF_TOK_OPCODE] == `MNF_OP_MOVE);
   wire move_push_ready;
-  wire [NLUN-1:0] lun_move_read;
-  wire [`MNF_RCV_W-1:0] move_read_word;
   wire [NLUN-1:0] move_go;
   wire [NLUN-1:0] move_drop;
   wire move_write_take = disp_take && !disp_ctl && (disp_cls == CLS_WRITE) && lun_wmove[disp_lun];
