@@ -659,6 +659,7 @@ Stream           From          To             Payload (``mnf_defs.vh`` prefix)
 ``rcv_end``      sched         rr             end of a recovery read, no ready
 ``msj``          rr            ms             decode job (``MNF_DJ_``)
 ``msr``          ms            rr             decode result (``MNF_DR_``)
+``mvd``          rr            sched          relocation slot decoded, no ready
 ================ ============= ============== =================================
 
 Command token
@@ -696,6 +697,13 @@ The final event goes out after step 3, so no other operation reaches the LUN
 while its offset differs from the default. ``FDEF`` shares bits with ``CW1``
 to ``CW3``, which only programs use. seq sends no completion part for an
 offset read, also when it ends with ``TIMEOUT`` or ``ABORTED``.
+
+A READ with ``LEVEL`` 0 and ``PURPOSE`` MOVE is the source read of a move.
+It has ``CWMASK`` 0xF and ``CW0`` to ``CW3`` set to the four codeword
+addresses of its relocation slot (``9216 + 576 * slot + 144 * k``). seq lands
+the codewords there, takes no channel unit and sends no completion part.
+``cwl`` carries ``PURPOSE`` MOVE, and rr answers the last of the four with
+``mvd`` (``mvd_valid``, ``mvd_slot``, ``mvd_fail``) instead of ``dmo`` jobs.
 
 A LUN has at most one operation in seq, except that the next cache read or
 cache program may follow it, and SUSPEND and RESUME overlay a running program

@@ -31,6 +31,8 @@ File                            Content
 ``dv/tb/tests_uc.svh``          use-case runs
 ``dv/tb/tests_xor.svh``         stripe parity tests
 ``dv/tb/tests_rr.svh``          read recovery tests
+``dv/tb/tests_move.svh``        relocation tests, described in the Relocation
+                                section of the units
 ``dv/tb/mnf_tb_pkg.sv``         constants, DPI imports, host memory, AXI model
                                 settings, the codeword, page and command classes
 ``dv/tb/mnf_tb_ref.svh``        reference model and scoreboard, included into the

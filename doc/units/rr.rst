@@ -220,6 +220,6 @@ Open interface points
 
 * The raw length in ``cwl`` bits 63 to 56 is used by seq and by this unit but
   is not named in ``mnf_defs.vh``.
-* Codewords landed for a move (purpose ``MOVE``) are treated like host reads
-  for now. The interface names no stream that tells buf or sched that a
-  relocation codeword has been decoded.
+* Codewords landed for a move (purpose ``MOVE``) are decoded in place and
+  counted per relocation slot, and ``mvd`` tells sched when all four are
+  decoded (see the Relocation section). They do not enter recovery yet.

@@ -65,7 +65,10 @@ PARAM_PAGE         other    ``PARAM``
 READ_ID            other    ``READ_ID``
 MODE_SWITCH        other    ``MODE_SW``      channel barrier
 TRAIN              other    ``TRAIN``
-MOVE, REGEN_PARITY none     none             not built yet, the token is
+MOVE               write    ``PROGRAM``      in the destination LUN's lists,
+                                             staged from its relocation slot
+                                             (see the Relocation section)
+REGEN_PARITY       none     none             not built yet, the token is
                                              dropped
 ================== ======== ================ ==================================
 

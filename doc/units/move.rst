@@ -1,0 +1,133 @@
+==========
+Relocation
+==========
+
+A MOVE reads a page into one of the two relocation slots of the buffer,
+decodes its four codewords in place, re-encodes the slot and programs it to
+the destination page. The data never leaves the buffer, so a move issues no
+AXI data beat. The path runs through sched, seq, rr and buf, and this section
+follows one move through them.
+
+Normal operation
+================
+
+When the token arrives, sched puts the move into two places. Its
+destination program joins the write list and the hazard row of the
+destination LUN, exactly as a PROGRAM fetched at that moment would. The move
+itself joins a queue of moves waiting for a relocation slot
+(``mnf_sched_move``). The queue is in fetch order and the slots are granted
+from its head, so slots are reserved in fetch order before any source read is
+sent.
+
+A move with a slot asks for its source read. The read goes out like a
+recovery read, as the highest class of the source LUN, once that LUN has no
+operation in seq, no staging job and no open group. It is a READ LUN
+operation with ``PURPOSE`` MOVE, ``LEVEL`` 0, ``CWMASK`` 0xF, and ``CW0`` to
+``CW3`` set to the four codeword addresses of the slot. seq lands the
+codewords there without taking channel units and sends no completion part
+for it.
+
+rr decodes each landed codeword like a host codeword, but sends no ``dmo``.
+It counts the four results of each slot, and when the last one is in it
+pulses ``mvd`` to sched with the slot and a fail bit. A move with an
+uncorrectable codeword completes from rr with status UNCORR, ``COUNT`` 1 and
+the failed codewords in ``UNC``.
+
+The destination program waits at the head of its write list until both the
+source read has ended and the verdict is in. A good move is then sent to buf
+as a staging job with source ``SRC_RELOC`` and ``RSLOT``, buf encodes the
+slot in place, and the program reaches seq with the slot addresses like any
+staged program. Its completion part is the ordinary program part from seq.
+The slot is freed at the program's final event. A failed move is dropped
+from the list and the hazard row instead, and its slot is freed at once.
+
+For example, take moves A (LUN 4 to LUN 13), B (LUN 13 to LUN 4) and C
+(LUN 20 to LUN 4), fetched in that order. A and B take the two slots, C
+waits. Both source reads go at once, because the move programs at the heads
+of LUN 4 and LUN 13 do not occupy those LUNs. When A's program finishes,
+slot 0 goes to C, whose program already sits behind B's in the write list
+of LUN 4.
+
+Ordering
+========
+
+A move's program holds its place in the destination write list from fetch,
+so programs and moves to one block reach the die in fetch order, and reads
+of the destination page wait for the move through the hazard row like reads
+behind any program. Move programs never join a multi-plane group, neither as
+the first member nor as a later one, because a group member is sent without
+the check for a decoded slot.
+
+Crossed moves cannot deadlock. A slot is held only by a move whose source
+read can always go (its LUN is held only by operations in seq, which
+finish), and a waiting destination program does not reserve its LUN. Moves
+that wait for a slot are younger than every move holding one.
+
+Interfaces
+==========
+
+============================ ====== ===========================================
+Signal                       From   Meaning
+============================ ====== ===========================================
+``mvd_valid``                rr     the four codewords of a slot are decoded,
+                                    one cycle, always taken
+``mvd_slot``                 rr     relocation slot 0 or 1
+``mvd_fail``                 rr     at least one codeword is uncorrectable
+============================ ====== ===========================================
+
+Inside sched, ``mnf_sched_move`` holds one entry per slot with the tag,
+source LUN and row, destination LUN and the progress flags, and a 32-entry
+queue of moves waiting for a slot. A MOVE token waits in front of the event
+pipeline while that queue is full. The pipeline keeps one more bit in the
+LUN row and in the link word, which marks a write list head (or next
+command) that is a move.
+
+Not built yet
+=============
+
+========================================= =====================================
+Item                                      State
+========================================= =====================================
+recovery of a source codeword             a codeword that fails its first
+                                          decode ends the move with UNCORR,
+                                          without the retry ladder or soft read
+source read that ends with TIMEOUT or     the destination program is dropped,
+ABORTED                                   but no part is sent, so the move
+                                          never completes
+read-after-program hold of the source     the source read does not wait for
+                                          earlier programs of the source page
+copy-back (00h-35h, 85h-10h)              not built, a move within one LUN and
+                                          plane uses the ordinary read and
+                                          program
+channel reset during a move               not tested
+========================================= =====================================
+
+Tests
+=====
+
+The top-level tests are in ``dv/tb/tests_move.svh`` and run in NV-DDR3. The
+reference model predicts the destination page from what the source decodes
+to, checks the programmed page on the die (information bytes, CRCs and the C
+encoder's parity), and each test reads every destination back. Every test
+also counts the AXI beats of its move window, which must be two read beats
+per descriptor and one write beat per completion entry and nothing more.
+
+========================== =====================================================
+Test                       Case
+========================== =====================================================
+``move_channels``          moves to a LUN of another channel
+``move_within_channel``    moves within one channel, one to the other LUN of
+                           the target
+``move_crossed_luns``      three moves each way between two LUNs of a channel
+``move_crossed_channels``  three moves each way between two channels
+``move_host_writes``       moves and host programs into one block, fetched
+                           alternately, order checked on the die trace
+``move_uncorrectable``     a source beyond recovery completes UNCORR and
+                           programs nothing, then a good move to the same page
+========================== =====================================================
+
+``make uc5`` moves two pages of every LUN to LUNs of other channels at RBER
+1e-3 (256 moves), reads every destination back, and prints the relocated
+throughput, the number of moves that did not complete OK and the AXI data
+beats of the move window. It passes when all moves complete OK, no data beat
+was seen and no check failed.

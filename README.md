@@ -84,7 +84,8 @@ make lint test elab formal mutants
 | `make uc1` | use case 1, a 2 ms run of random reads over all 128 LUNs (outside CI) |
 | `make uc2`, `make uc3` | use case 2 and the three mixes of use case 3 (outside CI) |
 | `make uc4` | use case 4, the soft decoder's frame error rate against NumPy min-sum (outside CI) |
-| `make uc5`, `make uc6` | exit non-zero with the feature each one still lacks |
+| `make uc5` | use case 5, 256 moves over all LUNs at RBER 1e-3 with every destination read back (outside CI) |
+| `make uc6` | exits non-zero with the feature it still lacks |
 | `make random-long` | a longer run of the random mixed test (outside CI) |
 | `make synth` | ORFS synthesis and slow-corner timing before placement, of the top or of one block with `SYN_TOP` and `SYN_F` (outside CI) |
 
@@ -139,7 +140,8 @@ has no figure either.
 | Top-level test channel_reset | the Reset (FFh) now goes out in the channel's mode and the channel returns to SDR, but at the end of the reset a read of the reset channel (seed 221, cid 42) completes ABORTED with two codewords written wrong, though the test had not marked it as one that may abort; not yet explained |
 | Top-level test chan_feat_reselect | a read of LUN 1 beside a LUN Get Features of LUN 0 on the same target returns codeword 0 uncorrectable where the model predicts a pass (seed 232, first round); not yet explained |
 | Channel reset during MODE_SWITCH | a channel reset that aborts a mode switch between its first and last Set Features leaves the targets in mixed modes, and the FFh then goes out in the wrong mode to some of them |
-| MOVE, REGEN_PARITY | not built; sched drops MOVE and REGEN_PARITY tokens, so such a command never completes |
+| REGEN_PARITY | not built; sched drops REGEN_PARITY tokens, so such a command never completes |
+| MOVE gaps | a source codeword that fails its first decode ends the move UNCORR without recovery; a source read that ends TIMEOUT or ABORTED leaves the move without a completion; the source read does not wait for earlier programs of its page; copy-back is not built |
 | Cache read and cache program | not built; a cache read runs as a plain read |
 | PROG_PARITY wait | a parity page that waits for members holds its LUN and a stager slot until they are accumulated, so reads of that LUN wait with it |
 | Member count | a member that completes without staging (LUN_FAILED, or a channel reset that aborts it before sched stages it) is never cancelled, so its context's PROG_PARITY would wait forever |
