@@ -7,6 +7,7 @@ module mnf_sched_hz_prop_chk #(
     parameter ROW_W   = 20
 ) (
     input logic                       clk,
+    input logic                       rst_n,
     input logic [ENTRIES*ENTRY_W-1:0] hz_in,
     input logic [                1:0] op,
     input logic                       erase,
@@ -87,22 +88,22 @@ module mnf_sched_hz_prop_chk #(
 
   // Rows stay well formed
   a_unique :
-  assert property (@(posedge clk) op != 2'd0 && unique_blocks(hz_in) |-> unique_blocks(hz_out));
+  assert property (@(posedge clk) disable iff (!rst_n) op != 2'd0 && unique_blocks(hz_in) |-> unique_blocks(hz_out));
   a_sane :
-  assert property (@(posedge clk) op != 2'd0 && entries_sane(hz_in) |-> entries_sane(hz_out));
+  assert property (@(posedge clk) disable iff (!rst_n) op != 2'd0 && entries_sane(hz_in) |-> entries_sane(hz_out));
 
   // A write enters exactly when its block has an entry or one is free, and
   // the entry then holds reads of its page, or of its block for an erase
   a_room :
-  assert property (@(posedge clk) op == OP_ENTER |-> ok == (matched || has_room));
+  assert property (@(posedge clk) disable iff (!rst_n) op == OP_ENTER |-> ok == (matched || has_room));
   a_enter_held :
-  assert property (@(posedge clk)
+  assert property (@(posedge clk) disable iff (!rst_n)
       op == OP_ENTER && ok |-> after_found &&
       (erase ? entry_after[HZ_ECNT_LO+:9] != '0 : (entry_after[HZ_PCNT_LO+:9] != '0 && page_covered)));
 
   // A completion finds its entry with a count to take
   a_leave :
-  assert property (@(posedge clk)
+  assert property (@(posedge clk) disable iff (!rst_n)
       op == OP_LEAVE |-> ok && (erase ? entry_before[HZ_ECNT_LO+:9] != '0 : entry_before[HZ_PCNT_LO+:9] != '0));
 
 endmodule
@@ -113,5 +114,7 @@ bind mnf_sched_hz mnf_sched_hz_prop_chk #(
     .ROW_W  (ROW_W)
 ) u_prop_chk (
     .clk(mnf_sched_pipe.clk),
+    // the pipeline's stage registers hold random values until the first reset edge
+    .rst_n(mnf_sched_pipe.rst_n),
     .*
 );

@@ -65,10 +65,15 @@ module mnf_rr (
     input  wire                  prt_ready,
     output wire [`MNF_PRT_W-1:0] prt_data,
 
-    // Decode verdict of a relocation slot, always taken
-    output wire mvd_valid,
-    output wire mvd_slot,
-    output wire mvd_fail,
+    // Decode verdict of a relocation slot, always taken, and the drop of a
+    // move that failed, which completes it
+    output wire                  mvd_valid,
+    output wire                  mvd_slot,
+    output wire                  mvd_fail,
+    input  wire                  mvx_valid,
+    input  wire                  mvx_slot,
+    input  wire [`MNF_TAG_W-1:0] mvx_tag,
+    input  wire [           7:0] mvx_status,
 
     // Buffer port, reserved for the rebuild
     output wire                    rr_req_valid,
@@ -327,8 +332,9 @@ module mnf_rr (
                                         cfg_rr[`MNF_RRCFG_SOFT];
 
   // Relocation codewords stay in their slot and are only counted. Once all
-  // four of a slot are decoded, sched hears the verdict, and a move with an
-  // uncorrectable codeword completes here with UNCORR.
+  // four of a slot are decoded, sched hears the verdict. A failed move is
+  // completed here, but only after sched has dropped its program, so that q
+  // cannot hand its tag out again while sched still lists it.
   localparam [`MNF_BADDR_W-1:0] RELOC_SLOT1 = `MNF_REG_RELOC_BASE + 14'd576;
   reg  [IDS-1:0] ctx_move_reg;
   wire           result_move = result_decoded && ctx_move_reg[result_id];
@@ -342,6 +348,12 @@ module mnf_rr (
   wire [    6:0] move_iter = (result_iter7 > move_iter_reg[move_slot]) ? result_iter7 : move_iter_reg[move_slot];
   wire           move_end = result_move && (move_done == 4'hf);
   wire           move_unc_end = move_end && (move_unc != 4'd0);
+  reg  [    1:0] held_reg;
+  reg  [`MNF_TAG_W-1:0] held_tag_reg [0:1];
+  reg  [    3:0] held_unc_reg    [0:1];
+  reg  [    6:0] held_iter_reg   [0:1];
+  wire [    1:0] held_hit = held_reg & {held_tag_reg[1] == mvx_tag, held_tag_reg[0] == mvx_tag};
+  wire           held_slot = held_hit[1];
   reg            mvd_valid_reg;
   reg            mvd_slot_reg;
   reg            mvd_fail_reg;
@@ -357,6 +369,7 @@ module mnf_rr (
       mvd_valid_reg    <= 1'b0;
       mvd_slot_reg     <= 1'b0;
       mvd_fail_reg     <= 1'b0;
+      held_reg         <= 2'b00;
     end else begin
       mvd_valid_reg <= move_end;
       mvd_slot_reg  <= move_slot;
@@ -366,8 +379,62 @@ module mnf_rr (
         move_unc_reg[move_slot]  <= move_end ? 4'd0 : move_unc;
         move_iter_reg[move_slot] <= move_end ? 7'd0 : move_iter;
       end
+      // a failed source read may have landed part of the page
+      if (mvx_valid && (mvx_status != `MNF_ST_UNCORR)) begin
+        move_done_reg[mvx_slot] <= 4'd0;
+        move_unc_reg[mvx_slot]  <= 4'd0;
+        move_iter_reg[mvx_slot] <= 7'd0;
+      end
+      held_reg <= (held_reg & ~(mvx_valid ? held_hit : 2'b00)) |
+                  (move_unc_end ? (2'b01 << move_slot) : 2'b00);
     end
   end
+
+  always @(posedge clk) begin
+    if (move_unc_end) begin
+      held_tag_reg[move_slot]  <= result_tag;
+      held_unc_reg[move_slot]  <= move_unc;
+      held_iter_reg[move_slot] <= move_iter;
+    end
+  end
+
+  // Parts of dropped moves, at most one per slot
+  reg  [`MNF_PRT_W-1:0] mvx_entry;
+  wire                  mvx_fifo_valid;
+  wire                  mvx_take;
+  wire [`MNF_PRT_W-1:0] mvx_head;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [           1:0] mvx_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(*) begin
+    mvx_entry = {`MNF_PRT_W{1'b0}};
+    mvx_entry[`MNF_PRT_TAG]    = mvx_tag;
+    mvx_entry[`MNF_PRT_STATUS] = mvx_status;
+    mvx_entry[`MNF_PRT_COUNT]  = 3'd1;
+    if (|held_hit) begin
+      mvx_entry[`MNF_PRT_UNC]  = held_unc_reg[held_slot];
+      mvx_entry[`MNF_PRT_ITER] = held_iter_reg[held_slot];
+    end
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  mnf_fifo #(
+      .WIDTH(`MNF_PRT_W),
+      .DEPTH(2),
+      .CNT_W(2)
+  ) u_mvx_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(mvx_valid),
+      .s_ready(),
+      .s_data (mvx_entry),
+      .m_valid(mvx_fifo_valid),
+      .m_ready(mvx_take),
+      .m_data (mvx_head),
+      .count  (mvx_count)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   assign mvd_valid = mvd_valid_reg;
   assign mvd_slot  = mvd_slot_reg;
@@ -426,10 +493,6 @@ module mnf_rr (
       prt_entry[`MNF_PRT_TAG]  = step_tag;
       prt_entry[`MNF_PRT_UNC]  = 4'd1 << step_cwidx;
       prt_entry[`MNF_PRT_ITER] = step_iter_max;
-    end else if (result_move) begin
-      prt_entry[`MNF_PRT_TAG]  = result_tag;
-      prt_entry[`MNF_PRT_UNC]  = move_unc;
-      prt_entry[`MNF_PRT_ITER] = move_iter;
     end else begin
       prt_entry[`MNF_PRT_TAG]  = result_tag;
       prt_entry[`MNF_PRT_UNC]  = 4'd1 << result_cwidx;
@@ -490,6 +553,7 @@ module mnf_rr (
   wire prt_fifo_valid;
 
   assign out_space = dmo_in_ready && prt_in_ready;
+  assign mvx_take = mvx_fifo_valid && prt_in_ready && !(result_fire && unc_now);
   assign dmo_valid = rst_n && dmo_fifo_valid;
   assign prt_valid = rst_n && prt_fifo_valid;
 
@@ -516,9 +580,9 @@ module mnf_rr (
   ) u_prt_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(result_fire && (unc_now || move_unc_end)),
+      .s_valid((result_fire && unc_now) || mvx_take),
       .s_ready(prt_in_ready),
-      .s_data (prt_entry),
+      .s_data (mvx_take ? mvx_head : prt_entry),
       .m_valid(prt_fifo_valid),
       .m_ready(prt_ready),
       .m_data (prt_data),

@@ -43,6 +43,12 @@ module mnf_sched (
     input wire mvd_slot,
     input wire mvd_fail,
 
+    // a dropped move, for its completion
+    output wire                  mvx_valid,
+    output wire                  mvx_slot,
+    output wire [`MNF_TAG_W-1:0] mvx_tag,
+    output wire [           7:0] mvx_status,
+
     /* verilator lint_off UNUSEDSIGNAL */
     // cache fields belong to rules not built yet
     input wire [           31:0] cfg_ctrl,
@@ -473,6 +479,10 @@ module mnf_sched (
   wire [NLUN-1:0] move_drop;
   wire move_write_take = disp_take && !disp_ctl && (disp_cls == CLS_WRITE) && lun_wmove[disp_lun];
   wire stage_slot;
+  wire move_drop_valid;
+  wire move_drop_slot;
+  wire [`MNF_TAG_W-1:0] move_drop_tag;
+  wire [7:0] move_drop_status;
 
   assign pipe_tok_valid = tok_s_valid && (!tok_move || move_push_ready);
   assign tok_s_ready = pipe_tok_ready;
@@ -502,8 +512,34 @@ module mnf_sched (
       .write_take   (move_write_take),
       .write_lun    (disp_lun),
       .stage_tag    (stg_pipe_data[`MNF_STG_TAG]),
-      .stage_slot   (stage_slot)
+      .stage_slot   (stage_slot),
+      .drop_valid   (move_drop_valid),
+      .drop_slot    (move_drop_slot),
+      .drop_tag     (move_drop_tag),
+      .drop_status  (move_drop_status)
   );
+
+  // The drop reaches rr two cycles on, when stage 2 takes the program out of
+  // its list
+  reg [1:0] mvx_valid_reg;
+  reg [1:0] mvx_slot_reg;
+  reg [`MNF_TAG_W-1:0] mvx_tag_reg[0:1];
+  reg [7:0] mvx_status_reg[0:1];
+
+  always @(posedge clk) begin
+    if (!rst_n) mvx_valid_reg <= 2'b00;
+    else mvx_valid_reg <= {mvx_valid_reg[0], move_drop_valid};
+    mvx_slot_reg <= {mvx_slot_reg[0], move_drop_slot};
+    mvx_tag_reg[0] <= move_drop_tag;
+    mvx_tag_reg[1] <= mvx_tag_reg[0];
+    mvx_status_reg[0] <= move_drop_status;
+    mvx_status_reg[1] <= mvx_status_reg[0];
+  end
+
+  assign mvx_valid = mvx_valid_reg[1];
+  assign mvx_slot = mvx_slot_reg[1];
+  assign mvx_tag = mvx_tag_reg[1];
+  assign mvx_status = mvx_status_reg[1];
 
   assign disp_drop = lun_wmove[disp_lun] && move_drop[disp_lun];
 

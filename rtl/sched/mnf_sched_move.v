@@ -8,7 +8,9 @@
 // the source LUN, and its destination program, which sits in the destination
 // LUN's write list since fetch, may go only when the read has ended and rr has
 // decoded all four codewords. The slot is freed at the program's final event,
-// or at once when the program is dropped after an uncorrectable source.
+// or at once when the program is dropped after an uncorrectable source or a
+// failed source read. A dropped move is completed by rr, which hears of the
+// drop here, because the tag must not be reused while it is still listed.
 module mnf_sched_move #(
     parameter DEPTH = 32,
     parameter CNT_W = 6
@@ -47,7 +49,13 @@ module mnf_sched_move #(
     input  wire                  write_take,
     input  wire [`MNF_LUN_W-1:0] write_lun,
     input  wire [`MNF_TAG_W-1:0] stage_tag,
-    output wire                  stage_slot
+    output wire                  stage_slot,
+
+    // a dropped move's tag and status, in the cycle of its write_take
+    output wire                  drop_valid,
+    output wire                  drop_slot,
+    output wire [`MNF_TAG_W-1:0] drop_tag,
+    output wire [           7:0] drop_status
 );
 
   localparam TAG_W = `MNF_TAG_W;
@@ -98,6 +106,7 @@ module mnf_sched_move #(
   reg [TAG_W-1:0] tag_reg           [0:1];
   reg [LUN_W-1:0] src_reg           [0:1];
   reg [ROW_W-1:0] row_reg           [0:1];
+  reg [      7:0] status_reg        [0:1];
   reg [LUN_W-1:0] dst_reg           [0:1];
 
   wire grant_any = wait_valid && !(&valid_reg);
@@ -170,6 +179,13 @@ module mnf_sched_move #(
 
   assign stage_slot = valid_reg[1] && (tag_reg[1] == stage_tag);
 
+  // A failed read is reported with its own status, a bad decode as UNCORR
+  wire drop_entry = write_pick[1];
+  assign drop_valid = write_take && |(write_pick & ~good);
+  assign drop_slot = drop_entry;
+  assign drop_tag = tag_reg[drop_entry];
+  assign drop_status = read_ok_reg[drop_entry] ? `MNF_ST_UNCORR : status_reg[drop_entry];
+
   always @(posedge clk) begin
     if (!rst_n) begin
       valid_reg        <= 2'b00;
@@ -195,6 +211,11 @@ module mnf_sched_move #(
             read_ok_reg[i]   <= (final_evt == `MNF_EVT_DONE);
             // a failed read may land nothing, so no verdict is awaited
             if (final_evt != `MNF_EVT_DONE) verdict_reg[i] <= 1'b1;
+            case (final_evt)
+              `MNF_EVT_TIMEOUT: status_reg[i] <= `MNF_ST_TIMEOUT;
+              `MNF_EVT_ABORTED: status_reg[i] <= `MNF_ST_ABORTED;
+              default: status_reg[i] <= `MNF_ST_LUN_FAILED;
+            endcase
           end else if (staged_reg[i] && (final_lun == dst_reg[i])) begin
             valid_reg[i] <= 1'b0;
           end

@@ -392,6 +392,10 @@ module mnf_top (
   wire mvd_valid;
   wire mvd_slot;
   wire mvd_fail;
+  wire mvx_valid;
+  wire mvx_slot;
+  wire [`MNF_TAG_W-1:0] mvx_tag;
+  wire [7:0] mvx_status;
 
   mnf_sched u_sched (
       .clk          (clk),
@@ -420,6 +424,10 @@ module mnf_top (
       .mvd_valid    (mvd_valid),
       .mvd_slot     (mvd_slot),
       .mvd_fail     (mvd_fail),
+      .mvx_valid    (mvx_valid),
+      .mvx_slot     (mvx_slot),
+      .mvx_tag      (mvx_tag),
+      .mvx_status   (mvx_status),
       .cfg_ctrl     (cfg_ctrl),
       .cfg_sched    (cfg_sched),
       .ch_reset_req (ch_reset_req),
@@ -816,6 +824,10 @@ module mnf_top (
       .mvd_valid      (mvd_valid),
       .mvd_slot       (mvd_slot),
       .mvd_fail       (mvd_fail),
+      .mvx_valid      (mvx_valid),
+      .mvx_slot       (mvx_slot),
+      .mvx_tag        (mvx_tag),
+      .mvx_status     (mvx_status),
       .rr_req_valid   (rr_req_valid),
       .rr_req_ready   (rr_req_ready),
       .rr_req_we      (rr_req_we),
