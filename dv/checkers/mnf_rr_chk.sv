@@ -143,9 +143,10 @@ module mnf_rr_chk (
   assert property (disable iff (1'b0) !rst_n |-> !rcv_valid && !msj_valid && !msr_ready);
   a_raw_not_dropped :
   assert property (dmo_valid && dmo_data[`MNF_DMO_RAW] |-> !dmo_data[`MNF_DMO_DROP]);
+  // A read's part names its one codeword, a move's part every failed one
   a_part_fields :
   assert property (prt_valid |-> prt_data[`MNF_PRT_COUNT] == 3'd1 &&
-                   (prt_data[`MNF_PRT_STATUS] == `MNF_ST_UNCORR ? $onehot(prt_data[`MNF_PRT_UNC]) :
+                   (prt_data[`MNF_PRT_STATUS] == `MNF_ST_UNCORR ? prt_data[`MNF_PRT_UNC] != 4'd0 :
                     prt_data[`MNF_PRT_UNC] == 4'd0 &&
                     (prt_data[`MNF_PRT_STATUS] == `MNF_ST_ABORTED ||
                      prt_data[`MNF_PRT_STATUS] == `MNF_ST_TIMEOUT ||
