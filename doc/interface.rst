@@ -660,6 +660,7 @@ Stream           From          To             Payload (``mnf_defs.vh`` prefix)
 ``msj``          rr            ms             decode job (``MNF_DJ_``)
 ``msr``          ms            rr             decode result (``MNF_DR_``)
 ``mvd``          rr            sched          relocation slot decoded, no ready
+``mvx``          sched         rr             failed move dropped, no ready
 ================ ============= ============== =================================
 
 Command token
@@ -704,6 +705,8 @@ addresses of its relocation slot (``9216 + 576 * slot + 144 * k``). seq lands
 the codewords there, takes no channel unit and sends no completion part.
 ``cwl`` carries ``PURPOSE`` MOVE, and rr answers the last of the four with
 ``mvd`` (``mvd_valid``, ``mvd_slot``, ``mvd_fail``) instead of ``dmo`` jobs.
+A move that fails is completed by rr with one part after sched reports its
+drop on ``mvx``, as the Relocation section of the units describes.
 
 A LUN has at most one operation in seq, except that the next cache read or
 cache program may follow it, and SUSPEND and RESUME overlay a running program

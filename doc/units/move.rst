@@ -29,17 +29,23 @@ for it.
 
 rr decodes each landed codeword like a host codeword, but sends no ``dmo``.
 It counts the four results of each slot, and when the last one is in it
-pulses ``mvd`` to sched with the slot and a fail bit. A move with an
-uncorrectable codeword completes from rr with status UNCORR, ``COUNT`` 1 and
-the failed codewords in ``UNC``.
+pulses ``mvd`` to sched with the slot and a fail bit.
 
 The destination program waits at the head of its write list until both the
 source read has ended and the verdict is in. A good move is then sent to buf
 as a staging job with source ``SRC_RELOC`` and ``RSLOT``, buf encodes the
 slot in place, and the program reaches seq with the slot addresses like any
 staged program. Its completion part is the ordinary program part from seq.
-The slot is freed at the program's final event. A failed move is dropped
-from the list and the hazard row instead, and its slot is freed at once.
+The slot is freed at the program's final event.
+
+A move whose source has an uncorrectable codeword, or whose source read ends
+with TIMEOUT, ABORTED or FAIL, is dropped from the write list and the hazard
+row when it reaches the head, and its slot is freed at once. Two cycles
+later, when the program is out of the list, sched pulses ``mvx`` to rr with
+the tag and the status (UNCORR, TIMEOUT, ABORTED or LUN_FAILED), and rr sends
+the move's only part (``COUNT`` 1, with every failed codeword in ``UNC`` for
+UNCORR). The part must wait for the drop, because q frees the tag at the
+completion and could hand it to a new command while sched still listed it.
 
 For example, take moves A (LUN 4 to LUN 13), B (LUN 13 to LUN 4) and C
 (LUN 20 to LUN 4), fetched in that order. A and B take the two slots, C
@@ -73,6 +79,11 @@ Signal                       From   Meaning
                                     one cycle, always taken
 ``mvd_slot``                 rr     relocation slot 0 or 1
 ``mvd_fail``                 rr     at least one codeword is uncorrectable
+``mvx_valid``                sched  a failed move left its write list, one
+                                    cycle, always taken
+``mvx_slot``                 sched  its relocation slot
+``mvx_tag``                  sched  its tag
+``mvx_status``               sched  UNCORR, TIMEOUT, ABORTED or LUN_FAILED
 ============================ ====== ===========================================
 
 Inside sched, ``mnf_sched_move`` holds one entry per slot with the tag,
@@ -91,9 +102,10 @@ Item                                      State
 recovery of a source codeword             a codeword that fails its first
                                           decode ends the move with UNCORR,
                                           without the retry ladder or soft read
-source read that ends with TIMEOUT or     the destination program is dropped,
-ABORTED                                   but no part is sent, so the move
-                                          never completes
+source read aborted during its data      codewords that land after the drop
+output                                    can leave a wrong count in rr for the
+                                          slot's next move; no test covers a
+                                          failed source read
 read-after-program hold of the source     the source read does not wait for
                                           earlier programs of the source page
 copy-back (00h-35h, 85h-10h)              not built, a move within one LUN and

@@ -141,7 +141,7 @@ has no figure either.
 | Top-level test chan_feat_reselect | a read of LUN 1 beside a LUN Get Features of LUN 0 on the same target returns codeword 0 uncorrectable where the model predicts a pass (seed 232, first round); not yet explained |
 | Channel reset during MODE_SWITCH | a channel reset that aborts a mode switch between its first and last Set Features leaves the targets in mixed modes, and the FFh then goes out in the wrong mode to some of them |
 | REGEN_PARITY | not built; sched drops REGEN_PARITY tokens, so such a command never completes |
-| MOVE gaps | a source codeword that fails its first decode ends the move UNCORR without recovery; a source read that ends TIMEOUT or ABORTED leaves the move without a completion; the source read does not wait for earlier programs of its page; copy-back is not built |
+| MOVE gaps | a source codeword that fails its first decode ends the move UNCORR without recovery; the source read does not wait for earlier programs of its page; a failed source read is not tested; copy-back is not built |
 | Cache read and cache program | not built; a cache read runs as a plain read |
 | PROG_PARITY wait | a parity page that waits for members holds its LUN and a stager slot until they are accumulated, so reads of that LUN wait with it |
 | Member count | a member that completes without staging (LUN_FAILED, or a channel reset that aborts it before sched stages it) is never cancelled, so its context's PROG_PARITY would wait forever |
