@@ -30,6 +30,8 @@ Port                         Width Direction Meaning
 ``msj_*``                    24    out       decode job to mnf_ms
 ``msr_*``                    48    in        decode result from mnf_ms
 ``slot_free_*``              14    in        recovery codeword sent, from buf
+``mvd_*``                    2     out       relocation slot decoded, to sched
+``mvx_*``                    19    in        failed move dropped, from sched
 ``cfg_ctrl``                 32    in        unused for now
 ``cfg_rr``                   672   in        ``RR_*`` registers
 ``ch_reset_req``             8     in        channel soft reset request
