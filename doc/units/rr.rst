@@ -30,6 +30,8 @@ Port                         Width Direction Meaning
 ``msj_*``                    24    out       decode job to mnf_ms
 ``msr_*``                    48    in        decode result from mnf_ms
 ``slot_free_*``              14    in        recovery codeword sent, from buf
+``mvd_*``                    2     out       relocation slot decoded, to sched
+``mvx_*``                    19    in        failed move dropped, from sched
 ``cfg_ctrl``                 32    in        unused for now
 ``cfg_rr``                   672   in        ``RR_*`` registers
 ``ch_reset_req``             8     in        channel soft reset request
@@ -220,6 +222,6 @@ Open interface points
 
 * The raw length in ``cwl`` bits 63 to 56 is used by seq and by this unit but
   is not named in ``mnf_defs.vh``.
-* Codewords landed for a move (purpose ``MOVE``) are treated like host reads
-  for now. The interface names no stream that tells buf or sched that a
-  relocation codeword has been decoded.
+* Codewords landed for a move (purpose ``MOVE``) are decoded in place and
+  counted per relocation slot, and ``mvd`` tells sched when all four are
+  decoded (see the Relocation section). They do not enter recovery yet.

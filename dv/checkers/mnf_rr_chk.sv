@@ -54,7 +54,8 @@ module mnf_rr_chk (
   default disable iff (!rst_n);
 
   // Jobs held: every codeword landed by a host read leaves as exactly one
-  // dmo from outside the recovery regions. Recovery landings are not counted.
+  // dmo from outside the recovery regions. Recovery and relocation landings
+  // are not counted.
   int jobs_open;
   int first_landed;
 
@@ -62,7 +63,7 @@ module mnf_rr_chk (
     first_landed = 0;
     for (int c = 0; c < `MNF_NCH; c++) begin
       if (cwl_valid[c] && cwl_ready[c] &&
-          cwl_data[c*CWL_W+52+:2] != `MNF_PURP_RCV)
+          cwl_data[c*CWL_W+52+:2] != `MNF_PURP_RCV && cwl_data[c*CWL_W+52+:2] != `MNF_PURP_MOVE)
         first_landed++;
     end
   end
@@ -142,9 +143,10 @@ module mnf_rr_chk (
   assert property (disable iff (1'b0) !rst_n |-> !rcv_valid && !msj_valid && !msr_ready);
   a_raw_not_dropped :
   assert property (dmo_valid && dmo_data[`MNF_DMO_RAW] |-> !dmo_data[`MNF_DMO_DROP]);
+  // A read's part names its one codeword, a move's part every failed one
   a_part_fields :
   assert property (prt_valid |-> prt_data[`MNF_PRT_COUNT] == 3'd1 &&
-                   (prt_data[`MNF_PRT_STATUS] == `MNF_ST_UNCORR ? $onehot(prt_data[`MNF_PRT_UNC]) :
+                   (prt_data[`MNF_PRT_STATUS] == `MNF_ST_UNCORR ? prt_data[`MNF_PRT_UNC] != 4'd0 :
                     prt_data[`MNF_PRT_UNC] == 4'd0 &&
                     (prt_data[`MNF_PRT_STATUS] == `MNF_ST_ABORTED ||
                      prt_data[`MNF_PRT_STATUS] == `MNF_ST_TIMEOUT ||

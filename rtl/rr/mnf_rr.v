@@ -65,6 +65,16 @@ module mnf_rr (
     input  wire                  prt_ready,
     output wire [`MNF_PRT_W-1:0] prt_data,
 
+    // Decode verdict of a relocation slot, always taken, and the drop of a
+    // move that failed, which completes it
+    output wire                  mvd_valid,
+    output wire                  mvd_slot,
+    output wire                  mvd_fail,
+    input  wire                  mvx_valid,
+    input  wire                  mvx_slot,
+    input  wire [`MNF_TAG_W-1:0] mvx_tag,
+    input  wire [           7:0] mvx_status,
+
     // Buffer port, reserved for the rebuild
     output wire                    rr_req_valid,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -321,6 +331,115 @@ module mnf_rr (
   wire                    recovery_on = (cfg_rr[`MNF_RRCFG_RETRY] && (cfg_rr[`MNF_RRCFG_LEVELS] != 4'd0)) ||
                                         cfg_rr[`MNF_RRCFG_SOFT];
 
+  // Relocation codewords stay in their slot and are only counted. Once all
+  // four of a slot are decoded, sched hears the verdict. A failed move is
+  // completed here, but only after sched has dropped its program, so that q
+  // cannot hand its tag out again while sched still lists it.
+  localparam [`MNF_BADDR_W-1:0] RELOC_SLOT1 = `MNF_REG_RELOC_BASE + 14'd576;
+  reg  [IDS-1:0] ctx_move_reg;
+  wire           result_move = result_decoded && ctx_move_reg[result_id];
+  wire           move_slot = (result_addr >= RELOC_SLOT1);
+  reg  [    3:0] move_done_reg   [0:1];
+  reg  [    3:0] move_unc_reg    [0:1];
+  reg  [    6:0] move_iter_reg   [0:1];
+  wire [    3:0] move_bit = 4'd1 << result_cwidx;
+  wire [    3:0] move_done = move_done_reg[move_slot] | move_bit;
+  wire [    3:0] move_unc = move_unc_reg[move_slot] | (result_pass ? 4'd0 : move_bit);
+  wire [    6:0] move_iter = (result_iter7 > move_iter_reg[move_slot]) ? result_iter7 : move_iter_reg[move_slot];
+  wire           move_end = result_move && (move_done == 4'hf);
+  wire           move_unc_end = move_end && (move_unc != 4'd0);
+  reg  [    1:0] held_reg;
+  reg  [`MNF_TAG_W-1:0] held_tag_reg [0:1];
+  reg  [    3:0] held_unc_reg    [0:1];
+  reg  [    6:0] held_iter_reg   [0:1];
+  wire [    1:0] held_hit = held_reg & {held_tag_reg[1] == mvx_tag, held_tag_reg[0] == mvx_tag};
+  wire           held_slot = held_hit[1];
+  reg            mvd_valid_reg;
+  reg            mvd_slot_reg;
+  reg            mvd_fail_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      move_done_reg[0] <= 4'd0;
+      move_done_reg[1] <= 4'd0;
+      move_unc_reg[0]  <= 4'd0;
+      move_unc_reg[1]  <= 4'd0;
+      move_iter_reg[0] <= 7'd0;
+      move_iter_reg[1] <= 7'd0;
+      mvd_valid_reg    <= 1'b0;
+      mvd_slot_reg     <= 1'b0;
+      mvd_fail_reg     <= 1'b0;
+      held_reg         <= 2'b00;
+    end else begin
+      mvd_valid_reg <= move_end;
+      mvd_slot_reg  <= move_slot;
+      mvd_fail_reg  <= move_unc_end;
+      if (result_move) begin
+        move_done_reg[move_slot] <= move_end ? 4'd0 : move_done;
+        move_unc_reg[move_slot]  <= move_end ? 4'd0 : move_unc;
+        move_iter_reg[move_slot] <= move_end ? 7'd0 : move_iter;
+      end
+      // a failed source read may have landed part of the page
+      if (mvx_valid && (mvx_status != `MNF_ST_UNCORR)) begin
+        move_done_reg[mvx_slot] <= 4'd0;
+        move_unc_reg[mvx_slot]  <= 4'd0;
+        move_iter_reg[mvx_slot] <= 7'd0;
+      end
+      held_reg <= (held_reg & ~(mvx_valid ? held_hit : 2'b00)) |
+                  (move_unc_end ? (2'b01 << move_slot) : 2'b00);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (move_unc_end) begin
+      held_tag_reg[move_slot]  <= result_tag;
+      held_unc_reg[move_slot]  <= move_unc;
+      held_iter_reg[move_slot] <= move_iter;
+    end
+  end
+
+  // Parts of dropped moves, at most one per slot
+  reg  [`MNF_PRT_W-1:0] mvx_entry;
+  wire                  mvx_fifo_valid;
+  wire                  mvx_take;
+  wire [`MNF_PRT_W-1:0] mvx_head;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [           1:0] mvx_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(*) begin
+    mvx_entry = {`MNF_PRT_W{1'b0}};
+    mvx_entry[`MNF_PRT_TAG]    = mvx_tag;
+    mvx_entry[`MNF_PRT_STATUS] = mvx_status;
+    mvx_entry[`MNF_PRT_COUNT]  = 3'd1;
+    if (|held_hit) begin
+      mvx_entry[`MNF_PRT_UNC]  = held_unc_reg[held_slot];
+      mvx_entry[`MNF_PRT_ITER] = held_iter_reg[held_slot];
+    end
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  mnf_fifo #(
+      .WIDTH(`MNF_PRT_W),
+      .DEPTH(2),
+      .CNT_W(2)
+  ) u_mvx_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(mvx_valid),
+      .s_ready(),
+      .s_data (mvx_entry),
+      .m_valid(mvx_fifo_valid),
+      .m_ready(mvx_take),
+      .m_data (mvx_head),
+      .count  (mvx_count)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign mvd_valid = mvd_valid_reg;
+  assign mvd_slot  = mvd_slot_reg;
+  assign mvd_fail  = mvd_fail_reg;
+
   // Outcome of this result
   wire step_valid = (result_decoded && result_rcv) || msr_take;
   wire step_final;
@@ -331,10 +450,10 @@ module mnf_rr (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [1:0] soft_context;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire first_fail = result_decoded && !result_rcv && !result_pass;
+  wire first_fail = result_decoded && !result_rcv && !result_pass && !result_move;
   wire fail_enter = first_fail && recovery_on;
   wire unc_now = (first_fail && !recovery_on) || (step_valid && step_final) || drop_take;
-  wire dmo_push = result_fire && !(step_valid && !result_pass) && !drop_take;
+  wire dmo_push = result_fire && !(step_valid && !result_pass) && !drop_take && !result_move;
   // 128 words wrap to 0, which the DMA reads as 4,096 bytes
   wire [6:0] raw_words = head_cwl[CWL_LEN_HI-1:CWL_LEN_LO];
   wire [11:0] raw_bytes = {raw_words, 5'd0};
@@ -434,6 +553,7 @@ module mnf_rr (
   wire prt_fifo_valid;
 
   assign out_space = dmo_in_ready && prt_in_ready;
+  assign mvx_take = mvx_fifo_valid && prt_in_ready && !(result_fire && unc_now);
   assign dmo_valid = rst_n && dmo_fifo_valid;
   assign prt_valid = rst_n && prt_fifo_valid;
 
@@ -460,9 +580,9 @@ module mnf_rr (
   ) u_prt_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(result_fire && unc_now),
+      .s_valid((result_fire && unc_now) || mvx_take),
       .s_ready(prt_in_ready),
-      .s_data (prt_entry),
+      .s_data (mvx_take ? mvx_head : prt_entry),
       .m_valid(prt_fifo_valid),
       .m_ready(prt_ready),
       .m_data (prt_data),
@@ -473,6 +593,7 @@ module mnf_rr (
   // take it should it fail, so decode results never wait for room.
   reg  [4:0] host_flight_reg;
   wire       host_dispatch = dispatch && !pick_rcv;
+  wire       job_move = (job_cwl[`MNF_CWL_PURPOSE] == `MNF_PURP_MOVE) && !pick_rcv;
   wire       host_result = result_decoded && !result_rcv;
   wire [5:0] host_claim = {1'b0, host_flight_reg} + {1'b0, pend_count};
 
@@ -497,6 +618,7 @@ module mnf_rr (
       assigned1_reg   <= 3'd0;
       tie_reg         <= 1'b0;
       ctx_busy_reg    <= {IDS{1'b0}};
+      ctx_move_reg    <= {IDS{1'b0}};
     end else begin
       if (dispatch && to_slot0) slot0_valid_reg <= 1'b1;
       else if (dj0_fire) slot0_valid_reg <= 1'b0;
@@ -511,6 +633,7 @@ module mnf_rr (
       if (dispatch && (assigned0_reg == assigned1_reg) && slot0_open && slot1_open)
         tie_reg <= !tie_reg;
 
+      if (dispatch) ctx_move_reg[ctx_pick_id] <= job_move;
       ctx_busy_reg <= (ctx_busy_reg | (dispatch ? ctx_pick : {IDS{1'b0}}))
                     & ~(result_decoded ? ({{(IDS - 1) {1'b0}}, 1'b1} << result_id) : {IDS{1'b0}});
     end
