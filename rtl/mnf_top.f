@@ -45,6 +45,7 @@ rtl/q/mnf_q_regs.v
 rtl/q/mnf_q_rfifo.v
 rtl/q/mnf_q_tags.v
 rtl/rr/mnf_rr.v
+rtl/rr/mnf_rr_rbld.v
 rtl/rr/mnf_rr_rcv.v
 rtl/ms/mnf_ms_table.v
 rtl/ms/mnf_ms_rot.v

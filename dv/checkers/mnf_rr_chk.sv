@@ -26,6 +26,14 @@ module mnf_rr_chk (
     input logic                           prt_ready,
     input logic [         `MNF_PRT_W-1:0] prt_data,
     input logic                           rr_req_valid,
+    input logic                           rr_req_ready,
+    input logic                           rr_req_we,
+    input logic [       `MNF_BADDR_W-1:0] rr_req_addr,
+    input logic                           rr_rsp_valid,
+    input logic                           rlk_valid,
+    input logic                           rlk_ready,
+    input logic [         `MNF_TAG_W-1:0] rlk_tag,
+    input logic                           rlr_valid,
     input logic                           rcv_valid,
     input logic                           rcv_ready,
     input logic [         `MNF_RCV_W-1:0] rcv_data,
@@ -147,12 +155,30 @@ module mnf_rr_chk (
                    (prt_data[`MNF_PRT_STATUS] == `MNF_ST_UNCORR ? $onehot(prt_data[`MNF_PRT_UNC]) :
                     prt_data[`MNF_PRT_UNC] == 4'd0 &&
                     (prt_data[`MNF_PRT_STATUS] == `MNF_ST_ABORTED ||
+                     prt_data[`MNF_PRT_STATUS] == `MNF_ST_RBLD_ABORT ||
                      prt_data[`MNF_PRT_STATUS] == `MNF_ST_TIMEOUT ||
                      prt_data[`MNF_PRT_STATUS] == `MNF_ST_LUN_FAILED)));
   a_reset_done_needs_request :
   assert property ((ch_reset_done & ~$past(ch_reset_req)) == '0);
-  a_port_idle :
-  assert property (!rr_req_valid);
+  // Rebuild accumulator and stripe lookup
+  a_rr_req_hold :
+  assert property (rr_req_valid && !rr_req_ready |=> rr_req_valid && $stable(rr_req_we) &&
+                   $stable(rr_req_addr));
+  a_rr_req_region :
+  assert property (rr_req_valid |-> (rr_req_addr >= `MNF_REG_RCV_BASE &&
+                                     rr_req_addr < `MNF_REG_SOFT_BASE) ||
+                   (rr_req_addr >= `MNF_REG_RBLD_BASE &&
+                    rr_req_addr < `MNF_REG_RBLD_BASE + `MNF_INFO_COLS));
+  a_rr_write_accumulator :
+  assert property (rr_req_valid && rr_req_we |-> rr_req_addr >= `MNF_REG_RBLD_BASE);
+  a_rr_rsp_latency :
+  assert property (rr_rsp_valid == $past(
+      rr_req_valid && rr_req_ready && !rr_req_we, `MNF_BUF_RD_LAT
+  ));
+  a_rlk_hold :
+  assert property (rlk_valid && !rlk_ready |=> rlk_valid && $stable(rlk_tag));
+  a_rlr_answers :
+  assert property (rlr_valid == $past(rlk_valid && rlk_ready));
   a_no_orphan_recovery_read :
   assert property (!orphan_take);
 
@@ -172,6 +198,8 @@ module mnf_rr_chk (
   cover property (dmo_valid && dmo_ready && dmo_data[`MNF_DMO_ADDR] == `MNF_REG_SOFT_BASE);
   c_recovery_read :
   cover property (rcv_valid && rcv_ready);
+  c_rebuild_pass :
+  cover property (dmo_valid && dmo_ready && dmo_data[`MNF_DMO_ADDR] == `MNF_REG_RBLD_BASE);
 
 endmodule
 
@@ -200,6 +228,14 @@ bind mnf_rr mnf_rr_chk u_mnf_rr_chk (
     .prt_ready    (prt_ready),
     .prt_data     (prt_data),
     .rr_req_valid (rr_req_valid),
+    .rr_req_ready (rr_req_ready),
+    .rr_req_we    (rr_req_we),
+    .rr_req_addr  (rr_req_addr),
+    .rr_rsp_valid (rr_rsp_valid),
+    .rlk_valid    (rlk_valid),
+    .rlk_ready    (rlk_ready),
+    .rlk_tag      (rlk_tag),
+    .rlr_valid    (rlr_valid),
     .rcv_valid    (rcv_valid),
     .rcv_ready    (rcv_ready),
     .rcv_data     (rcv_data),
@@ -221,8 +257,13 @@ bind mnf_rr mnf_rr_chk u_mnf_rr_chk (
 module mnf_rr_rcv_chk (
     input logic       clk,
     input logic       rst_n,
-    input logic [2:0] state        [4],
+    input logic [3:0] state        [4],
     input logic [6:0] lun          [4],
+    input logic [6:0] read_lun     [4],
+    input logic [1:0] flight       [4],
+    input logic       rb_valid,
+    input logic [1:0] rb_owner,
+    input logic [3:0] rbld_mode,
     input logic       owner_valid,
     input logic [1:0] owner,
     input logic [3:0] soft_mode,
@@ -232,9 +273,12 @@ module mnf_rr_rcv_chk (
     input logic [4:0] pend_count
 );
 
-  localparam logic [2:0] C_IDLE = 3'd0;
-  localparam logic [2:0] C_MS_JOB = 3'd4;
-  localparam logic [2:0] C_MS_RUN = 3'd5;
+  localparam logic [3:0] C_IDLE = 4'd0;
+  localparam logic [3:0] C_MS_JOB = 4'd4;
+  localparam logic [3:0] C_MS_RUN = 4'd5;
+  localparam logic [3:0] C_RB_WAIT = 4'd8;
+  localparam logic [3:0] C_RB_LOOK = 4'd9;
+  localparam logic [3:0] C_RB_RESULT = 4'd13;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -247,6 +291,19 @@ module mnf_rr_rcv_chk (
       a_distinct_luns :
       assert property (state[a] != C_IDLE && state[b] != C_IDLE |-> lun[a] != lun[b]);
     end
+    // sched takes one recovery read per LUN
+    for (genvar b = 0; b < 4; b++) begin : g_read
+      if (b != a) begin : g_other
+        a_distinct_read_luns :
+        assert property (flight[a] != 2'd0 && flight[b] != 2'd0 |-> read_lun[a] != read_lun[b]);
+      end
+    end
+    // Only the owner of the rebuild region reads stripe members
+    a_rebuild_owner :
+    assert property (rbld_mode[a] && state[a] != C_IDLE && state[a] != C_RB_WAIT |->
+                     rb_valid && rb_owner == a);
+    a_rebuild_states_owned :
+    assert property (state[a] >= C_RB_LOOK && state[a] <= C_RB_RESULT |-> rb_valid && rb_owner == a);
     // Only the owner of the soft staging region runs the min-sum steps
     a_ms_owner :
     assert property (state[a] == C_MS_JOB || state[a] == C_MS_RUN |->
@@ -267,6 +324,11 @@ bind mnf_rr_rcv mnf_rr_rcv_chk u_mnf_rr_rcv_chk (
     .rst_n      (rst_n),
     .state      (state_reg),
     .lun        (lun_reg),
+    .read_lun   (read_lun_reg),
+    .flight     (flight_reg),
+    .rb_valid   (rb_valid_reg),
+    .rb_owner   (rb_owner_reg),
+    .rbld_mode  (rbld_reg),
     .owner_valid(owner_valid_reg),
     .owner      (owner_reg),
     .soft_mode  (soft_reg),

@@ -783,9 +783,9 @@ module mnf_buf (
     wfree_addr_reg  <= wbeat_free_addr;
   end
 
-  // Recovery regions sit above the XOR contexts and below the rebuild slots
+  // Recovery slots, soft read 0 and the rebuild accumulator
   assign slot_free_valid = wfree_valid_reg && (wfree_addr_reg >= `MNF_REG_RCV_BASE) &&
-                           (wfree_addr_reg < `MNF_REG_RBLD_BASE);
+                           (wfree_addr_reg <= `MNF_REG_RBLD_BASE);
   assign slot_free_addr = wfree_addr_reg;
 
   genvar c;

@@ -65,6 +65,11 @@ module mnf_q (
     output wire                           lkr_valid,
     output wire [         `MNF_TAG_W-1:0] lkr_tag,
     output wire [         `MNF_DSC_W-1:0] lkr_data,
+    input  wire                           rlk_valid,
+    output wire                           rlk_ready,
+    input  wire [         `MNF_TAG_W-1:0] rlk_tag,
+    output wire                           rlr_valid,
+    output wire [         `MNF_DSC_W-1:0] rlr_data,
     output wire [                   31:0] cfg_ctrl,
     output wire [         `MNF_TIM_W-1:0] cfg_tim_sdr,
     output wire [         `MNF_TIM_W-1:0] cfg_tim_ddr,
@@ -303,7 +308,12 @@ module mnf_q (
       .lkp_tag  (lkp_tag),
       .lkr_valid(lkr_valid),
       .lkr_tag  (lkr_tag),
-      .lkr_data (lkr_data)
+      .lkr_data (lkr_data),
+      .rlk_valid(rlk_valid),
+      .rlk_ready(rlk_ready),
+      .rlk_tag  (rlk_tag),
+      .rlr_valid(rlr_valid),
+      .rlr_data (rlr_data)
   );
 
   mnf_q_parts u_parts (

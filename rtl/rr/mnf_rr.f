@@ -1,5 +1,7 @@
 +incdir+rtl/include
 rtl/common/mnf_fifo.v
 rtl/common/mnf_rr_arb.v
+rtl/common/mnf_crc32.v
+rtl/rr/mnf_rr_rbld.v
 rtl/rr/mnf_rr_rcv.v
 rtl/rr/mnf_rr.v

@@ -7,8 +7,8 @@
 // decoder having its own one-job slot in front of it, so both stay busy. A
 // decode result turns into a DMA-out job. A failed codeword gives its unit
 // back at once and, with recovery on, goes to mnf_rr_rcv, whose offset reads
-// land here again and are decoded the same way. Raw transfers skip the
-// decoders.
+// and stripe member reads land here again and are decoded the same way. Raw
+// transfers skip the decoders.
 module mnf_rr (
     input wire clk,
     input wire rst_n,
@@ -65,17 +65,20 @@ module mnf_rr (
     input  wire                  prt_ready,
     output wire [`MNF_PRT_W-1:0] prt_data,
 
-    // Buffer port, reserved for the rebuild
+    // Rebuild accumulator and stripe lookup
     output wire                    rr_req_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire                    rr_req_ready,
-    /* verilator lint_on UNUSEDSIGNAL */
     output wire                    rr_req_we,
     output wire [`MNF_BADDR_W-1:0] rr_req_addr,
     output wire [ `MNF_WORD_W-1:0] rr_req_wdata,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire                    rr_rsp_valid,
     input  wire [ `MNF_WORD_W-1:0] rr_rsp_data,
+    output wire                    rlk_valid,
+    input  wire                    rlk_ready,
+    output wire [  `MNF_TAG_W-1:0] rlk_tag,
+    input  wire                    rlr_valid,
+    input  wire [  `MNF_DSC_W-1:0] rlr_data,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [            31:0] cfg_ctrl,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [`MNF_RRCFG_W-1:0] cfg_rr,
@@ -206,6 +209,7 @@ module mnf_rr (
   wire                 head_raw = head_cwl[`MNF_CWL_RAW];
   wire                 find_hit;
   wire    [       1:0] find_context;
+  wire                 find_nocrc;
   wire                 host_room;
   // Soft reads are only counted here, mnf_ms loads them itself. A recovery
   // read that no context waits for is dropped.
@@ -257,7 +261,10 @@ module mnf_rr (
 
   wire [`MNF_DJ_W-1:0] job_data;
   assign job_data = {
-    {(`MNF_DJ_W - 19) {1'b0}}, ctx_pick_id, !job_cwl[`MNF_CWL_NOCRC], job_cwl[`MNF_CWL_ADDR]
+    {(`MNF_DJ_W - 19) {1'b0}},
+    ctx_pick_id,
+    !job_cwl[`MNF_CWL_NOCRC] && !(pick_rcv && find_nocrc),
+    job_cwl[`MNF_CWL_ADDR]
   };
 
   assign dj0_valid = rst_n && slot0_valid_reg;
@@ -268,24 +275,30 @@ module mnf_rr (
   // Results
   wire                  out_space;
   wire [           4:0] pend_count;
-  wire [           4:0] result_req;
-  wire [           4:0] result_grant;
+  wire [           5:0] result_req;
+  wire [           5:0] result_grant;
   wire                  raw_take = result_grant[0];
   wire                  dr0_take = result_grant[1];
   wire                  dr1_take = result_grant[2];
   wire                  msr_take = result_grant[3];
   wire                  drop_take = result_grant[4];
+  wire                  rbld_take = result_grant[5];
+  wire                  rbld_valid;
+  wire                  rbld_pass;
+  wire [`MNF_TAG_W-1:0] rbld_tag;
+  wire [           1:0] rbld_cwidx;
+  wire [           6:0] rbld_iter;
   wire                  drop_valid;
   wire [`MNF_TAG_W-1:0] drop_tag;
   wire [           7:0] drop_status;
   wire [           6:0] drop_iter;
   wire                  result_fire = |result_grant;
 
-  assign result_req = {drop_valid, msr_valid, dr1_valid, dr0_valid, queue_valid && head_raw} &
-                      {5{out_space && rst_n}};
+  assign result_req = {rbld_valid, drop_valid, msr_valid, dr1_valid, dr0_valid, queue_valid && head_raw} &
+                      {6{out_space && rst_n}};
 
   mnf_rr_arb #(
-      .N(5)
+      .N(6)
   ) u_result_arb (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -319,11 +332,12 @@ module mnf_rr (
   wire [`MNF_LUN_W-1:0] result_lun = result_info[`MNF_LUN_W-1:0];
   wire [6:0] result_iter7 = (result_iter > {1'b0, ITER_MAX}) ? ITER_MAX : result_iter[6:0];
   wire                    recovery_on = (cfg_rr[`MNF_RRCFG_RETRY] && (cfg_rr[`MNF_RRCFG_LEVELS] != 4'd0)) ||
-                                        cfg_rr[`MNF_RRCFG_SOFT];
+                                        cfg_rr[`MNF_RRCFG_SOFT] || cfg_rr[`MNF_RRCFG_REBUILD];
 
   // Outcome of this result
   wire step_valid = (result_decoded && result_rcv) || msr_take;
   wire step_final;
+  wire step_hold;
   wire [`MNF_TAG_W-1:0] step_tag;
   wire [1:0] step_cwidx;
   wire [6:0] step_iter_max;
@@ -333,8 +347,10 @@ module mnf_rr (
   /* verilator lint_on UNUSEDSIGNAL */
   wire first_fail = result_decoded && !result_rcv && !result_pass;
   wire fail_enter = first_fail && recovery_on;
-  wire unc_now = (first_fail && !recovery_on) || (step_valid && step_final) || drop_take;
-  wire dmo_push = result_fire && !(step_valid && !result_pass) && !drop_take;
+  wire unc_now = (first_fail && !recovery_on) || (step_valid && step_final) || drop_take ||
+                 (rbld_take && !rbld_pass);
+  wire dmo_push = result_fire && !(step_valid && (!result_pass || step_hold)) && !drop_take &&
+                  !(rbld_take && !rbld_pass);
   // 128 words wrap to 0, which the DMA reads as 4,096 bytes
   wire [6:0] raw_words = head_cwl[CWL_LEN_HI-1:CWL_LEN_LO];
   wire [11:0] raw_bytes = {raw_words, 5'd0};
@@ -351,6 +367,11 @@ module mnf_rr (
       dmo_entry[`MNF_DMO_CWIDX] = head_cwl[`MNF_CWL_CWIDX];
       dmo_entry[`MNF_DMO_RAW]   = 1'b1;
       dmo_entry[`MNF_DMO_LEN]   = raw_bytes;
+    end else if (rbld_take) begin
+      dmo_entry[`MNF_DMO_TAG]   = rbld_tag;
+      dmo_entry[`MNF_DMO_ADDR]  = `MNF_REG_RBLD_BASE;
+      dmo_entry[`MNF_DMO_CWIDX] = rbld_cwidx;
+      dmo_entry[`MNF_DMO_ITER]  = rbld_iter;
     end else if (step_valid) begin
       dmo_entry[`MNF_DMO_TAG]   = step_tag;
       dmo_entry[`MNF_DMO_ADDR]  = step_addr;
@@ -370,6 +391,10 @@ module mnf_rr (
       prt_entry[`MNF_PRT_TAG]    = drop_tag;
       prt_entry[`MNF_PRT_STATUS] = drop_status;
       prt_entry[`MNF_PRT_ITER]   = drop_iter;
+    end else if (rbld_take) begin
+      prt_entry[`MNF_PRT_TAG]  = rbld_tag;
+      prt_entry[`MNF_PRT_UNC]  = 4'd1 << rbld_cwidx;
+      prt_entry[`MNF_PRT_ITER] = rbld_iter;
     end else if (step_valid) begin
       prt_entry[`MNF_PRT_TAG]  = step_tag;
       prt_entry[`MNF_PRT_UNC]  = 4'd1 << step_cwidx;
@@ -394,6 +419,7 @@ module mnf_rr (
       .find_lun       (rq_cwl[`MNF_CWL_LUN]),
       .find_hit       (find_hit),
       .find_context   (find_context),
+      .find_nocrc     (find_nocrc),
       .soft_landed    (soft_take),
       .step_valid     (step_valid),
       .step_soft      (msr_take),
@@ -401,6 +427,7 @@ module mnf_rr (
       .step_pass      (result_pass),
       .step_iter      (result_iter7),
       .step_final     (step_final),
+      .step_hold      (step_hold),
       .step_tag       (step_tag),
       .step_cwidx     (step_cwidx),
       .step_iter_max  (step_iter_max),
@@ -422,6 +449,24 @@ module mnf_rr (
       .drop_iter      (drop_iter),
       .slot_free_valid(slot_free_valid),
       .slot_free_addr (slot_free_addr),
+      .rlk_valid      (rlk_valid),
+      .rlk_ready      (rlk_ready),
+      .rlk_tag        (rlk_tag),
+      .rlr_valid      (rlr_valid),
+      .rlr_data       (rlr_data),
+      .rbld_valid     (rbld_valid),
+      .rbld_ready     (rbld_take),
+      .rbld_pass      (rbld_pass),
+      .rbld_tag       (rbld_tag),
+      .rbld_cwidx     (rbld_cwidx),
+      .rbld_iter      (rbld_iter),
+      .rr_req_valid   (rr_req_valid),
+      .rr_req_ready   (rr_req_ready),
+      .rr_req_we      (rr_req_we),
+      .rr_req_addr    (rr_req_addr),
+      .rr_req_wdata   (rr_req_wdata),
+      .rr_rsp_valid   (rr_rsp_valid),
+      .rr_rsp_data    (rr_rsp_data),
       .cfg_rr         (cfg_rr)
   );
 
@@ -557,11 +602,5 @@ module mnf_rr (
   endgenerate
 
   assign ch_reset_done = reset_done_reg;
-
-  // Buffer port is idle until the rebuild is built
-  assign rr_req_valid = 1'b0;
-  assign rr_req_we = 1'b0;
-  assign rr_req_addr = {`MNF_BADDR_W{1'b0}};
-  assign rr_req_wdata = {`MNF_WORD_W{1'b0}};
 
 endmodule

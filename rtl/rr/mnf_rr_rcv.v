@@ -6,8 +6,10 @@
 // of four contexts is free and no other context works on its LUN. The
 // context then walks the retry ladder, one offset read per step through
 // sched, and if every level fails takes the soft staging region for three
-// soft reads and a min-sum decode. A passing step leaves the context holding
-// its slot until buf reports that the codeword has gone to the host.
+// soft reads and a min-sum decode. After that it may take the rebuild region,
+// read the same codeword of every other page of the stripe into its slot and
+// XOR them together. A passing step leaves the context holding its slot (or
+// region) until buf reports that the codeword has gone to the host.
 module mnf_rr_rcv (
     input wire clk,
     input wire rst_n,
@@ -25,6 +27,7 @@ module mnf_rr_rcv (
     input  wire [   `MNF_LUN_W-1:0] find_lun,
     output wire                     find_hit,
     output wire [              1:0] find_context,
+    output wire                     find_nocrc,
     input  wire                     soft_landed,
 
     // Outcome of a ladder decode or of the min-sum decode
@@ -34,6 +37,7 @@ module mnf_rr_rcv (
     input  wire                     step_pass,
     input  wire [              6:0] step_iter,
     output wire                     step_final,
+    output wire                     step_hold,
     output wire [   `MNF_TAG_W-1:0] step_tag,
     output wire [              1:0] step_cwidx,
     output wire [              6:0] step_iter_max,
@@ -64,6 +68,32 @@ module mnf_rr_rcv (
     input  wire                     slot_free_valid,
     input  wire [ `MNF_BADDR_W-1:0] slot_free_addr,
 
+    // Stripe of the command, looked up in q's command table
+    output wire                     rlk_valid,
+    input  wire                     rlk_ready,
+    output wire [   `MNF_TAG_W-1:0] rlk_tag,
+    input  wire                     rlr_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [   `MNF_DSC_W-1:0] rlr_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Outcome of a rebuild
+    output wire                     rbld_valid,
+    input  wire                     rbld_ready,
+    output wire                     rbld_pass,
+    output wire [   `MNF_TAG_W-1:0] rbld_tag,
+    output wire [              1:0] rbld_cwidx,
+    output wire [              6:0] rbld_iter,
+
+    // Rebuild accumulator
+    output wire                     rr_req_valid,
+    input  wire                     rr_req_ready,
+    output wire                     rr_req_we,
+    output wire [ `MNF_BADDR_W-1:0] rr_req_addr,
+    output wire [  `MNF_WORD_W-1:0] rr_req_wdata,
+    input  wire                     rr_rsp_valid,
+    input  wire [  `MNF_WORD_W-1:0] rr_rsp_data,
+
     input  wire [`MNF_RRCFG_W-1:0] cfg_rr
 );
 
@@ -75,16 +105,29 @@ module mnf_rr_rcv (
   localparam ROW_W = `MNF_ROW_W;
   localparam ADDR_W = `MNF_BADDR_W;
   localparam SOFT_READS = 3;
+  localparam DIES = 64;
+  localparam DIE_W = 6;
   localparam [ADDR_W-1:0] CW_WORDS = `MNF_CW_WORDS;
 
-  localparam [2:0] C_IDLE = 3'd0;
-  localparam [2:0] C_REQ = 3'd1;
-  localparam [2:0] C_LAND = 3'd2;
-  localparam [2:0] C_SOFT_WAIT = 3'd3;
-  localparam [2:0] C_MS_JOB = 3'd4;
-  localparam [2:0] C_MS_RUN = 3'd5;
-  localparam [2:0] C_DMA = 3'd6;
-  localparam [2:0] C_LOST = 3'd7;
+  // Stripe fields of a READ descriptor
+  localparam DSC_XOR = 8;
+  localparam DSC_PARITY_LO = 96;
+  localparam DSC_DIES_LO = 128;
+
+  localparam [3:0] C_IDLE = 4'd0;
+  localparam [3:0] C_REQ = 4'd1;
+  localparam [3:0] C_LAND = 4'd2;
+  localparam [3:0] C_SOFT_WAIT = 4'd3;
+  localparam [3:0] C_MS_JOB = 4'd4;
+  localparam [3:0] C_MS_RUN = 4'd5;
+  localparam [3:0] C_DMA = 4'd6;
+  localparam [3:0] C_LOST = 4'd7;
+  localparam [3:0] C_RB_WAIT = 4'd8;
+  localparam [3:0] C_RB_LOOK = 4'd9;
+  localparam [3:0] C_RB_NEXT = 4'd10;
+  localparam [3:0] C_RB_ACC = 4'd11;
+  localparam [3:0] C_RB_CHECK = 4'd12;
+  localparam [3:0] C_RB_RESULT = 4'd13;
 
   genvar g;
   integer i;
@@ -93,6 +136,7 @@ module mnf_rr_rcv (
   wire [3:0] levels = cfg_rr[`MNF_RRCFG_LEVELS];
   wire ladder_on = cfg_rr[`MNF_RRCFG_RETRY] && (levels != 4'd0);
   wire soft_on = cfg_rr[`MNF_RRCFG_SOFT];
+  wire rebuild_on = cfg_rr[`MNF_RRCFG_REBUILD];
 
   // Pending table
   reg  [  PENDING-1:0] pend_valid_reg;
@@ -103,38 +147,65 @@ module mnf_rr_rcv (
   reg  [          6:0] pend_iter_reg    [0:PENDING-1];
 
   // Contexts
-  reg  [          2:0] state_reg        [0:CONTEXTS-1];
+  reg  [          3:0] state_reg        [0:CONTEXTS-1];
   reg  [    TAG_W-1:0] tag_reg          [0:CONTEXTS-1];
   reg  [    LUN_W-1:0] lun_reg          [0:CONTEXTS-1];
+  reg  [    LUN_W-1:0] read_lun_reg     [0:CONTEXTS-1];
   reg  [    ROW_W-1:0] row_reg          [0:CONTEXTS-1];
   reg  [          1:0] cwidx_reg        [0:CONTEXTS-1];
   reg  [          6:0] iter_reg         [0:CONTEXTS-1];
   reg  [          3:0] level_reg        [0:CONTEXTS-1];
   reg  [          1:0] read_reg         [0:CONTEXTS-1];
   reg  [ CONTEXTS-1:0] soft_reg;
+  reg  [ CONTEXTS-1:0] rbld_reg;
+  reg  [ CONTEXTS-1:0] parity_read_reg;
   reg  [          7:0] lost_status_reg  [0:CONTEXTS-1];
   reg  [          1:0] flight_reg       [0:CONTEXTS-1];
   reg                  owner_valid_reg;
   reg  [          1:0] owner_reg;
 
+  // Rebuild region, held by one context at a time
+  reg                  rb_valid_reg;
+  reg  [          1:0] rb_owner_reg;
+  reg                  rb_look_sent_reg;
+  reg  [     DIES-1:0] rb_dies_reg;
+  reg  [    DIE_W-1:0] rb_parity_reg;
+  reg                  rb_first_reg;
+  reg                  rb_pass_reg;
+
   wire [ CONTEXTS-1:0] context_free;
   wire [ CONTEXTS-1:0] context_req;
   wire [ CONTEXTS-1:0] context_wait_soft;
+  wire [ CONTEXTS-1:0] context_wait_rbld;
   wire [CONTEXTS-1:0] find_match;
   wire [CONTEXTS-1:0] end_match;
   wire [CONTEXTS-1:0] lost_match;
   wire [CONTEXTS-1:0] context_lost;
+  wire [CONTEXTS-1:0] lun_conflict;
 
   generate
     for (g = 0; g < CONTEXTS; g = g + 1) begin : g_context_flags
       // A context is free again only when its last read has ended in seq
       assign context_free[g] = (state_reg[g] == C_IDLE) && (flight_reg[g] == 2'd0);
-      assign context_req[g] = (state_reg[g] == C_REQ);
+      // sched holds one recovery read per LUN, so a read waits while another
+      // context has one in flight on the same LUN
+      wire [CONTEXTS-1:0] other_read;
+      genvar c;
+      for (c = 0; c < CONTEXTS; c = c + 1) begin : g_other
+        if (c == g) begin : g_self
+          assign other_read[c] = 1'b0;
+        end else begin : g_peer
+          assign other_read[c] = (flight_reg[c] != 2'd0) && (read_lun_reg[c] == read_lun_reg[g]);
+        end
+      end
+      assign lun_conflict[g] = |other_read;
+      assign context_req[g] = (state_reg[g] == C_REQ) && !lun_conflict[g];
       assign context_wait_soft[g] = (state_reg[g] == C_SOFT_WAIT);
-      assign find_match[g] = (state_reg[g] == C_LAND) && (lun_reg[g] == find_lun);
+      assign context_wait_rbld[g] = (state_reg[g] == C_RB_WAIT);
+      assign find_match[g] = (state_reg[g] == C_LAND) && (read_lun_reg[g] == find_lun);
       // With two reads in flight the ending one is the older, whose
       // codeword has already landed
-      assign end_match[g] = end_valid && !context_free[g] && (lun_reg[g] == end_lun);
+      assign end_match[g] = end_valid && (flight_reg[g] != 2'd0) && (read_lun_reg[g] == end_lun);
       assign lost_match[g] = end_match[g] && (end_evt != `MNF_EVT_DONE) && (state_reg[g] == C_LAND) &&
                              (flight_reg[g] == 2'd1);
       assign context_lost[g] = (state_reg[g] == C_LOST);
@@ -209,18 +280,22 @@ module mnf_rr_rcv (
   wire [3:0] req_level = level_reg[req_context];
   wire [1:0] req_read = read_reg[req_context];
   wire req_soft = soft_reg[req_context];
+  wire req_rbld = rbld_reg[req_context];
   reg [`MNF_RCV_W-1:0] rcv_word;
 
+  // A stripe member is read at the default offset. LEVEL stays nonzero so
+  // seq lands it in the slot without a channel unit.
   always @* begin
     rcv_word                  = {`MNF_RCV_W{1'b0}};
     rcv_word[`MNF_RCV_TAG]    = tag_reg[req_context];
-    rcv_word[`MNF_RCV_LUN]    = lun_reg[req_context];
+    rcv_word[`MNF_RCV_LUN]    = read_lun_reg[req_context];
     rcv_word[`MNF_RCV_ROW]    = row_reg[req_context];
     rcv_word[`MNF_RCV_CWIDX]  = cwidx_reg[req_context];
-    rcv_word[`MNF_RCV_LEVEL]  = req_soft ? `MNF_RCV_SOFT_LEVEL : req_level + 4'd1;
+    rcv_word[`MNF_RCV_LEVEL]  = req_soft ? `MNF_RCV_SOFT_LEVEL : req_rbld ? 4'd1 : req_level + 4'd1;
     rcv_word[`MNF_RCV_ADDR]   = req_soft ? soft_base(req_read) : slot_base(req_context);
     rcv_word[`MNF_RCV_FADDR]  = cfg_rr[`MNF_RRCFG_FADDR];
     rcv_word[`MNF_RCV_FDATA]  = req_soft ? cfg_rr[`MNF_RRCFG_SOFT0+32*req_read+:32] :
+                                req_rbld ? cfg_rr[`MNF_RRCFG_DEFAULT] :
                                 cfg_rr[`MNF_RRCFG_LEVEL0+32*req_level+:32];
     rcv_word[`MNF_RCV_FDEF]   = cfg_rr[`MNF_RRCFG_DEFAULT];
   end
@@ -238,15 +313,21 @@ module mnf_rr_rcv (
 
   assign find_hit = |find_match;
   assign find_context = find_index;
+  // The parity page's CRC slots hold the XOR of its members' CRCs
+  assign find_nocrc = parity_read_reg[find_index];
 
-  // Step outcome
+  // Step outcome. A stripe member that decodes goes into the accumulator and
+  // one that fails ends the rebuild, so neither sends anything here.
   wire [1:0] step_index = step_soft ? owner_reg : step_context;
+  wire step_rbld = !step_soft && rbld_reg[step_index];
   wire [6:0] iter_seen = iter_reg[step_index];
   wire [6:0] iter_max = (step_iter > iter_seen) ? step_iter : iter_seen;
-  wire ladder_more = !step_soft && ((level_reg[step_index] + 4'd1) < levels);
-  wire go_soft = !step_soft && !ladder_more && soft_on;
+  wire ladder_more = !step_soft && !step_rbld && ((level_reg[step_index] + 4'd1) < levels);
+  wire go_soft = !step_soft && !step_rbld && !ladder_more && soft_on;
+  wire go_rbld = !step_rbld && !ladder_more && !go_soft && rebuild_on;
 
-  assign step_final    = !step_pass && !ladder_more && !go_soft;
+  assign step_final    = !step_pass && !step_rbld && !ladder_more && !go_soft && !go_rbld;
+  assign step_hold     = step_rbld;
   assign step_tag      = tag_reg[step_index];
   assign step_cwidx    = cwidx_reg[step_index];
   assign step_iter_max = iter_max;
@@ -269,15 +350,19 @@ module mnf_rr_rcv (
   };
   wire msj_fire = msj_valid && msj_ready;
 
-  // A lost read ends its recovery with the status of the LUN operation
+  // A lost read ends its recovery with the status of the LUN operation. A
+  // rebuild that loses a member read to a channel reset reports RBLD_ABORT.
   wire [CONTEXTS-1:0] drop_pick = context_lost & ~(context_lost - 1'b1);
   reg  [         1:0] drop_index;
+  reg  [         1:0] end_index;
   reg  [         7:0] lost_status;
   always @* begin
     drop_index = 2'd0;
+    end_index  = 2'd0;
     for (i = 0; i < CONTEXTS; i = i + 1) if (drop_pick[i]) drop_index = i[1:0];
+    for (i = 0; i < CONTEXTS; i = i + 1) if (end_match[i]) end_index = i[1:0];
     case (end_evt)
-      `MNF_EVT_ABORTED: lost_status = `MNF_ST_ABORTED;
+      `MNF_EVT_ABORTED: lost_status = rbld_reg[end_index] ? `MNF_ST_RBLD_ABORT : `MNF_ST_ABORTED;
       `MNF_EVT_TIMEOUT: lost_status = `MNF_ST_TIMEOUT;
       default:          lost_status = `MNF_ST_LUN_FAILED;
     endcase
@@ -294,6 +379,77 @@ module mnf_rr_rcv (
                     (slot_free_addr == `MNF_REG_SOFT_BASE);
   wire soft_release = soft_freed || (step_valid && step_soft && !step_pass) ||
                       (drop_fire && owner_valid_reg && (owner_reg == drop_index));
+
+  // Rebuild region claim, lowest waiting context first
+  wire [CONTEXTS-1:0] rb_pick = context_wait_rbld & ~(context_wait_rbld - 1'b1);
+  wire rb_claim = !rb_valid_reg && (|context_wait_rbld);
+  reg [1:0] rb_index;
+  always @* begin
+    rb_index = 2'd0;
+    for (i = 0; i < CONTEXTS; i = i + 1) if (rb_pick[i]) rb_index = i[1:0];
+  end
+
+  wire [3:0] rb_state = state_reg[rb_owner_reg];
+
+  // Stripe lookup
+  assign rlk_valid = rst_n && rb_valid_reg && (rb_state == C_RB_LOOK) && !rb_look_sent_reg;
+  assign rlk_tag   = tag_reg[rb_owner_reg];
+  wire rlk_fire = rlk_valid && rlk_ready;
+  wire rb_answer = rb_valid_reg && (rb_state == C_RB_LOOK) && rb_look_sent_reg && rlr_valid;
+
+  wire [DIE_W-1:0] own_die = lun_reg[rb_owner_reg][LUN_W-1:1];
+  wire own_lunsel = lun_reg[rb_owner_reg][0];
+  wire [DIES-1:0] own_bit = {{(DIES - 1) {1'b0}}, 1'b1} << own_die;
+  wire [DIES-1:0] stripe_dies = rlr_data[DSC_DIES_LO+:DIES] & ~own_bit;
+  wire stripe_named = rlr_data[DSC_XOR] && (stripe_dies != {DIES{1'b0}});
+
+  // Next member, lowest die first
+  wire [DIES-1:0] die_pick = rb_dies_reg & ~(rb_dies_reg - 1'b1);
+  reg [DIE_W-1:0] die_index;
+  always @* begin
+    die_index = {DIE_W{1'b0}};
+    for (i = 0; i < DIES; i = i + 1) if (die_pick[i]) die_index = i[DIE_W-1:0];
+  end
+
+  wire rb_next = rb_valid_reg && (rb_state == C_RB_NEXT) && (flight_reg[rb_owner_reg] == 2'd0);
+  wire rb_member = rb_next && (rb_dies_reg != {DIES{1'b0}});
+  wire rb_check = rb_next && (rb_dies_reg == {DIES{1'b0}});
+
+  // Accumulator passes
+  wire acc_start = step_valid && step_rbld && step_pass;
+  wire acc_done;
+  wire acc_crc_ok;
+
+  mnf_rr_rbld u_acc (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start_acc   (acc_start),
+      .start_check (rb_check),
+      .first       (rb_first_reg),
+      .src_addr    (slot_base(step_index)),
+      .done        (acc_done),
+      .crc_ok      (acc_crc_ok),
+      .rr_req_valid(rr_req_valid),
+      .rr_req_ready(rr_req_ready),
+      .rr_req_we   (rr_req_we),
+      .rr_req_addr (rr_req_addr),
+      .rr_req_wdata(rr_req_wdata),
+      .rr_rsp_valid(rr_rsp_valid),
+      .rr_rsp_data (rr_rsp_data)
+  );
+
+  // Rebuild outcome
+  assign rbld_valid = rst_n && rb_valid_reg && (rb_state == C_RB_RESULT);
+  assign rbld_pass  = rb_pass_reg;
+  assign rbld_tag   = tag_reg[rb_owner_reg];
+  assign rbld_cwidx = cwidx_reg[rb_owner_reg];
+  assign rbld_iter  = iter_reg[rb_owner_reg];
+  wire rbld_fire = rbld_valid && rbld_ready;
+
+  wire rb_freed = rb_valid_reg && (rb_state == C_DMA) && slot_free_valid &&
+                  (slot_free_addr == `MNF_REG_RBLD_BASE);
+  wire rb_release = rb_freed || (rbld_fire && !rb_pass_reg) ||
+                    (drop_fire && rb_valid_reg && (rb_owner_reg == drop_index));
 
   // Pending table update
   always @(posedge clk) begin
@@ -324,13 +480,22 @@ module mnf_rr_rcv (
         state_reg[i]  <= C_IDLE;
         flight_reg[i] <= 2'd0;
       end
-      soft_reg        <= {CONTEXTS{1'b0}};
-      owner_valid_reg <= 1'b0;
-      owner_reg       <= 2'd0;
+      soft_reg         <= {CONTEXTS{1'b0}};
+      rbld_reg         <= {CONTEXTS{1'b0}};
+      parity_read_reg  <= {CONTEXTS{1'b0}};
+      owner_valid_reg  <= 1'b0;
+      owner_reg        <= 2'd0;
+      rb_valid_reg     <= 1'b0;
+      rb_owner_reg     <= 2'd0;
+      rb_look_sent_reg <= 1'b0;
+      rb_first_reg     <= 1'b0;
+      rb_pass_reg      <= 1'b0;
     end else begin
       if (allocate) begin
-        state_reg[pick_context] <= ladder_on ? C_REQ : C_SOFT_WAIT;
+        state_reg[pick_context] <= ladder_on ? C_REQ : soft_on ? C_SOFT_WAIT : C_RB_WAIT;
         soft_reg[pick_context]  <= 1'b0;
+        rbld_reg[pick_context]  <= 1'b0;
+        parity_read_reg[pick_context] <= 1'b0;
       end
 
       if (rcv_fire) state_reg[req_context] <= C_LAND;
@@ -340,9 +505,11 @@ module mnf_rr_rcv (
       end
 
       if (step_valid) begin
-        if (step_pass) state_reg[step_index] <= C_DMA;
+        if (step_rbld) state_reg[step_index] <= step_pass ? C_RB_ACC : C_RB_RESULT;
+        else if (step_pass) state_reg[step_index] <= C_DMA;
         else if (ladder_more) state_reg[step_index] <= C_REQ;
         else if (go_soft) state_reg[step_index] <= C_SOFT_WAIT;
+        else if (go_rbld) state_reg[step_index] <= C_RB_WAIT;
         else state_reg[step_index] <= C_IDLE;
       end
 
@@ -355,12 +522,41 @@ module mnf_rr_rcv (
 
       if (msj_fire) state_reg[owner_reg] <= C_MS_RUN;
 
+      // Rebuild
+      if (rb_claim) begin
+        rb_valid_reg <= 1'b1;
+        rb_owner_reg <= rb_index;
+        rb_look_sent_reg <= 1'b0;
+        rb_first_reg <= 1'b1;
+        rb_pass_reg <= 1'b0;
+        soft_reg[rb_index] <= 1'b0;
+        state_reg[rb_index] <= C_RB_LOOK;
+      end
+      if (rlk_fire) rb_look_sent_reg <= 1'b1;
+      if (rb_answer) state_reg[rb_owner_reg] <= stripe_named ? C_RB_NEXT : C_RB_RESULT;
+      if (rb_member) begin
+        rbld_reg[rb_owner_reg] <= 1'b1;
+        parity_read_reg[rb_owner_reg] <= (die_index == rb_parity_reg);
+        state_reg[rb_owner_reg] <= C_REQ;
+      end
+      if (rb_check) state_reg[rb_owner_reg] <= C_RB_CHECK;
+      if (acc_done && (rb_state == C_RB_ACC)) begin
+        rb_first_reg <= 1'b0;
+        state_reg[rb_owner_reg] <= C_RB_NEXT;
+      end
+      if (acc_done && (rb_state == C_RB_CHECK)) begin
+        rb_pass_reg <= acc_crc_ok;
+        state_reg[rb_owner_reg] <= C_RB_RESULT;
+      end
+      if (rbld_fire) state_reg[rb_owner_reg] <= rb_pass_reg ? C_DMA : C_IDLE;
+
       for (i = 0; i < CONTEXTS; i = i + 1) begin
-        if ((state_reg[i] == C_DMA) && !soft_reg[i] && slot_free_valid &&
+        if ((state_reg[i] == C_DMA) && !soft_reg[i] && !rbld_reg[i] && slot_free_valid &&
             (slot_free_addr == slot_base(i[1:0])))
           state_reg[i] <= C_IDLE;
       end
       if (soft_freed) state_reg[owner_reg] <= C_IDLE;
+      if (rb_freed) state_reg[rb_owner_reg] <= C_IDLE;
       for (i = 0; i < CONTEXTS; i = i + 1) begin
         if (lost_match[i]) state_reg[i] <= C_LOST;
         if ((rcv_fire && (req_context == i[1:0])) && !end_match[i])
@@ -370,26 +566,37 @@ module mnf_rr_rcv (
       end
       if (drop_fire) state_reg[drop_index] <= C_IDLE;
       if (soft_release) owner_valid_reg <= 1'b0;
+      if (rb_release) rb_valid_reg <= 1'b0;
     end
   end
 
   always @(posedge clk) begin
     if (allocate) begin
-      tag_reg[pick_context]   <= pend_tag_reg[pick_entry];
-      lun_reg[pick_context]   <= pend_lun_reg[pick_entry];
-      row_reg[pick_context]   <= pend_row_reg[pick_entry];
-      cwidx_reg[pick_context] <= pend_cwidx_reg[pick_entry];
-      iter_reg[pick_context]  <= pend_iter_reg[pick_entry];
-      level_reg[pick_context] <= 4'd0;
+      tag_reg[pick_context]      <= pend_tag_reg[pick_entry];
+      lun_reg[pick_context]      <= pend_lun_reg[pick_entry];
+      read_lun_reg[pick_context] <= pend_lun_reg[pick_entry];
+      row_reg[pick_context]      <= pend_row_reg[pick_entry];
+      cwidx_reg[pick_context]    <= pend_cwidx_reg[pick_entry];
+      iter_reg[pick_context]     <= pend_iter_reg[pick_entry];
+      level_reg[pick_context]    <= 4'd0;
     end
     if (soft_landed && find_hit) read_reg[find_index] <= read_reg[find_index] + 2'd1;
-    if (step_valid) begin
+    // Member decodes do not count towards the codeword's iterations
+    if (step_valid && !step_rbld) begin
       iter_reg[step_index] <= iter_max;
       if (ladder_more) level_reg[step_index] <= level_reg[step_index] + 4'd1;
     end
     if (soft_claim) read_reg[soft_index] <= 2'd0;
     for (i = 0; i < CONTEXTS; i = i + 1) begin
       if (lost_match[i]) lost_status_reg[i] <= lost_status;
+    end
+    if (rb_answer) begin
+      rb_dies_reg   <= stripe_dies;
+      rb_parity_reg <= rlr_data[DSC_PARITY_LO+:DIE_W];
+    end
+    if (rb_member) begin
+      rb_dies_reg <= rb_dies_reg & ~die_pick;
+      read_lun_reg[rb_owner_reg] <= {die_index, own_lunsel};
     end
   end
 

@@ -205,6 +205,11 @@ module mnf_top (
   wire                      lkr_valid;
   wire [    `MNF_TAG_W-1:0] lkr_tag;
   wire [    `MNF_DSC_W-1:0] lkr_data;
+  wire                      rlk_valid;
+  wire                      rlk_ready;
+  wire [    `MNF_TAG_W-1:0] rlk_tag;
+  wire                      rlr_valid;
+  wire [    `MNF_DSC_W-1:0] rlr_data;
 
   // Channel to buffer
   wire [           NCH-1:0] ualloc_valid;
@@ -361,6 +366,11 @@ module mnf_top (
       .lkr_valid          (lkr_valid),
       .lkr_tag            (lkr_tag),
       .lkr_data           (lkr_data),
+      .rlk_valid          (rlk_valid),
+      .rlk_ready          (rlk_ready),
+      .rlk_tag            (rlk_tag),
+      .rlr_valid          (rlr_valid),
+      .rlr_data           (rlr_data),
       .cfg_ctrl           (cfg_ctrl),
       .cfg_tim_sdr        (cfg_tim_sdr),
       .cfg_tim_ddr        (cfg_tim_ddr),
@@ -813,6 +823,11 @@ module mnf_top (
       .rr_req_wdata   (rr_req_wdata),
       .rr_rsp_valid   (rr_rsp_valid),
       .rr_rsp_data    (rr_rsp_data),
+      .rlk_valid      (rlk_valid),
+      .rlk_ready      (rlk_ready),
+      .rlk_tag        (rlk_tag),
+      .rlr_valid      (rlr_valid),
+      .rlr_data       (rlr_data),
       .cfg_ctrl       (cfg_ctrl),
       .cfg_rr         (cfg_rr),
       .ch_reset_req   (ch_reset_req),
