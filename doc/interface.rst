@@ -447,11 +447,15 @@ Dword   Bits     Field
 1       18:16    XOR context
 1       31:24    feature address
 2       19:0     row address
-3       2:0      destination channel (move)
-3       5:3      destination target (move)
+3       2:0      destination channel (move), parity channel (READ
+                 with XOR)
+3       5:3      destination target (move), parity target (READ with
+                 XOR)
 3       6        destination LUN select (move)
 4       19:0     destination row address (move)
-5       31:0     feature data P1 to P4, P1 in bits 7:0
+4       31:0     stripe dies 0 to 31 (READ with XOR)
+5       31:0     feature data P1 to P4, P1 in bits 7:0; stripe dies
+                 32 to 63 (READ with XOR)
 6, 7    63:0     metadata pointer, 32-byte aligned
 8 to 15 4 x 64   scatter entries 0 to 3, 32-byte aligned
 ======= ======== ===================================================
@@ -475,6 +479,14 @@ READ_ID          0x16   Read ID at address 0x00, eight bytes in the completion
 MODE_SWITCH      0x17   switch the channel to NV-DDR3
 TRAIN            0x18   read DQ training of the channel
 ================ ====== ========================================================
+
+A READ with the XOR flag names the stripe that can rebuild it. The stripe
+holds the page at the read's row and LUN select on every die whose bit is
+set in dwords 4 and 5, where die ``d`` is channel ``d / 8`` and target
+``d mod 8``. Dword 3 names the die of the parity page, which must be in the
+mask. The read's own die is skipped. For example, a read of channel 1,
+target 0 whose stripe is channels 0 to 3 at target 0 with the parity page
+on channel 3 carries dword 3 = 0x03, dword 4 = 0x01010101 and dword 5 = 0.
 
 A descriptor is invalid, and completes with status INVALID without any NAND
 or data activity, when the opcode is unknown, a READ has an empty mask, a
@@ -799,6 +811,16 @@ soft staging region) like any other codeword, and buf pulses ``slot_free``
 with the codeword's address when its last ``W`` beat has been accepted. rr
 reuses the slot only after that pulse.
 
+A rebuild reads each stripe member into its context's recovery slot with
+``LEVEL`` 1 and ``FDATA`` equal to ``FDEF``, so the member is read at the
+default offset without a channel unit. rr XORs the members' corrected
+information words into the rebuild accumulator at ``MNF_REG_RBLD_BASE``
+through its ``rr`` buffer port, checks the eight sector CRCs, and sends the
+rebuilt codeword with ``dmo`` from there. buf pulses ``slot_free`` for the
+accumulator as for a recovery slot. A codeword is uncorrectable only when
+the ladder, the soft read and the rebuild have all failed or are switched
+off.
+
 ``msj`` and ``msr`` connect rr to ``mnf_ms``, whose job address is always
 ``MNF_REG_SOFT_BASE``. ``mnf_ms`` reads and writes the buffer through the
 ``ms`` client port of buf.
@@ -819,7 +841,8 @@ buf                           one per read codeword after its B responses;
                               HOST_BUS for a staging error; INPAR (count 0)
 rr                            one per codeword that ends uncorrectable,
                               after its last recovery step, or whose
-                              recovery read ends without data
+                              recovery read ends without data (RBLD_ABORT
+                              when a stripe member read was aborted)
 seq                           program, erase, reset, features, ID and mode
                               switch results; every remaining part of a read
                               that ends with TIMEOUT or ABORTED
@@ -917,6 +940,10 @@ Signals                          Meaning
 ``cwd_data``, ``cwd_last``
 ``cwb_valid``, ``cwb_resp``,     write response, always accepted
 ``cwb_id``
+``rlk_valid/ready``,             descriptor lookup by tag from rr, ahead of
+``rlk_tag``                      buf's lookups and q's retire reads
+``rlr_valid``, ``rlr_data``      its result one cycle after the handshake,
+                                 always accepted
 ``lkp_valid/ready``,             descriptor lookup by tag (buf to q)
 ``lkp_tag``
 ``lkr_valid``, ``lkr_tag``,      lookup result, always accepted, in request
@@ -967,7 +994,8 @@ finished and holds it while the request stays high.
 ``mnf_q``
   APB ``s_apb_*`` and ``irq``; ``tok`` out; ``prt_seq`` in (x8), ``prt_buf``
   in, ``prt_rr`` in; ``fch`` out, ``fdat`` in, ``cwr`` and ``cwd`` out,
-  ``cwb`` in, ``lkp`` in, ``lkr`` out (as listed under q ports to buf);
+  ``cwb`` in, ``lkp`` in, ``lkr`` out, ``rlk`` in, ``rlr`` out (as listed
+  under q ports to buf);
   configuration out: ``cfg_ctrl`` (32, the CTRL register), ``cfg_tim_sdr``
   and ``cfg_tim_ddr`` (``MNF_TIM_W``), ``cfg_ltim`` (``MNF_LTIM_W``),
   ``cfg_mode_faddr`` (8), ``cfg_mode_fdata`` (32), ``cfg_sched``
@@ -1029,7 +1057,7 @@ finished and holds it while the request stays high.
 ``mnf_rr``
   ``cwl`` in (x8, ``MNF_CWL_W``); ``dj0`` and ``dj1`` out, ``dr0`` and
   ``dr1`` in; ``dmo`` out; ``prt`` out; ``rr`` buffer port (out side:
-  ``rr_req_*``, in side: ``rr_rsp_*``), idle until rebuild is built;
+  ``rr_req_*``, in side: ``rr_rsp_*``); ``rlk`` out, ``rlr`` in;
   ``rcv`` out, ``rcv_end`` in; ``msj`` out, ``msr`` in; ``slot_free_valid`` and
   ``slot_free_addr`` in; ``cfg_ctrl``, ``cfg_rr`` in; ``ch_reset_req`` in,
   ``ch_reset_done`` (8) out.

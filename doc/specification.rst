@@ -133,11 +133,12 @@ from the registers, each step one atomic LUN operation that sets the offset
 with LUN Set Features, reads, and restores the default offset. When every
 level fails, three reads at the soft offsets are combined per bit into a
 3-bit index, mapped through the LLR table, and decoded by the min-sum
-decoder. When that fails too and the stripe is closed, rr rebuilds the
-codeword from the other members and the parity page. Only then is the
-codeword reported uncorrectable. Recovery reads are the highest class of
-their LUN. The retry ladder and the soft read are built, and rebuild is not.
-Recovery reads are not yet held by the read-after-program rule.
+decoder. When that fails too and the read names its stripe (the XOR flag
+and the stripe's dies in the descriptor), rr rebuilds the codeword from the
+other members and the parity page and checks the result's CRCs. Only then
+is the codeword reported uncorrectable. Recovery reads are the highest class
+of their LUN. Recovery reads are not yet held by the read-after-program
+rule, and REGEN_PARITY is not built.
 
 Scheduler rules
 ===============

@@ -10,8 +10,9 @@ cycles for one, so both decoders are busy most of the time and the unit keeps
 a queue and several jobs in flight.
 
 A codeword that fails its first decode gives its channel unit back at once
-and, with recovery on, is recovered by the retry ladder and then the soft
-read (see `Recovery`_). Rebuild and parity regeneration are not built yet.
+and, with recovery on, is recovered by the retry ladder, the soft read and
+the rebuild (see `Recovery`_ and `Rebuild`_). Parity regeneration is not
+built yet.
 
 Ports
 =====
@@ -25,7 +26,9 @@ Port                         Width Direction Meaning
 ``dr0_*``, ``dr1_*``         48    in        decode result from BF0 and BF1
 ``dmo_*``                    48    out       DMA-out job to buf
 ``prt_*``                    96    out       completion part to q
-``rr_req_*``, ``rr_rsp_*``   256   out/in    buffer port, idle until rebuild
+``rr_req_*``, ``rr_rsp_*``   256   out/in    buffer port of the rebuild
+``rlk_*``, ``rlr_*``         512   out/in    descriptor lookup in q's command
+                                             table, for the rebuild
 ``rcv_*``                    128   out       recovery read to sched
 ``msj_*``                    24    out       decode job to mnf_ms
 ``msr_*``                    48    in        decode result from mnf_ms
@@ -81,12 +84,16 @@ recovery step passes                ``dmo`` from the recovery slot (or soft
                                     read 0) with the highest ``ITER`` seen
 last recovery step fails            the ``UNCORR`` part above with the
                                     highest ``ITER`` seen, no ``dmo``
+rebuild passes its CRC check        ``dmo`` from the rebuild accumulator with
+                                    the highest ``ITER`` seen
+stripe member decoded               nothing, the member goes into the
+                                    accumulator
 soft read landed                    nothing, the context counts it
 raw transfer (``RAW`` set)          ``dmo`` with ``RAW`` and ``LEN``, no decode
 =================================== =========================================
 
 Recovery is on when ``RR_CTRL.RETRY`` is set with a nonzero ``RR_LEVELS``, or
-``RR_CTRL.SOFT`` is set. The descriptor flag ``NO_RCV`` does not reach the
+``RR_CTRL.SOFT`` or ``RR_CTRL.REBUILD`` is set. The descriptor flag ``NO_RCV`` does not reach the
 unit, because neither the LUN operation nor ``cwl`` carries it, so it has no
 effect yet.
 
@@ -166,6 +173,8 @@ ended:
    hands ``MNF_REG_SOFT_BASE`` to ``mnf_ms``, which combines the reads through
    the LLR table itself and writes the corrected information over read 0.
 
+3. Rebuild, with ``RR_CTRL.REBUILD`` set. See `Rebuild`_.
+
 A step that passes sends ``dmo`` from the slot, and the context stays busy
 until buf pulses ``slot_free`` for that address, so the slot is not read
 again before the host has its data. The soft region is released the same way,
@@ -176,6 +185,60 @@ Example: with ``RR_LEVELS`` 2 and ``SOFT`` set, a codeword that fails
 everything costs its first decode, two ladder reads with their BF decodes,
 three soft reads and one min-sum decode. That is five recovery LUN
 operations, each holding the LUN for two LUN Set Features and a page read.
+
+Rebuild
+=======
+
+A stripe is the page at one row address and LUN select on up to 64 dies,
+where a die is ``channel * 8 + target``. Firmware names the stripe in the
+READ descriptor itself, because it already keeps the stripe layout and the
+block keeps nothing once a stripe's context is released. A READ with the XOR
+flag carries the dies of its stripe as a mask in dwords 4 and 5 and the
+parity page's channel and target in dword 3 (see the descriptor in the
+interface). The read's own die may be in the mask and is skipped.
+
+A context whose last soft or ladder step fails waits for the rebuild region
+(accumulator at ``MNF_REG_RBLD_BASE``), which one context holds at a time.
+The holder looks its tag up in q's command table on ``rlk``. Without the XOR
+flag, or with no other die in the mask, the rebuild ends at once and the
+codeword is uncorrectable as before. Otherwise the context walks the mask
+from die 0 up:
+
+1. It waits until its previous read has ended in seq, then sends one ``rcv``
+   for the member with ``LEVEL`` 1 and ``FDATA`` from ``RR_DEFAULT``, so seq
+   lands the codeword in the context's own recovery slot without a channel
+   unit, and the offset is left as it was.
+2. The member is decoded by BF like a ladder step, with CRC checking off
+   for the parity page, whose CRC slots hold the XOR of its members' CRCs.
+   If it fails, the rebuild ends and the codeword is uncorrectable.
+3. ``mnf_rr_rbld`` XORs the 132 corrected information words of the slot
+   into the accumulator (the first member is copied). Each word takes a
+   read of the slot, a read of the accumulator and a write, about three
+   cycles on the ``rr`` port.
+
+After the last member a check pass reads the accumulator and compares the
+eight sector CRCs with the slots it carries. If they all match, the context
+sends ``dmo`` from the accumulator and holds the region until ``slot_free``
+for it. If not, it sends the ``UNCORR`` part. The iteration count of a
+rebuilt codeword is the highest of its own decodes. Member decodes do not
+count.
+
+sched holds one recovery read per LUN. A member read therefore waits while
+another context has a read in flight on that LUN, and the other contexts
+wait for the member read the same way. A member read of a LUN that is
+running a program waits for the program like any recovery read, so a
+parity page that is still programming is read only after its program has
+finished.
+
+A member read that ends in seq without landing its codeword ends the
+rebuild. The part carries RBLD_ABORT when the read was ABORTED by a channel
+reset, and TIMEOUT or LUN_FAILED as in `Lost recovery reads`_.
+
+For example, a stripe of five data pages on dies 3, 8, 13, 18 and 23 with
+its parity page on die 60, and a read of die 8 whose codeword 0 fails
+everything, costs the first decode, the ladder and soft steps, and then five
+member reads (dies 3, 13, 18, 23 and 60), each with two LUN Set Features,
+five BF decodes and five accumulate passes of about 400 cycles.
 
 Lost recovery reads
 ===================
@@ -201,19 +264,38 @@ Known gaps
   that step the new data.
 * With the pending table full, host codewords of every channel wait in the
   main queue until recovery catches up. Recovery reads still go ahead.
-* Rebuild is not built, so ``RR_CTRL.REBUILD`` has no effect.
+* Because recovery reads are not held by the read-after-program rule, a
+  rebuild that reaches the parity page's LUN before sched has dispatched
+  the PROG_PARITY reads the erased page, and the codeword ends
+  uncorrectable. ``rec_rebuild_parity_busy`` covers only the case where the
+  parity program is already running.
+* A stripe member that fails its BF decode ends the rebuild. The ladder and
+  the soft read are not run on members.
+* Member reads go one at a time, so a rebuild of a 32-die stripe takes about
+  31 page reads in a row.
+* REGEN_PARITY is not built. sched drops its token.
 
 Tests
 =====
 
-``rr_ladder`` and ``rr_soft`` in ``dv/tb/tests_rr.svh`` are the top-level
-tests. ``rr_soft`` (seed 1) passed on an earlier revision of the unit that
-had one shared queue, recovering three codewords by the soft read.
-``rr_ladder`` deadlocked on that revision, because host decode results waited
-for pending room that only the ladder reads queued behind them could free.
-The separate recovery queue and the pending reservation fix that case, but
-neither test has run on the current revision, and ``rr_ladder`` is listed as
-a known failure until it has.
+The top-level tests of recovery are in ``dv/tb/tests_rec.svh`` and
+``dv/tb/tests_rr.svh``. Each posts reads of pages whose error rates are set
+in the die model and compares every completion with the reference model,
+which runs the C decoders on what the die returns at each step's offset and,
+for a rebuild, on the other pages of the stripe.
+
+=========================== ===================================================
+Test                        What it shows
+=========================== ===================================================
+``rr_ladder``               pages at drift +6 fail at the default, fail again
+                            at level 0 (-6) and pass at level 1 (+6)
+``rr_soft``                 noisy pages fail every hard read and pass the soft
+                            read
+``rec_rebuild``             a dead page in a stripe is rebuilt, and two dead
+                            pages in one stripe end uncorrectable
+``rec_rebuild_parity_busy`` the rebuild starts while the parity page is
+                            programming and reads it after the program ends
+=========================== ===================================================
 
 Open interface points
 =====================

@@ -170,7 +170,7 @@
                3'(cmd.ch)};
       dw[2] = {12'd0, 20'(cmd.row)};
       dw[3] = {25'd0, 1'(cmd.dlunsel), 3'(cmd.dtgt), 3'(cmd.dch)};
-      dw[4] = {12'd0, 20'(cmd.drow)};
+      dw[4] = 32'(cmd.drow);
       dw[5] = cmd.fdata;
       dw[6] = cmd.meta_ptr[31:0];
       dw[7] = cmd.meta_ptr[63:32];

@@ -32,7 +32,7 @@
     localparam int STEP_FIRST = 0;
     localparam int STEP_SOFT = 16;
     localparam int STEP_UNC = 17;
-    localparam int STEP_OPEN = 18;
+    localparam int STEP_REBUILD = 18;
 
     // Register copies, written by the tests together with the registers
     bit [31:0] ctrl = 32'h7;
@@ -46,10 +46,12 @@
 
     // Outcomes of settled codewords, by the step that passed
     int entered;
-    int fixed[STEP_OPEN+1];
+    int fixed[STEP_REBUILD+1];
     int level_reads[15];
     int soft_steps;
     int ms_decodes;
+    int rebuilds;
+    int member_reads;
     static rec_model current;
 
     static function rec_model get();
@@ -84,7 +86,7 @@
     endfunction
 
     // Steps after a failed first decode. Returns the step that passed (1 + level,
-    // or STEP_SOFT), STEP_UNC, or STEP_OPEN where only a rebuild could decide.
+    // STEP_SOFT or STEP_REBUILD) or STEP_UNC.
     // iter is the highest iteration count of the decodes run.
     function int recover(nfc_cmd cmd, bit scramble, int bf_max_iter, bit crc_en, int k,
                          bit count, output cw_image decided, output int iter);
@@ -125,13 +127,59 @@
           return STEP_SOFT;
         end
       end
-      // The member list of a stripe is not modelled, so a rebuild stays open
       if (ctrl[2] && cmd.flags[FLAG_XOR]) begin
-        if (count) fixed[STEP_OPEN]++;
-        return STEP_OPEN;
+        if (count) rebuilds++;
+        if (rebuild(cmd, scramble, bf_max_iter, k, count, decided)) begin
+          if (count) fixed[STEP_REBUILD]++;
+          return STEP_REBUILD;
+        end
       end
       if (count) fixed[STEP_UNC]++;
       return STEP_UNC;
+    endfunction
+
+    // Dies of a read's stripe, from the descriptor fields that carry them
+    static function bit [63:0] stripe_dies(nfc_cmd cmd);
+      return {cmd.fdata, 32'(cmd.drow)};
+    endfunction
+
+    static function int stripe_parity_die(nfc_cmd cmd);
+      return cmd.dch * 8 + cmd.dtgt;
+    endfunction
+
+    // Rebuild: the same codeword of every other page of the stripe, each
+    // decoded on its own, the parity page with its CRCs unchecked. The XOR of
+    // their information bytes must carry eight good CRCs.
+    function bit rebuild(nfc_cmd cmd, bit scramble, int bf_max_iter, int k, bit count,
+                         output cw_image decided);
+      bit [63:0] dies;
+      cw_image sum;
+      int own;
+      int members;
+      dies = stripe_dies(cmd);
+      own = cmd.ch * 8 + cmd.tgt;
+      sum = new();
+      members = 0;
+      for (int d = 0; d < 64; d++) begin
+        nfc_cmd member;
+        cw_image part;
+        int iter;
+        if (!dies[d] || d == own) continue;
+        member = new();
+        member.ch = d / 8;
+        member.tgt = d % 8;
+        member.lunsel = cmd.lunsel;
+        member.row = cmd.row;
+        if (count) member_reads++;
+        if (!bf_step(member, scramble, k, default_offset[7:0], bf_max_iter, d != stripe_parity_die(cmd), part,
+                     iter))
+          return 0;
+        for (int i = 0; i < INFO_BYTES; i++) sum.bytes[i] ^= part.bytes[i];
+        members++;
+      end
+      if (members == 0 || mnf_dv_crc_errors(sum.bytes) != 0) return 0;
+      decided = sum;
+      return 1;
     endfunction
 
     // Where a codeword of the die's page ends now, without counting it
@@ -152,8 +200,9 @@
       text = $sformatf("%0d codewords entered recovery:", entered);
       for (int n = 0; n < levels; n++) text = {text, $sformatf(" level %0d fixed %0d (%0d reads),", n,
                                                                fixed[1+n], level_reads[n])};
-      return {text, $sformatf(" soft read fixed %0d of %0d, %0d uncorrectable, %0d left to a rebuild",
-                              fixed[STEP_SOFT], soft_steps, fixed[STEP_UNC], fixed[STEP_OPEN])};
+      return {text, $sformatf(" soft read fixed %0d of %0d, rebuild fixed %0d of %0d (%0d member reads), %0d uncorrectable",
+                              fixed[STEP_SOFT], soft_steps, fixed[STEP_REBUILD], rebuilds, member_reads,
+                              fixed[STEP_UNC])};
     endfunction
   endclass
 
@@ -279,12 +328,6 @@
       if (iter > plan.exp_iter) plan.exp_iter = iter;
       if (step == rec_model::STEP_UNC) begin
         cmd.unc_must[k] = 1;
-      end else if (step == rec_model::STEP_OPEN) begin
-        cmd.unc_may[k] = 1;
-        if (plan.page != null && plan.page.kind == PAGE_DATA) begin
-          cmd.data_known[k] = 1;
-          cmd.expect_cw[k] = plan.page.cw[k];
-        end
       end else begin
         cmd.data_known[k] = 1;
         cmd.expect_cw[k] = decided;
@@ -311,8 +354,8 @@
     endfunction
 
     // Outcome of a read at its completion. The decoder models run on what the
-    // die returns at each step's read offset, so pass or fail, data and
-    // iteration count are exact, except where only a rebuild could decide.
+    // die returns at each step's read offset (and, for a rebuild, at the
+    // stripe's other pages), so pass or fail, data and iteration count are exact.
     function read_plan settle_read(nfc_cmd cmd);
       read_plan plan;
       bit exact;

@@ -415,6 +415,207 @@
                        base_latency));
   endtask
 
+  // Stripes for the rebuild tests: one page at the same row on each die of a
+  // set, all at one LUN select, with the parity page on one of the dies
+  class rec_stripe;
+    int dies[$];
+    int parity_die;
+    int lunsel;
+    int row;
+    int ctx;
+    nfc_cmd parity;
+
+    function bit [63:0] die_mask();
+      bit [63:0] mask;
+      mask = 64'd0;
+      foreach (dies[i]) mask[dies[i]] = 1'b1;
+      mask[parity_die] = 1'b1;
+      return mask;
+    endfunction
+  endclass
+
+  function automatic rec_stripe rec_make_stripe(int first_die, int members, int parity_die, int lunsel,
+                                                int row, int ctx);
+    rec_stripe stripe;
+    stripe = new();
+    for (int i = 0; i < members; i++) stripe.dies.push_back((first_die + 5 * i) % 64);
+    stripe.parity_die = parity_die;
+    stripe.lunsel = lunsel;
+    stripe.row = row;
+    stripe.ctx = ctx;
+    return stripe;
+  endfunction
+
+  // Members go out in the program ring and are waited for
+  task automatic rec_program_members(rec_stripe stripe);
+    foreach (stripe.dies[i]) begin
+      nfc_cmd cmd;
+      cmd = make_program(stripe.dies[i] / 8, stripe.dies[i] % 8, stripe.lunsel, stripe.row);
+      cmd.flags[FLAG_XOR] = 1'b1;
+      cmd.xctx = stripe.ctx;
+      fw.post(cmd);
+    end
+    fw.doorbell(1);
+    fw.wait_idle(1_000_000);
+  endtask
+
+  function automatic nfc_cmd rec_parity_cmd(rec_stripe stripe);
+    nfc_cmd cmd;
+    cmd = fw.new_cmd(OP_PROG_PARITY, stripe.parity_die / 8, stripe.parity_die % 8, stripe.lunsel,
+                     stripe.row, 4'hf);
+    cmd.ring = 1;
+    cmd.xctx = stripe.ctx;
+    stripe.parity = cmd;
+    return cmd;
+  endfunction
+
+  // A READ that names its stripe: the parity page's channel and target in the
+  // move destination fields, the dies in dwords 4 and 5
+  function automatic nfc_cmd rec_stripe_read(rec_stripe stripe, int die, bit [3:0] mask);
+    nfc_cmd cmd;
+    bit [63:0] dies;
+    dies = stripe.die_mask();
+    cmd = make_read(die / 8, die % 8, stripe.lunsel, stripe.row, mask);
+    cmd.flags[FLAG_XOR] = 1'b1;
+    cmd.dch = stripe.parity_die / 8;
+    cmd.dtgt = stripe.parity_die % 8;
+    cmd.drow = int'(dies[31:0]);
+    cmd.fdata = dies[63:32];
+    return cmd;
+  endfunction
+
+  // Counts where the model expects each codeword of a read to end, then posts it
+  task automatic rec_post_planned(nfc_cmd cmd, ref int planned[int]);
+    for (int k = 0; k < 4; k++) begin
+      int iter;
+      int step;
+      if (!cmd.mask[k]) continue;
+      step = rec_model::get().classify(cmd, model.scramble, model.bf_max_iter, k, iter);
+      planned[step] = planned.exists(step) ? planned[step] + 1 : 1;
+    end
+    fw.post(cmd);
+  endtask
+
+  function automatic void rec_kill_page(int die, int lunsel, int row);
+    mnf_nand_pkg::set_page_rber_scale(die / 8, die % 8, lunsel, 20'(row), 16.0 + real'($urandom % 4));
+  endfunction
+
+  // Page reads of the stripe row on a die, in trace order
+  function automatic int rec_first_read(int die, int lunsel, int row, longint after, output longint cycle);
+    foreach (sb.kept_trace[i]) begin
+      mnf_nand_pkg::mnf_nand_trace entry;
+      entry = sb.kept_trace[i];
+      if (entry.kind == mnf_nand_pkg::TR_READ && entry.channel * 8 + entry.target == die &&
+          entry.lun == lunsel && entry.row == 20'(row) && entry.cycle > after) begin
+        cycle = entry.cycle;
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Dead pages in two closed stripes. In stripe A every other page reads
+  // back, so the rebuild saves the dead page. Stripe B has two dead pages,
+  // so neither can be rebuilt and both codewords end uncorrectable.
+  task automatic test_rec_rebuild();
+    rec_stripe stripe_a;
+    rec_stripe stripe_b;
+    int planned[int];
+    rec_model rec;
+    rec = rec_model::get();
+    mnf_nand_pkg::set_rber(1.0e-3);
+    sb.keep_trace = 1;
+    bring_up();
+    rec_configure(32'h7, '{2, -2}, 8'h89);
+
+    stripe_a = rec_make_stripe(3, 5, 60, 0, 20'h05000, 2);
+    stripe_b = rec_make_stripe(9, 4, 12, 1, 20'h05100, 3);
+    rec_program_members(stripe_a);
+    rec_program_members(stripe_b);
+    fw.post(rec_parity_cmd(stripe_a));
+    fw.post(rec_parity_cmd(stripe_b));
+    fw.doorbell(1);
+    fw.wait_idle(1_000_000);
+    model.release_ctx(stripe_a.ctx);
+    model.release_ctx(stripe_b.ctx);
+
+    rec_kill_page(stripe_a.dies[1], stripe_a.lunsel, stripe_a.row);
+    rec_kill_page(stripe_b.dies[0], stripe_b.lunsel, stripe_b.row);
+    rec_kill_page(stripe_b.dies[2], stripe_b.lunsel, stripe_b.row);
+    rec_post_planned(rec_stripe_read(stripe_a, stripe_a.dies[1], 4'h5), planned);
+    rec_post_planned(rec_stripe_read(stripe_a, stripe_a.dies[3], 4'h2), planned);
+    rec_post_planned(rec_stripe_read(stripe_b, stripe_b.dies[0], 4'h8), planned);
+    fw.doorbell(0);
+    fw.wait_idle(2_500_000);
+
+    $display("rec: planned%s", rec_plan_text(planned));
+    $display("rec: %s", rec.summary());
+    sb.check(model.inexact_reads == 0, "a read was left without an exact prediction");
+    sb.check(rec.fixed[rec_model::STEP_REBUILD] >= 2,
+             $sformatf("the rebuild fixed %0d codewords, the test needs 2", rec.fixed[rec_model::STEP_REBUILD]));
+    sb.check(rec.rebuilds >= 3, $sformatf("%0d rebuilds ran in the model, the test needs 3", rec.rebuilds));
+    rec_check_steps();
+  endtask
+
+  // The read is posted together with its stripe's parity page, so the
+  // rebuild starts while that page is still programming. The member read of
+  // the parity page must come after the program has finished.
+  task automatic test_rec_rebuild_parity_busy();
+    rec_stripe stripe;
+    nfc_cmd read;
+    longint parity_done;
+    longint first_member;
+    longint parity_read;
+    int offsets[$];
+    rec_model rec;
+    rec = rec_model::get();
+    mnf_nand_pkg::set_rber(1.0e-3);
+    sb.keep_trace = 1;
+    bring_up();
+    rec_configure(32'h4, offsets, 8'h89);
+
+    stripe = rec_make_stripe(17, 4, 40, 1, 20'h05200, 6);
+    rec_program_members(stripe);
+    rec_kill_page(stripe.dies[2], stripe.lunsel, stripe.row);
+    fw.post(rec_parity_cmd(stripe));
+    read = rec_stripe_read(stripe, stripe.dies[2], 4'h1);
+    fw.doorbell(1);
+    fw.wait_cycles(200);
+    fw.post(read);
+    fw.doorbell(0);
+    fw.wait_idle(1_500_000);
+    model.release_ctx(stripe.ctx);
+
+    $display("rec: %s", rec.summary());
+    sb.check(rec.fixed[rec_model::STEP_REBUILD] == 1, "the model does not see the codeword rebuilt");
+    sb.check_trace();
+    parity_done = -1;
+    foreach (sb.kept_trace[i]) begin
+      mnf_nand_pkg::mnf_nand_trace entry;
+      entry = sb.kept_trace[i];
+      if (entry.kind == mnf_nand_pkg::TR_DONE && entry.channel * 8 + entry.target == stripe.parity_die &&
+          entry.lun == stripe.lunsel && entry.row == 20'(stripe.row) && entry.opcode == 8'h10 &&
+          parity_done < 0)
+        parity_done = entry.cycle;
+    end
+    first_member = -1;
+    foreach (stripe.dies[i]) begin
+      longint cycle;
+      if (i == 2) continue;
+      if (rec_first_read(stripe.dies[i], stripe.lunsel, stripe.row, 0, cycle) &&
+          (first_member < 0 || cycle < first_member))
+        first_member = cycle;
+    end
+    sb.check(parity_done >= 0, "the die shows no end of the parity program");
+    sb.check(rec_first_read(stripe.parity_die, stripe.lunsel, stripe.row, 0, parity_read),
+             "the die shows no read of the parity page");
+    $display("rec: parity program done at %0d, first member read at %0d, parity read at %0d", parity_done,
+             first_member, parity_read);
+    sb.check(first_member >= 0 && first_member < parity_done,
+             "the rebuild did not start while the parity page was programming");
+    sb.check(parity_read > parity_done, "the parity page was read before its program ended");
+  endtask
+
   function automatic bit rec_defaults(string name);
     case (name)
       "rec_ladder", "rec_soft", "rec_unc", "rec_ctrl": begin
@@ -424,6 +625,10 @@
       "rec_fail_status", "rec_other_channels": begin
         use_ddr = 1;
         max_cycles = 2_000_000;
+      end
+      "rec_rebuild", "rec_rebuild_parity_busy": begin
+        use_ddr = 1;
+        max_cycles = 4_000_000;
       end
       default: return 1'b0;
     endcase
@@ -439,6 +644,8 @@
       "rec_ctrl": test_rec_ctrl();
       "rec_fail_status": test_rec_fail_status();
       "rec_other_channels": test_rec_other_channels();
+      "rec_rebuild": test_rec_rebuild();
+      "rec_rebuild_parity_busy": test_rec_rebuild_parity_busy();
       default: found = 1'b0;
     endcase
   endtask

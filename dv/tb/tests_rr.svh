@@ -1,211 +1,143 @@
-// Read recovery tests, included into tb_top
+// Read recovery tests on weak pages, included into tb_top
 
-  localparam bit [7:0] RR_OFFSET_FADDR = 8'h89;
+  // A page whose best read level sits RR_DRIFT above the default. Ladder level
+  // 0 reads below the default and level 1 at the page's best level.
+  localparam int RR_DRIFT = 6;
 
-  // Offsets of the die's read-offset curve: 00h is the default, FEh halves
-  // the error rate and 04h multiplies it by five.
-  localparam bit [7:0] OFFSET_DEFAULT = 8'h00;
-  localparam bit [7:0] OFFSET_GOOD = 8'hfe;
-  localparam bit [7:0] OFFSET_BAD = 8'h04;
-
-  // Hard decode of codeword k of a page read at offset P1, by the C model
-  function automatic bit rr_decode_at(int ch, int tgt, int lunsel, int row, int k, bit [7:0] p1);
-    byte unsigned page[];
-    byte unsigned raw[CW_BYTES];
-    byte unsigned plain[CW_BYTES];
-    byte unsigned out[CW_BYTES];
-    int iter;
-    int flips;
-    int synz;
-    int crcok;
-    mnf_nand_pkg::predict_read(ch, tgt, lunsel, 20'(row), p1, page);
-    for (int i = 0; i < CW_BYTES; i++) raw[i] = page[CW_BYTES*k+i];
-    if (model.scramble) mnf_dv_scramble(row, k, raw, plain);
-    else plain = raw;
-    return mnf_dv_bf_decode(plain, model.bf_max_iter, 1, out, iter, flips, synz, crcok) != 0;
+  // Where each selected codeword of a page ends under the recovery registers
+  // as they are set now, by the reference model
+  function automatic void rr_classify(int ch, int tgt, int lunsel, int row, output int steps[4]);
+    nfc_cmd probe;
+    probe = new();
+    probe.ch = ch;
+    probe.tgt = tgt;
+    probe.lunsel = lunsel;
+    probe.row = row;
+    for (int k = 0; k < 4; k++) begin
+      int iter;
+      steps[k] = rec_model::get().classify(probe, model.scramble, model.bf_max_iter, k, iter);
+    end
   endfunction
 
-  // A preloaded page whose codewords all decode at OFFSET_GOOD and at least
-  // one of which fails at the default and at OFFSET_BAD. The page's error
-  // scale is raised until that holds, and the failing codewords are returned.
-  function automatic bit [3:0] rr_weak_page(int ch, int tgt, int lunsel, int row);
+  // A preloaded page at the given drift whose error scale is raised until at
+  // least one codeword fails its first decode and every failing one ends at
+  // the wanted step. Returns the failing codewords, or 0 if no scale fits.
+  function automatic bit [3:0] rr_weak_page(int ch, int tgt, int lunsel, int row, int drift, real first_scale,
+                                            int wanted);
     void'(model.preload(ch, tgt, lunsel, row));
+    mnf_nand_pkg::set_page_drift(ch, tgt, lunsel, 20'(row), drift);
     for (int step = 0; step < 40; step++) begin
       real scale;
-      bit [3:0] fail_default;
-      bit [3:0] fail_bad;
-      bit [3:0] fail_good;
-      scale = 2.0 + 0.25 * real'(step);
+      int steps[4];
+      bit [3:0] failing;
+      bit fits;
+      scale = first_scale + 0.25 * real'(step);
       mnf_nand_pkg::set_page_rber_scale(ch, tgt, lunsel, 20'(row), scale);
+      rr_classify(ch, tgt, lunsel, row, steps);
+      failing = 4'h0;
+      fits = 1'b1;
       for (int k = 0; k < 4; k++) begin
-        fail_default[k] = !rr_decode_at(ch, tgt, lunsel, row, k, OFFSET_DEFAULT);
-        fail_bad[k] = !rr_decode_at(ch, tgt, lunsel, row, k, OFFSET_BAD);
-        fail_good[k] = !rr_decode_at(ch, tgt, lunsel, row, k, OFFSET_GOOD);
+        if (steps[k] == rec_model::STEP_FIRST) continue;
+        failing[k] = 1'b1;
+        if (steps[k] != wanted) fits = 1'b0;
       end
-      if (fail_good == 4'h0 && fail_default != 4'h0 && (fail_bad & fail_default) == fail_default) begin
-        $display("rr: page ch%0d t%0d l%0d row %05h at scale %0.2f fails at the default offset in %b",
-                 ch, tgt, lunsel, row, scale, fail_default);
-        return fail_default;
+      if (fits && failing != 4'h0) begin
+        $display("rr: page ch%0d t%0d l%0d row %05h at scale %0.2f fails its first decode in %b", ch, tgt,
+                 lunsel, row, scale, failing);
+        return failing;
       end
     end
     return 4'h0;
   endfunction
 
-  task automatic rr_set_offsets(int levels, bit [31:0] level_data[], bit [31:0] soft_data[3],
-                                bit [31:0] llr_table);
-    fw.write_reg(R_RR_FEAT_ADDR, 32'(RR_OFFSET_FADDR));
-    fw.write_reg(R_RR_DEFAULT, 32'(OFFSET_DEFAULT));
-    fw.write_reg(R_RR_LEVELS, 32'(levels));
-    foreach (level_data[i]) fw.write_reg(R_RR_LEVEL0 + 16'(4 * i), level_data[i]);
-    for (int i = 0; i < 3; i++) fw.write_reg(R_RR_SOFT0 + 16'(4 * i), soft_data[i]);
-    fw.write_reg(R_RR_LLR_TABLE, llr_table);
-  endtask
-
-  // Offset reads seen on the dies: LUN Set Features of the offset address,
-  // counted per value, and the value each LUN is left at
-  task automatic rr_count_offsets(ref int count[bit [31:0]], ref bit [31:0] last[int]);
-    foreach (sb.kept_trace[i]) begin
-      mnf_nand_pkg::mnf_nand_trace entry;
-      entry = sb.kept_trace[i];
-      if (entry.kind != mnf_nand_pkg::TR_LUN_SET_FEAT || entry.feature_addr != RR_OFFSET_FADDR) continue;
-      if (count.exists(entry.feature_data)) count[entry.feature_data]++;
-      else count[entry.feature_data] = 1;
-      last[entry.channel * 16 + entry.target * 2 + entry.lun] = entry.feature_data;
+  // Weak pages on several channels posted as reads, and the number of
+  // codewords that fail their first decode
+  task automatic rr_post_weak(int pages, int spread, int block, int drift, real first_scale, int wanted,
+                              ref nfc_cmd reads[$], output int failing);
+    failing = 0;
+    for (int i = 0; i < pages; i++) begin
+      int ch;
+      int tgt;
+      int lunsel;
+      int row;
+      bit [3:0] weak_mask;
+      nfc_cmd cmd;
+      spread_lun(i * spread + 1, ch, tgt, lunsel);
+      row = ((block + i) << 8) | int'($urandom % 256);
+      weak_mask = rr_weak_page(ch, tgt, lunsel, row, drift, first_scale, wanted);
+      sb.check(weak_mask != 4'h0, $sformatf("no weak page found on ch%0d t%0d l%0d", ch, tgt, lunsel));
+      failing += $countones(weak_mask);
+      cmd = make_read(ch, tgt, lunsel, row, 4'hf);
+      reads.push_back(cmd);
+      fw.post(cmd);
     end
+    fw.doorbell(0);
   endtask
 
-  // Weak pages on several channels, recovered by the retry ladder. Level 0
-  // makes things worse and level 1 better, so every failing codeword takes
-  // two ladder steps and passes on the second.
+  task automatic rr_check_reads(nfc_cmd reads[$], string step);
+    foreach (reads[i])
+      sb.check(reads[i].got_status == ST_OK && reads[i].got_unc == 4'h0,
+               $sformatf("%s: status %02h, uncorrectable %b after the %s", reads[i].describe(),
+                         reads[i].got_status, reads[i].got_unc, step));
+    sb.check(model.inexact_reads == 0, "a read was left without an exact prediction");
+  endtask
+
+  // The ladder alone. Level 0 makes things worse and level 1 reads at the
+  // page's best level, so every failing codeword takes both steps.
   task automatic test_rr_ladder();
     nfc_cmd reads[$];
     int failing;
-    int count[bit [31:0]];
-    bit [31:0] last[int];
-    bit [31:0] levels[];
-    bit [31:0] soft_offsets[3];
-    fw.rr_ctrl = 32'h1;
+    rec_model rec;
+    rec = rec_model::get();
     mnf_nand_pkg::set_rber(1e-3);
-    bring_up();
-    levels = new[2];
-    levels[0] = 32'(OFFSET_BAD);
-    levels[1] = 32'(OFFSET_GOOD);
-    soft_offsets = '{32'h0, 32'h0, 32'h0};
-    rr_set_offsets(2, levels, soft_offsets, 32'h0);
-    sb.check_trace();
     sb.keep_trace = 1;
-
-    failing = 0;
-    for (int i = 0; i < 4 * scale; i++) begin
-      int ch;
-      int tgt;
-      int lunsel;
-      int row;
-      bit [3:0] weak_mask;
-      nfc_cmd cmd;
-      spread_lun(i * 3 + 1, ch, tgt, lunsel);
-      row = ((40 + i) << 8) | int'($urandom % 256);
-      weak_mask = rr_weak_page(ch, tgt, lunsel, row);
-      sb.check(weak_mask != 4'h0, $sformatf("no weak page found on ch%0d t%0d l%0d", ch, tgt, lunsel));
-      failing += $countones(weak_mask);
-      cmd = make_read(ch, tgt, lunsel, row, 4'hf);
-      reads.push_back(cmd);
-      fw.post(cmd);
-    end
-    fw.doorbell(0);
+    bring_up();
+    rec_configure(32'h1, '{-RR_DRIFT, RR_DRIFT}, 8'h89);
+    rr_post_weak(4 * scale, 3, 40, RR_DRIFT, 1.0, 2, reads, failing);
     fw.wait_idle(2_000_000);
-    sb.check_trace();
 
-    foreach (reads[i]) begin
-      sb.check(reads[i].got_status == ST_OK && reads[i].got_unc == 4'h0,
-               $sformatf("%s: status %02h, uncorrectable %b after the ladder", reads[i].describe(),
-                         reads[i].got_status, reads[i].got_unc));
-    end
-    rr_count_offsets(count, last);
-    sb.check(count.exists(32'(OFFSET_BAD)) && count[32'(OFFSET_BAD)] == failing,
-             $sformatf("%0d level 0 offset reads for %0d failing codewords",
-                       count.exists(32'(OFFSET_BAD)) ? count[32'(OFFSET_BAD)] : 0, failing));
-    sb.check(count.exists(32'(OFFSET_GOOD)) && count[32'(OFFSET_GOOD)] == failing,
-             $sformatf("%0d level 1 offset reads for %0d failing codewords",
-                       count.exists(32'(OFFSET_GOOD)) ? count[32'(OFFSET_GOOD)] : 0, failing));
-    sb.check(count.exists(32'(OFFSET_DEFAULT)) && count[32'(OFFSET_DEFAULT)] == 2 * failing,
+    rr_check_reads(reads, "ladder");
+    sb.check(rec.fixed[2] == failing,
+             $sformatf("the model saw %0d codewords fixed at level 1, %0d failed their first decode", rec.fixed[2],
+                       failing));
+    sb.check_trace();
+    sb.check(rec_feature_count(rec.level[0]) == failing && rec_feature_count(rec.level[1]) == failing,
+             $sformatf("%0d reads at level 0 and %0d at level 1 for %0d failing codewords",
+                       rec_feature_count(rec.level[0]), rec_feature_count(rec.level[1]), failing));
+    sb.check(rec_feature_count(rec.default_offset) == 2 * failing,
              $sformatf("%0d restores of the default offset for %0d offset reads",
-                       count.exists(32'(OFFSET_DEFAULT)) ? count[32'(OFFSET_DEFAULT)] : 0, 2 * failing));
-    foreach (last[lun]) begin
-      sb.check(last[lun] == 32'(OFFSET_DEFAULT),
-               $sformatf("LUN %0d left at read offset %08h", lun, last[lun]));
-    end
+                       rec_feature_count(rec.default_offset), 2 * failing));
+    rec_check_restored();
     $display("rr: %0d reads, %0d codewords recovered by the ladder", reads.size(), failing);
   endtask
 
-  // Every ladder level is worse than the default, so the failing codewords
-  // go on to the soft read. Read 0 is at the default, read 1 at the better
-  // and read 2 at the worse offset. On this die a cell that is wrong at one
-  // offset is wrong at every worse one, which gives the LLR table below. The
-  // min-sum outcome is not predicted by a model here, so the test expects a
-  // pass only because the page decodes by BF at the better offset alone.
+  // One ladder level that reads below the default, then the soft read. The
+  // pages sit at their best level but are noisy, so no hard read decodes
+  // and the three soft reads around the default do.
   task automatic test_rr_soft();
     nfc_cmd reads[$];
     int failing;
-    int count[bit [31:0]];
-    bit [31:0] last[int];
-    bit [31:0] levels[];
-    bit [31:0] soft_offsets[3];
-    bit [2:0] llr[8];
-    bit [31:0] table_word;
-    fw.rr_ctrl = 32'h3;
+    rec_model rec;
+    rec = rec_model::get();
     mnf_nand_pkg::set_rber(1e-3);
-    bring_up();
-    levels = new[1];
-    levels[0] = 32'(OFFSET_BAD);
-    soft_offsets = '{32'(OFFSET_DEFAULT), 32'(OFFSET_GOOD), 32'(OFFSET_BAD)};
-    // Index {read2, read1, read0}, entry bit 2 the decision and bits 1:0 the
-    // confidence. Indices 1 and 6 cannot occur with nested errors, and 2 to
-    // 5 name the bit exactly because only one value fits the nesting.
-    llr = '{3'b011, 3'b000, 3'b110, 3'b110, 3'b010, 3'b010, 3'b000, 3'b111};
-    table_word = 0;
-    for (int i = 0; i < 8; i++) table_word[3*i+:3] = llr[i];
-    rr_set_offsets(1, levels, soft_offsets, table_word);
-    sb.check_trace();
     sb.keep_trace = 1;
-
-    failing = 0;
-    for (int i = 0; i < 2 * scale; i++) begin
-      int ch;
-      int tgt;
-      int lunsel;
-      int row;
-      bit [3:0] weak_mask;
-      nfc_cmd cmd;
-      spread_lun(i * 5 + 2, ch, tgt, lunsel);
-      row = ((56 + i) << 8) | int'($urandom % 256);
-      weak_mask = rr_weak_page(ch, tgt, lunsel, row);
-      sb.check(weak_mask != 4'h0, $sformatf("no weak page found on ch%0d t%0d l%0d", ch, tgt, lunsel));
-      failing += $countones(weak_mask);
-      cmd = make_read(ch, tgt, lunsel, row, 4'hf);
-      reads.push_back(cmd);
-      fw.post(cmd);
-    end
-    fw.doorbell(0);
+    bring_up();
+    rec_configure(32'h3, '{-RR_DRIFT}, 8'h89);
+    rr_post_weak(2 * scale, 5, 56, 0, 4.0, rec_model::STEP_SOFT, reads, failing);
     fw.wait_idle(3_000_000);
-    sb.check_trace();
 
-    foreach (reads[i]) begin
-      sb.check(reads[i].got_status == ST_OK && reads[i].got_unc == 4'h0,
-               $sformatf("%s: status %02h, uncorrectable %b after the soft read", reads[i].describe(),
-                         reads[i].got_status, reads[i].got_unc));
-    end
-    rr_count_offsets(count, last);
-    sb.check(count.exists(32'(OFFSET_BAD)) && count[32'(OFFSET_BAD)] == 2 * failing,
-             $sformatf("%0d offset reads at %02h for %0d failing codewords, expected one ladder and one soft read each",
-                       count.exists(32'(OFFSET_BAD)) ? count[32'(OFFSET_BAD)] : 0, OFFSET_BAD, failing));
-    sb.check(count.exists(32'(OFFSET_GOOD)) && count[32'(OFFSET_GOOD)] == failing,
-             $sformatf("%0d soft reads at %02h for %0d failing codewords",
-                       count.exists(32'(OFFSET_GOOD)) ? count[32'(OFFSET_GOOD)] : 0, OFFSET_GOOD, failing));
-    foreach (last[lun]) begin
-      sb.check(last[lun] == 32'(OFFSET_DEFAULT),
-               $sformatf("LUN %0d left at read offset %08h", lun, last[lun]));
-    end
+    rr_check_reads(reads, "soft read");
+    sb.check(rec.fixed[rec_model::STEP_SOFT] == failing,
+             $sformatf("the model saw %0d codewords fixed by the soft read, %0d failed their first decode",
+                       rec.fixed[rec_model::STEP_SOFT], failing));
+    sb.check_trace();
+    sb.check(rec_feature_count(rec.level[0]) == failing,
+             $sformatf("%0d ladder reads for %0d failing codewords", rec_feature_count(rec.level[0]), failing));
+    for (int n = 0; n < 3; n++)
+      sb.check(rec_feature_count(rec.soft_offset[n]) == failing,
+               $sformatf("%0d soft reads %0d for %0d failing codewords", rec_feature_count(rec.soft_offset[n]), n,
+                         failing));
+    rec_check_restored();
     $display("rr: %0d reads, %0d codewords recovered by the soft read", reads.size(), failing);
   endtask
 

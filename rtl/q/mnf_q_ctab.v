@@ -28,19 +28,20 @@ module mnf_q_ctab (
     output wire [`MNF_DSC_W-1:0] rlr_data
 );
 
-  reg                   turn_reg;
-  reg                   lkr_valid_reg;
-  reg                   rlr_valid_reg;
-  reg  [`MNF_TAG_W-1:0] lkr_tag_reg;
+  reg turn_reg;
+  reg lkr_valid_reg;
+  reg rlr_valid_reg;
+  reg [`MNF_TAG_W-1:0] lkr_tag_reg;
 
   wire [`MNF_DSC_W-1:0] ram_rdata;
-  reg                   active_reg;
+  reg active_reg;
+
   // A rebuild looks up one descriptor, so its priority starves nobody
-  wire                  rlk_go = rlk_valid && active_reg && !wr_valid;
-  wire                  lkp_want = lkp_valid && active_reg && !rlk_go;
-  wire                  rd_want = rd_valid && !rlk_go;
-  wire                  lkp_go = lkp_want && !wr_valid && (!rd_want || !turn_reg);
-  wire                  rd_go = rd_want && !wr_valid && (!lkp_want || turn_reg);
+  wire rlk_go = rlk_valid && active_reg && !wr_valid;
+  wire lkp_want = lkp_valid && active_reg && !rlk_go;
+  wire rd_want = rd_valid && !rlk_go;
+  wire lkp_go = lkp_want && !wr_valid && (!rd_want || !turn_reg);
+  wire rd_go = rd_want && !wr_valid && (!lkp_want || turn_reg);
   wire [`MNF_TAG_W-1:0] ram_addr = wr_valid ? wr_tag : rlk_go ? rlk_tag : (lkp_go ? lkp_tag : rd_tag);
 
   assign lkp_ready = lkp_go;

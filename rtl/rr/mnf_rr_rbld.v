@@ -42,42 +42,44 @@ module mnf_rr_rbld (
   localparam [1:0] S_CHECK = 2'd2;
   localparam [1:0] S_DONE = 2'd3;
 
-  reg  [       1:0] state_reg;
-  reg               first_reg;
-  reg  [ADDR_W-1:0] src_reg;
-  reg  [ IDX_W-1:0] issue_reg;
-  reg               issue_acc_reg;
-  reg  [ IDX_W-1:0] written_reg;
-  reg  [       3:0] credit_reg;
-  reg               done_reg;
-  reg               check_last_reg;
+  reg [1:0] state_reg;
+  reg first_reg;
+  reg [ADDR_W-1:0] src_reg;
+  reg [IDX_W-1:0] issue_reg;
+  reg issue_acc_reg;
+  reg [IDX_W-1:0] written_reg;
+  reg [3:0] credit_reg;
+  reg done_reg;
+  reg check_last_reg;
 
   // Response order: every word reads its source first and then, unless it is
   // the first member, the accumulator word
-  reg               rsp_second_reg;
-  reg  [WORD_W-1:0] rsp_src_reg;
-  reg  [ IDX_W-1:0] rsp_index_reg;
+  reg rsp_second_reg;
+  reg [WORD_W-1:0] rsp_src_reg;
+  reg [IDX_W-1:0] rsp_index_reg;
 
   // Write queue
-  reg               wq_valid_reg   [0:CREDITS-1];
-  reg  [WORD_W-1:0] wq_data_reg    [0:CREDITS-1];
-  reg  [ IDX_W-1:0] wq_index_reg   [0:CREDITS-1];
-  reg  [       2:0] wq_head_reg;
-  reg  [       2:0] wq_tail_reg;
+  reg wq_valid_reg[0:CREDITS-1];
+  reg [WORD_W-1:0] wq_data_reg[0:CREDITS-1];
+  reg [IDX_W-1:0] wq_index_reg[0:CREDITS-1];
+  reg [2:0] wq_head_reg;
+  reg [2:0] wq_tail_reg;
 
-  integer           i;
+  integer i;
 
-  wire              acc_mode = (state_reg == S_ACC);
-  wire              check_mode = (state_reg == S_CHECK);
-  wire              wq_any = wq_valid_reg[wq_head_reg];
-  wire              issue_more = (issue_reg < WORDS);
-  wire              read_want = (acc_mode || check_mode) && issue_more && (credit_reg != 4'd0);
-  wire              write_want = acc_mode && wq_any;
+  wire acc_mode = (state_reg == S_ACC);
+  wire check_mode = (state_reg == S_CHECK);
+  wire wq_any = wq_valid_reg[wq_head_reg];
+  wire issue_more = (issue_reg < WORDS);
+  wire read_want = (acc_mode || check_mode) && issue_more && (credit_reg != 4'd0);
+  wire write_want = acc_mode && wq_any;
 
   // Writes go first, so the queue drains and credits return
-  wire              req_write = write_want;
-  wire              req_read = read_want && !write_want;
-  wire              read_acc = !acc_mode || issue_acc_reg;
+  // A read that was not granted is offered again before any write
+  reg read_held_reg;
+  wire req_write = write_want && !read_held_reg;
+  wire req_read = read_want && (!write_want || read_held_reg);
+  wire read_acc = !acc_mode || issue_acc_reg;
 
   assign rr_req_valid = rst_n && (req_write || req_read);
   assign rr_req_we = req_write;
@@ -108,9 +110,11 @@ module mnf_rr_rbld (
       wq_head_reg    <= 3'd0;
       wq_tail_reg    <= 3'd0;
       done_reg       <= 1'b0;
+      read_held_reg  <= 1'b0;
       for (i = 0; i < CREDITS; i = i + 1) wq_valid_reg[i] <= 1'b0;
     end else begin
       done_reg <= 1'b0;
+      read_held_reg <= req_read && !rr_req_ready;
 
       case (state_reg)
         S_IDLE: begin
@@ -188,20 +192,20 @@ module mnf_rr_rbld (
   end
 
   // Check pass: the responses run through the sector CRCs in word order
-  reg               word_valid_reg;
-  reg  [WORD_W-1:0] word_data_reg;
-  reg  [ IDX_W-1:0] word_index_reg;
-  reg  [      31:0] crc_reg;
+  reg                   word_valid_reg;
+  reg  [    WORD_W-1:0] word_data_reg;
+  reg  [     IDX_W-1:0] word_index_reg;
+  reg  [          31:0] crc_reg;
   reg  [32*SECTORS-1:0] sector_crc_reg;
-  reg  [ SECTORS-1:0] crc_ok_reg;
+  reg  [   SECTORS-1:0] crc_ok_reg;
 
-  wire              is_meta = (word_index_reg >= DATA_WORDS);
-  wire [      31:0] crc_start = (word_index_reg[3:0] == 4'd0) ? CRC_INIT : crc_reg;
-  wire [      31:0] crc_data_next;
-  wire [       2:0] sector_even = {word_index_reg[1:0], 1'b0};
-  wire [       2:0] sector_odd = {word_index_reg[1:0], 1'b1};
-  wire [      31:0] slot_even_next;
-  wire [      31:0] slot_odd_next;
+  wire                  is_meta = (word_index_reg >= DATA_WORDS);
+  wire [          31:0] crc_start = (word_index_reg[3:0] == 4'd0) ? CRC_INIT : crc_reg;
+  wire [          31:0] crc_data_next;
+  wire [           2:0] sector_even = {word_index_reg[1:0], 1'b0};
+  wire [           2:0] sector_odd = {word_index_reg[1:0], 1'b1};
+  wire [          31:0] slot_even_next;
+  wire [          31:0] slot_odd_next;
 
   mnf_crc32 #(
       .DATA_W(WORD_W)

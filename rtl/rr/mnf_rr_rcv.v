@@ -109,9 +109,11 @@ module mnf_rr_rcv (
   localparam DIE_W = 6;
   localparam [ADDR_W-1:0] CW_WORDS = `MNF_CW_WORDS;
 
-  // Stripe fields of a READ descriptor
+  // Stripe fields of a READ descriptor: the parity page's channel and target
+  // in dword 3, the dies of the stripe in dwords 4 and 5
   localparam DSC_XOR = 8;
-  localparam DSC_PARITY_LO = 96;
+  localparam DSC_PARITY_CH = 96;
+  localparam DSC_PARITY_TGT = 99;
   localparam DSC_DIES_LO = 128;
 
   localparam [3:0] C_IDLE = 4'd0;
@@ -592,7 +594,7 @@ module mnf_rr_rcv (
     end
     if (rb_answer) begin
       rb_dies_reg   <= stripe_dies;
-      rb_parity_reg <= rlr_data[DSC_PARITY_LO+:DIE_W];
+      rb_parity_reg <= {rlr_data[DSC_PARITY_CH+:3], rlr_data[DSC_PARITY_TGT+:3]};
     end
     if (rb_member) begin
       rb_dies_reg <= rb_dies_reg & ~die_pick;
