@@ -156,8 +156,7 @@ at least 3.
 A codeword that fails its first decode on a command that may enter recovery
 (no ``NO_RCV`` flag and a nonzero ``RR_CTRL``) is taken through the recovery
 steps by the model, as described under `Recovery`_. The outcome is left open
-in three cases only. A codeword that only a rebuild could still save may pass
-with the written data or fail. A read of a page whose content the model lost
+in two cases only. A read of a page whose content the model lost
 (a program cut by a global reset) may pass or fail and is checked by its
 sector CRCs only. Which of the two decoders takes a codeword does not matter,
 because both follow the same rule with the same ``BF_MAX_ITER``. A read whose
@@ -210,8 +209,11 @@ descrambles it and decodes it.
    reads go to the min-sum model with ``RR_LLR_TABLE``, ``MS_MAX_ITER`` and
    ``MS_NORM``, with the CRC check unless ``NO_CRC`` is set.
 #. Rebuild, when ``RR_CTRL.REBUILD`` is set and the read has its XOR flag.
-   The member list of a stripe has no interface yet, so such a codeword is
-   left open.
+   The same codeword of every other die in the descriptor's stripe mask is
+   read from the die model at ``RR_DEFAULT`` and decoded with the BF model,
+   with the CRC check off for the parity page. Any member that fails ends
+   the rebuild. Otherwise the XOR of their information bytes passes when
+   zlib's CRC-32 matches all eight sectors, and it is the expected data.
 
 Otherwise the codeword is uncorrectable, its bit is in the mask and its
 buffers must be untouched. A codeword that passes a step must reach the host
@@ -592,15 +594,22 @@ xor_reuse              NV-DDR3, three rounds over all eight contexts, each   as 
                        the eight parity pages in one batch, and in the
                        first round a program naming each closing context;
                        then reads of all 24 parity pages
-rr_ladder              NV-DDR3, ``RR_CTRL.RETRY`` only, two ladder levels    every read OK with no uncorrectable codeword and the
-                       (offset 04h, then FEh), eight preloaded pages on      written data, one read at each level and two restores
-                       different LUNs whose page error scale is raised       of the default offset per failing codeword, every LUN
-                       until the C decoder fails a codeword at the default   left at the default offset
-                       and passes every codeword at FEh
-rr_soft                NV-DDR3, ``RETRY`` and ``SOFT``, one ladder level     every read OK with the written data, one ladder read
-                       (04h), soft reads at 00h, FEh and 04h with an LLR     and three soft reads per failing codeword, every LUN
-                       table fitted to the die model's nested errors, two    left at the default offset. The min-sum outcome has
-                       weak pages                                            no model prediction (see the read recovery unit)
+rr_ladder              NV-DDR3, ``RR_CTRL.RETRY`` only, ladder levels -6     every read OK and as the model predicts, every
+                       and +6, eight preloaded pages at drift +6 whose       failing codeword fixed at level 1, one read at each
+                       error scale is raised until the model has every       level and two restores of the default offset per
+                       failing codeword fail level 0 and pass level 1        failing codeword, every LUN left at the default
+rr_soft                NV-DDR3, ``RETRY`` and ``SOFT``, ladder level -6,     every read OK and as the model predicts, every
+                       the soft reads of rec_soft, two preloaded pages at    failing codeword fixed by the soft read, one ladder
+                       drift 0 whose scale is raised until the model has     read and three soft reads per failing codeword, every
+                       every failing codeword fixed by the soft read         LUN left at the default offset
+rec_rebuild            NV-DDR3, ``RR_CTRL`` 7 with levels ±2, two stripes    every codeword as the model predicts, at least two
+                       of five and four pages programmed with the XOR flag   codewords rebuilt and three rebuilds run in the
+                       and their parity pages, one dead page in the first    model, ladder and soft Set Features per step, offsets
+                       and two in the second, reads of dead and good pages   restored
+                       naming their stripe
+rec_rebuild_busy       NV-DDR3, ``RR_CTRL`` 4, a stripe of four pages        the codeword rebuilt as the model predicts, the first
+                       with one dead page, its PROG_PARITY and a read of     member read before the end of the parity program and
+                       the dead page posted together                         the read of the parity page after it
 chan_target_reset      NV-DDR3, a program, RESET of its target, Get          channel still in NV-DDR3, timing-mode feature kept
                        Features of the timing mode, reads and a program on   (20h), data of every read
                        both LUNs of the target
@@ -661,8 +670,6 @@ leaves room.
 Known weaknesses
 ================
 
-* A recovered codeword on a read with the XOR flag and ``RR_CTRL.REBUILD``
-  set has an open outcome, because the rebuild has no model yet.
 * The ladder and soft-read steps are counted in the die trace but their
   order and their atomicity on the LUN are not checked.
 * The decoder syndrome check cannot decide a result with ``FLIPS``
@@ -670,12 +677,13 @@ Known weaknesses
   under the bound.
 * Recovery (retry ladder, soft read, rebuild), stripe parity, moves,
   channel soft reset, program and erase failures and timeouts have no
-  top-level test yet. The rebuild case of design review finding 11 (a
-  rebuild needing a parity page that is still programming) is not written,
-  because neither the rebuild nor PROG_PARITY is built.
+  top-level test yet. The rebuild case of design review finding 11 is
+  covered by ``rec_rebuild_busy`` only while the parity program is
+  already on the die. Finding 13 (a parity program failure, REGEN_PARITY,
+  then a rebuild) has no test, because REGEN_PARITY is not built.
 * A PROG_PARITY of an empty context and a member whose staging fails are
   not tested, and neither is a channel reset during a parity page.
-* The rebuild, moves, cache read and cache program, and a recovery read
+* Moves, cache read and cache program, and a recovery read
   that times out or is aborted have no top-level test yet.
 * The coalescing rule is checked only indirectly: completions are taken
   on the interrupt alone, so a lost interrupt shows as a watchdog failure,

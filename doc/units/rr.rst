@@ -267,7 +267,7 @@ Known gaps
 * Because recovery reads are not held by the read-after-program rule, a
   rebuild that reaches the parity page's LUN before sched has dispatched
   the PROG_PARITY reads the erased page, and the codeword ends
-  uncorrectable. ``rec_rebuild_parity_busy`` covers only the case where the
+  uncorrectable. ``rec_rebuild_busy`` covers only the case where the
   parity program is already running.
 * A stripe member that fails its BF decode ends the rebuild. The ladder and
   the soft read are not run on members.
@@ -293,7 +293,7 @@ Test                        What it shows
                             read
 ``rec_rebuild``             a dead page in a stripe is rebuilt, and two dead
                             pages in one stripe end uncorrectable
-``rec_rebuild_parity_busy`` the rebuild starts while the parity page is
+``rec_rebuild_busy``        the rebuild starts while the parity page is
                             programming and reads it after the program ends
 =========================== ===================================================
 

@@ -560,7 +560,7 @@
   // The read is posted together with its stripe's parity page, so the
   // rebuild starts while that page is still programming. The member read of
   // the parity page must come after the program has finished.
-  task automatic test_rec_rebuild_parity_busy();
+  task automatic test_rec_rebuild_busy();
     rec_stripe stripe;
     nfc_cmd read;
     longint parity_done;
@@ -626,7 +626,7 @@
         use_ddr = 1;
         max_cycles = 2_000_000;
       end
-      "rec_rebuild", "rec_rebuild_parity_busy": begin
+      "rec_rebuild", "rec_rebuild_busy": begin
         use_ddr = 1;
         max_cycles = 4_000_000;
       end
@@ -645,7 +645,7 @@
       "rec_fail_status": test_rec_fail_status();
       "rec_other_channels": test_rec_other_channels();
       "rec_rebuild": test_rec_rebuild();
-      "rec_rebuild_parity_busy": test_rec_rebuild_parity_busy();
+      "rec_rebuild_busy": test_rec_rebuild_busy();
       default: found = 1'b0;
     endcase
   endtask

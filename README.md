@@ -51,8 +51,10 @@ SystemVerilog.
   bit-flipping decoders.
 - A layered normalized min-sum decoder with 256 lanes and 3-bit soft input.
 - Read recovery with up to four contexts on different LUNs: a retry ladder of
-  up to 15 read-offset levels set with LUN Set Features, then a soft read of
-  three offset reads decoded by the min-sum decoder.
+  up to 15 read-offset levels set with LUN Set Features, a soft read of
+  three offset reads decoded by the min-sum decoder, and a rebuild from the
+  other pages of the stripe that the read descriptor names, checked by the
+  sector CRCs.
 - Eight XOR stripe parity contexts in the buffer, accumulated at one word a
   cycle, with per-context member counts, PROG_PARITY straight from the
   context into channel units, and release of the context once the parity
@@ -148,7 +150,6 @@ has no figure either.
 | Output after the other LUN's 78h | feature and parameter-page outputs now hold the other LUN of the target off the bus, but top-level test chan_feat_reselect fails (a read of LUN 1 beside a LUN Get Features on LUN 0 returned a codeword uncorrectable that the model passes); cause not found |
 | Read hold counters | a read's mark is compared modulo 4,096, so a read that waits while 2,048 or more overflowed writes of its LUN claim an entry would be held wrongly |
 | Suspend deadline queue | a write that starts while its LUN already has three deadlines queued, or while the 128-entry queue is full, is never suspended; changing SUSP_MIN_TIME while writes run can make later suspends late |
-| Top-level reference model | a codeword that only a rebuild could still save (a read with the XOR flag and `RR_CTRL.REBUILD` set) may pass or fail, because the rebuild has no model yet |
 | Decoder syndrome check | the top checker cannot decide a result whose FLIPS count is saturated |
 | Coverage runs | not set up yet |
 | Top-level test random_mix | seeds 201 to 203 still hit the cycle watchdog. A program group now starts only when the other LUN of its target is quiet (the units model of `make model` finds the deadlock without that rule and none with it), but another cause remains and is not traced |
@@ -161,9 +162,10 @@ has no figure either.
 | Use case 2 | `make uc2` (seed 301) stops after 20 scoreboard errors at about cycle 61,700: programs of the second stripe group (ring 1, channels 0 and 1, targets 4 and 5) complete with status 08, invalid context, where the model expects OK. XOR_CTX_FREE now reports a context free only when it is neither open nor pending, and the firmware model waits for that, so a context still closes or reopens out of step with the register; not traced further, and there is no throughput figure |
 | Top-level test rec_ctrl | NO_RCV has no effect: neither the LUN operation nor `cwl` carries it to rr, so a read marked NO_RCV is recovered anyway |
 | Top-level tests rr_ladder and rr_soft | their weak-page search assumes the die's former read-offset curve, which the threshold-voltage error model replaced, so no page qualifies; rec_ladder and rec_soft cover the ladder and the soft read |
-| Rebuild and REGEN_PARITY in mnf_rr | not built; a codeword that fails the ladder and the soft read ends uncorrectable |
+| Stripe after a parity program failure | REGEN_PARITY is not built, so a stripe whose parity program failed cannot get new parity, and design review finding 13 has no test |
+| Rebuild limits | a stripe member that fails its BF decode ends the rebuild (members get no ladder or soft read), and members are read one at a time |
 | Recovery pending table | when its 16 entries are full, host reads on every channel wait until recovery catches up |
-| Recovery reads and the read hold | a recovery read is not held by the read-after-program rule |
+| Recovery reads and the read hold | a recovery read is not held by the read-after-program rule, so a rebuild that reaches the parity page's LUN while its PROG_PARITY is still queued in sched reads the erased page and the codeword ends uncorrectable; `rec_rebuild_busy` covers only a parity program already on the die |
 | Soft read with reset registers | with RR_CTRL at its reset value (7) and no ladder levels, a failing codeword goes to a soft read with a zero LLR table, costing three reads and a min-sum decode before it is reported uncorrectable |
 | mnf_ms decode time and use case 4 | see the results table: 11,680 cycles against 11,600, and a frame error rate 3.11 times NumPy's at RBER 1.1e-2 |
 | Allocator free in the free_all cycle | the formal proof of `mnf_buf_alloc` needs the assumption that no unit of a channel is freed in the cycle of that channel's `free_all`; without it a unit can be granted twice. mnf_buf raises `free_all` only on a drained channel, and `a_free_all_quiet` watches for it in simulation |
