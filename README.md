@@ -161,7 +161,6 @@ has no figure either.
 | Top-level tests xor_stripe and xor_reuse | a READ with NO_CRC never reaches the decoder as such (sched sets it only for programs, and seq does not drive the codeword's NOCRC), so a parity page, whose CRC slots hold the XOR of the members' CRCs, reads back uncorrectable. After integration xor_reuse (seed 1) hits the cycle watchdog at 3,000,000 cycles, which costs about 25 minutes of CI time, and the cause is not traced |
 | Use case 2 | `make uc2` (seed 301) stops after 20 scoreboard errors at about cycle 61,700: programs of the second stripe group (ring 1, channels 0 and 1, targets 4 and 5) complete with status 08, invalid context, where the model expects OK. XOR_CTX_FREE now reports a context free only when it is neither open nor pending, and the firmware model waits for that, so a context still closes or reopens out of step with the register; not traced further, and there is no throughput figure |
 | Top-level test rec_ctrl | NO_RCV has no effect: neither the LUN operation nor `cwl` carries it to rr, so a read marked NO_RCV is recovered anyway |
-| Top-level tests rr_ladder and rr_soft | their weak-page search assumes the die's former read-offset curve, which the threshold-voltage error model replaced, so no page qualifies; rec_ladder and rec_soft cover the ladder and the soft read |
 | Stripe after a parity program failure | REGEN_PARITY is not built, so a stripe whose parity program failed cannot get new parity, and design review finding 13 has no test |
 | Rebuild limits | a stripe member that fails its BF decode ends the rebuild (members get no ladder or soft read), and members are read one at a time |
 | Recovery pending table | when its 16 entries are full, host reads on every channel wait until recovery catches up |
