@@ -7,6 +7,7 @@ module mnf_sched_hz_prop_chk #(
     parameter ROW_W   = 20
 ) (
     input logic                       clk,
+    input logic                       rst_n,
     input logic [ENTRIES*ENTRY_W-1:0] hz_in,
     input logic [                1:0] op,
     input logic                       erase,
@@ -85,6 +86,10 @@ module mnf_sched_hz_prop_chk #(
   wire page_covered = entry_after[HZ_ALL] ||
       (entry_after[HZ_LO_LO+:8] <= row[7:0] && row[7:0] <= entry_after[HZ_HI_LO+:8]);
 
+  // Stage 2 holds random values until the first reset edge, so the
+  // properties start with the reset.
+  default disable iff (!rst_n);
+
   // Rows stay well formed
   a_unique :
   assert property (@(posedge clk) op != 2'd0 && unique_blocks(hz_in) |-> unique_blocks(hz_out));
@@ -112,6 +117,7 @@ bind mnf_sched_hz mnf_sched_hz_prop_chk #(
     .ENTRY_W(ENTRY_W),
     .ROW_W  (ROW_W)
 ) u_prop_chk (
-    .clk(mnf_sched_pipe.clk),
+    .clk  (mnf_sched_pipe.clk),
+    .rst_n(mnf_sched_pipe.rst_n),
     .*
 );
