@@ -134,6 +134,41 @@ module mnf_sched_chk (
   a_tok_opcode_built :
   assert property (pipe_tok_take |-> pipe_tok_known);
 
+  // Operation and event trace of one channel, with +sched_trace=<channel>
+  int trace_ch;
+  longint unsigned trace_cycle;
+
+  initial begin
+    trace_ch = -1;
+    void'($value$plusargs("sched_trace=%d", trace_ch));
+    trace_cycle = 0;
+  end
+
+  always @(posedge clk) begin
+    trace_cycle <= trace_cycle + 1;
+    if (rst_n && trace_ch >= 0) begin
+      if (lop_valid[trace_ch] && lop_ready[trace_ch])
+        $display("[sched %0d] lop tag %0d op %0d lun %0d row %05h mask %h last %0d staged %0d", trace_cycle,
+                 lop_data[trace_ch*`MNF_LOP_W+:`MNF_LOP_W][`MNF_LOP_TAG],
+                 lop_data[trace_ch*`MNF_LOP_W+:`MNF_LOP_W][`MNF_LOP_OP],
+                 {lop_data[trace_ch*`MNF_LOP_W+:`MNF_LOP_W][`MNF_LOP_TGT],
+                  lop_data[trace_ch*`MNF_LOP_W+:`MNF_LOP_W][`MNF_LOP_LUNSEL]},
+                 lop_data[trace_ch*`MNF_LOP_W+:`MNF_LOP_W][`MNF_LOP_ROW],
+                 lop_data[trace_ch*`MNF_LOP_W+:`MNF_LOP_W][`MNF_LOP_CWMASK],
+                 lop_data[trace_ch*`MNF_LOP_W+:`MNF_LOP_W][`MNF_LOP_LAST],
+                 lop_data[trace_ch*`MNF_LOP_W+:`MNF_LOP_W][`MNF_LOP_STAGED]);
+      if (lev_valid[trace_ch] && lev_ready[trace_ch])
+        $display("[sched %0d] lev tag %0d lun %0d evt %0d", trace_cycle,
+                 lev_data[trace_ch*`MNF_LEV_W+:`MNF_LEV_W][`MNF_LEV_TAG],
+                 lev_data[trace_ch*`MNF_LEV_W+:`MNF_LEV_W][`MNF_LEV_LUN],
+                 lev_data[trace_ch*`MNF_LEV_W+:`MNF_LEV_W][`MNF_LEV_EVT]);
+      if (stg_valid && stg_ready && stg_data[`MNF_STG_CH] == trace_ch[2:0])
+        $display("[sched %0d] stg tag %0d", trace_cycle, stg_data[`MNF_STG_TAG]);
+      if (std_valid && std_ready)
+        $display("[sched %0d] std tag %0d err %0d", trace_cycle, std_data[`MNF_STD_TAG], std_data[`MNF_STD_ERR]);
+    end
+  end
+
   // Coverage of the main paths
   c_recovery_read :
   cover property (lop_push && (lop_push_data[`MNF_LOP_PURPOSE] == `MNF_PURP_RCV));
