@@ -150,6 +150,7 @@ module mnf_sched (
   wire [      NLUN-1:0] lun_slot;
   wire [      NLUN-1:0] lun_form;
   wire [      NLUN-1:0] lun_aged;
+  wire [      NLUN-1:0] lun_pair_wait;
   /* verilator lint_off UNUSEDSIGNAL */
   // group open at seq, read by the bound checker only
   wire [      NLUN-1:0] lun_open;
@@ -216,6 +217,8 @@ module mnf_sched (
       .lun_form     (lun_form),
       .lun_open     (lun_open),
       .lun_aged     (lun_aged),
+      .lun_pair_wait(lun_pair_wait),
+      .ch_reset_req (ch_reset_req),
       .ch_room      (ch_room),
       .stg_room     (stg_room),
       .ch_quiet     (ch_quiet),
@@ -459,6 +462,7 @@ module mnf_sched (
   wire [NLUN-1:0] program_group;
   wire [NLUN-1:0] other_group;
   wire [NLUN-1:0] other_sel;
+  wire [NLUN-1:0] other_wait;
 
   generate
     for (gl = 0; gl < NLUN; gl = gl + 1) begin : g_pair
@@ -466,6 +470,9 @@ module mnf_sched (
       assign program_group[gl] = (lun_grp[gl] && (lun_grp_cls[gl*2+:2] == CLS_WRITE)) || lun_form[gl];
       assign other_group[gl] = program_group[OTHER];
       assign other_sel[gl] = lun_sel[OTHER];
+      // A barrier over the target ends the wait, because the waiting
+      // program cannot go until the barrier is over.
+      assign other_wait[gl] = lun_pair_wait[OTHER] && !in_scope[OTHER];
       assign no_program_group[gl] = lun_slot[OTHER] || lun_stg[OTHER] || lun_sel[OTHER] ||
                                     lun_grp[OTHER] || lun_form[OTHER] || susp_busy[OTHER] ||
                                     ((lun_ops[OTHER*3+:3] != 3'd0) && !write_running[OTHER]);
@@ -495,16 +502,19 @@ module mnf_sched (
       wire owner = bar_act_reg[CH] && (bar_lun_reg[CH] == LOCAL);
       // Group members go even if a later write now holds their block,
       // because the die is waiting for the rest of the group.
+      // A LUN whose program waits for this one to be quiet takes no new
+      // operation, but its open groups, suspended reads and resume go on.
+      wire start = lun_free[gl] && !in_scope[gl] && !other_wait[gl];
       assign elig_read[gl] = base && (grp_read ? lun_ne[gl*2] :
-                             (((lun_free[gl] && !in_scope[gl]) || susp_read_ok[gl]) && lun_rdy[gl*3]));
+                             ((start || susp_read_ok[gl]) && lun_rdy[gl*3]));
       assign elig_write[gl] = base && (!lun_wprog[gl] || stg_room) &&
                               (grp_write ? lun_ne[gl*2+1] :
-                               (lun_free[gl] && lun_rdy[gl*3+1] && !in_scope[gl]));
-      assign elig_other[gl] = base && lun_free[gl] && lun_rdy[gl*3+2] &&
+                               (start && lun_rdy[gl*3+1] && !(lun_pair_wait[gl] && no_program_group[gl])));
+      assign elig_other[gl] = base && lun_free[gl] && lun_rdy[gl*3+2] && !other_wait[gl] &&
                               (lun_bar[gl] ? (owner && scope_idle[CH] && !bar_sent_reg[CH]) : !in_scope[gl]);
       assign elig_claim[gl] = lun_claim[gl] && !lun_sel[gl] && !init_busy;
-      assign elig_recovery[gl] = base && lun_rcv[gl] && lun_free[gl] && !in_scope[gl];
-      assign elig_suspend[gl] = base && suspend_ok[gl];
+      assign elig_recovery[gl] = base && lun_rcv[gl] && start;
+      assign elig_suspend[gl] = base && suspend_ok[gl] && !other_wait[gl];
       assign elig_resume[gl] = base && resume_ok[gl];
     end
   endgenerate

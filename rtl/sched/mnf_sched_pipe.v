@@ -55,6 +55,7 @@ module mnf_sched_pipe (
 
     // configuration
     input wire cfg_mplane,
+    input wire [`MNF_NCH-1:0] ch_reset_req,
     input wire [`MNF_NLUN-1:0] no_group,
     input wire [`MNF_NLUN-1:0] no_program_group,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -78,6 +79,7 @@ module mnf_sched_pipe (
     output wire [  `MNF_NLUN-1:0] lun_form,
     output wire [  `MNF_NLUN-1:0] lun_open,
     output wire [  `MNF_NLUN-1:0] lun_aged,
+    output wire [  `MNF_NLUN-1:0] lun_pair_wait,
     output wire [   `MNF_NCH-1:0] ch_room,
     output wire                   stg_room,
     output wire [   `MNF_NCH-1:0] ch_quiet,
@@ -219,6 +221,7 @@ module mnf_sched_pipe (
   reg [NLUN-1:0] claim_reg;
   reg [NLUN-1:0] open_reg;
   reg [NLUN-1:0] aged_reg;
+  reg [NLUN-1:0] pair_wait_reg;
 
   generate
     for (gc = 0; gc < NLUN; gc = gc + 1) begin : g_lun_out
@@ -238,6 +241,7 @@ module mnf_sched_pipe (
   assign lun_claim = claim_reg;
   assign lun_open  = open_reg;
   assign lun_aged  = aged_reg;
+  assign lun_pair_wait = pair_wait_reg;
 
   // ---------------------------------------------------------------------
   // Stage registers
@@ -487,6 +491,7 @@ module mnf_sched_pipe (
       .held_any      (held_any),
       .held_slot     (held_slot),
       .flush_any     (flush_any),
+      .flush_hold    (ch_reset_req),
       .flush_slot    (flush_slot),
       .flush_lun     (flush_lun),
       .flush_tag     (flush_tag),
@@ -717,6 +722,12 @@ module mnf_sched_pipe (
       .ok    (hz_ok)
   );
 
+  // A program that would open a group while the other LUN of its target is
+  // busy is put back rather than sent alone. The LUN then waits with the
+  // other LUN held off until that one is quiet, and the group starts.
+  wire pair_defer;
+  wire ev_disp_go = ev_disp && !pair_defer;
+
   // Lists
   reg [LS_W-1:0] mid;
   reg tok_noent;
@@ -792,7 +803,7 @@ module mnf_sched_pipe (
     end
 
     // dispatched head leaves its list
-    if (ev_disp) begin
+    if (ev_disp_go) begin
       case (s2_cls_reg)
         CLS_READ: begin
           pop_last = (cur_tail_read == s2_tag_reg);
@@ -895,6 +906,12 @@ module mnf_sched_pipe (
   wire same_block_group = (op_row[ROW_W-1:HZ_GROUP_LO] == next_row[ROW_W-1:HZ_GROUP_LO]) &&
                           !mask_now[next_plane] && (cur[LS_GCNT+:2] != 2'd3);
   wire same_page = (op_row[HZ_PLANE_LO-1:0] == next_row[HZ_PLANE_LO-1:0]);
+  wire program_joins = !link2[LK_NERASE] && !link2[LK_NNOENT] && same_page && !form_other;
+
+  assign pair_defer = ev_disp && s2_mk_stg_reg && (s2_cls_reg == CLS_WRITE) && !opd[OP_ERASE] &&
+                      cfg_mplane && !no_group[s2_lun_reg] && (cur_tail_write != s2_tag_reg) &&
+                      same_block_group && program_joins && no_program_group[s2_lun_reg] &&
+                      !grp_reg[s2_lun_reg] && !pair_wait_reg[{s2_lun_reg[LUN_W-1:1], !s2_lun_reg[0]}];
   reg group_more;
   reg [LS_W-1:0] nxt;
 
@@ -904,17 +921,16 @@ module mnf_sched_pipe (
 
   always @* begin
     group_more = 1'b0;
-    if (ev_disp && cfg_mplane && !no_group[s2_lun_reg] && !pop_last && same_block_group) begin
+    if (ev_disp_go && cfg_mplane && !no_group[s2_lun_reg] && !pop_last && same_block_group) begin
       if (s2_cls_reg == CLS_READ) group_more = same_page && !read_held;
       else if (s2_cls_reg == CLS_WRITE && opd[OP_ERASE])
         group_more = link2[LK_NERASE] && !link2[LK_NNOENT];
       else if (s2_cls_reg == CLS_WRITE)
-        group_more = !link2[LK_NERASE] && !link2[LK_NNOENT] && same_page && !form_other &&
-                     !(no_program_group[s2_lun_reg] && !grp_reg[s2_lun_reg]);
+        group_more = program_joins && !(no_program_group[s2_lun_reg] && !grp_reg[s2_lun_reg]);
     end
     nxt = mid;
     nxt[LS_WAGED] = write_aged;
-    if (ev_disp) begin
+    if (ev_disp_go) begin
       nxt[LS_GMASK+:4] = group_more ? mask_now : 4'b0000;
       nxt[LS_GCNT+:2]  = group_more ? cur[LS_GCNT+:2] + 1'b1 : 2'd0;
     end
@@ -987,7 +1003,7 @@ module mnf_sched_pipe (
     end
     if ((ev_disp && s2_mk_lop_reg) || staged_push || ev_ctl) lop_push = 1'b1;
 
-    stg_push = ev_disp && s2_mk_stg_reg;
+    stg_push = ev_disp_go && s2_mk_stg_reg;
     stg_push_data = {`MNF_STG_W{1'b0}};
     stg_push_data[`MNF_STG_TAG] = s2_tag_reg;
     stg_push_data[`MNF_STG_CH] = s2_lun_reg[LUN_W-1:4];
@@ -1106,6 +1122,7 @@ module mnf_sched_pipe (
       claim_reg <= {NLUN{1'b0}};
       open_reg <= {NLUN{1'b0}};
       aged_reg <= {NLUN{1'b0}};
+      pair_wait_reg <= {NLUN{1'b0}};
       rcv_run_reg <= {NLUN{1'b0}};
     end else begin
       if (ev_lev) rcv_run_reg[s2_lun_reg] <= 1'b0;
@@ -1125,10 +1142,11 @@ module mnf_sched_pipe (
       // SUSPEND and RESUME get an answer, not a final event
       if (lop_push && !ev_ctl_only) ops_reg[s2_lun_reg] <= ops_reg[s2_lun_reg] + 1'b1;
       if (ev_lev && ops_reg[s2_lun_reg] != 3'd0) ops_reg[s2_lun_reg] <= ops_reg[s2_lun_reg] - 1'b1;
-      if (ev_disp) begin
+      if (ev_disp_go) begin
         grp_reg[s2_lun_reg] <= group_more;
         grp_cls_reg[s2_lun_reg] <= s2_cls_reg;
       end
+      if (ev_disp && (s2_cls_reg == CLS_WRITE)) pair_wait_reg[s2_lun_reg] <= pair_defer;
       if (stg_push) stg_reg[s2_lun_reg] <= 1'b1;
       if (ev_std) stg_reg[s2_lun_reg] <= 1'b0;
       if (ev_std && s2_std_err_reg) grp_reg[s2_lun_reg] <= 1'b0;

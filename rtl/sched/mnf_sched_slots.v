@@ -34,6 +34,7 @@ module mnf_sched_slots #(
 
     // flush choice, stage 0
     output wire                  flush_any,
+    input  wire [  `MNF_NCH-1:0] flush_hold,
     output reg  [    SLOT_W-1:0] flush_slot,
     output reg  [`MNF_LUN_W-1:0] flush_lun,
     output reg  [`MNF_TAG_W-1:0] flush_tag,
@@ -78,7 +79,7 @@ module mnf_sched_slots #(
 
   wire    [     SLOTS-1:0] free = ~valid_reg;
   wire    [     SLOTS-1:0] first_free = free & ~(free - 1'b1);
-  wire    [     SLOTS-1:0] flush_pend = valid_reg & flush_reg;
+  reg     [     SLOTS-1:0] flush_pend;
   integer                  i;
 
   assign free_any  = |free;
@@ -89,6 +90,12 @@ module mnf_sched_slots #(
 
   // Lookups
   always @* begin
+    // A flush waits out a soft reset of its channel, like a held member.
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      flush_pend[i] = valid_reg[i] && flush_reg[i] &&
+                      !flush_hold[lun_reg[i][`MNF_LUN_W-1:`MNF_LUN_CH_W]];
+    end
+
     std_hit  = 1'b0;
     std_slot = {SLOT_W{1'b0}};
     std_lun  = {`MNF_LUN_W{1'b0}};
