@@ -86,6 +86,10 @@ module mnf_sched_hz_prop_chk #(
   wire page_covered = entry_after[HZ_ALL] ||
       (entry_after[HZ_LO_LO+:8] <= row[7:0] && row[7:0] <= entry_after[HZ_HI_LO+:8]);
 
+  // Stage 2 holds random values until the first reset edge, so the
+  // properties start with the reset.
+  default disable iff (!rst_n);
+
   // Rows stay well formed
   a_unique :
   assert property (@(posedge clk) disable iff (!rst_n) op != 2'd0 && unique_blocks(hz_in) |-> unique_blocks(hz_out));
@@ -113,7 +117,7 @@ bind mnf_sched_hz mnf_sched_hz_prop_chk #(
     .ENTRY_W(ENTRY_W),
     .ROW_W  (ROW_W)
 ) u_prop_chk (
-    .clk(mnf_sched_pipe.clk),
+    .clk  (mnf_sched_pipe.clk),
     // the pipeline's stage registers hold random values until the first reset edge
     .rst_n(mnf_sched_pipe.rst_n),
     .*
