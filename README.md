@@ -170,4 +170,4 @@ the rest of the machine, so it has no figure either.
 | Use cases 5 and 6 | not run; `make uc5` and `make uc6` exit non-zero naming what is missing |
 | Timing of mnf_ms at 400 MHz | no cell count or slack: three runs of `make synth SYN_TOP=mnf_ms` were stopped by the kernel for lack of memory on the shared machine, the last one 7 minutes in, during the optimization after the techmap |
 | Timing of the whole top at 400 MHz | no figure after three runs (see above); the best figures are the block figures above, and the crossbar's request-to-ready path, with no register, has the least margin of the three blocks |
-| Mutants | the rows of bf, enc and sched run in CI. The chan rows were run by hand: M16 to M19 are killed by program_read, and M20 (the outer default of the phase-type case) has a new test, chan_phase_unknown, that has not been run against the mutant, so chan is not in CI yet. The rows of q, buf, rr, ms and xor wait; the xor rows M31 to M36 were drawn for the new unit and not run, and M30 names a line that no longer exists |
+| Mutants | the rows of bf, enc and sched run in CI. The chan rows were run by hand: M16 to M19 are killed by program_read, and M20 (the outer default of the phase-type case) has a new test, chan_phase_unknown, that has not been run against the mutant, so chan is not in CI yet. The ms rows were run by hand against tb_ms: M37 and M38 are killed, and M39 and M40, which turn `<` into `<=` at the lower saturation bound of Q and P, survive because they are equivalent (by inspection, no eqy proof yet). The table already holds its two waivers, so ms is not in CI. The rows of q, buf, rr and xor wait; the xor rows M31 to M36 were drawn for the new unit and not run, and M30 names a line that no longer exists |
