@@ -82,10 +82,8 @@ The decoder turns the entry into the starting posterior
 so the values are ±4, ±12, ±20 and ±28 and never zero. The natural scale of
 the table would be ±(4m + 2). We use twice that to give the messages one
 fraction bit, because the floor of the normalization otherwise takes a
-quarter or more off the small minima (2 × 12/16 = 1.5 becomes 1). With the
-natural scale the frame error rate of use case 4 at RBER 1.1e-2 was 3.11
-times that of floating point, and with the doubled scale it is within the
-target (see `Use case 4`_). The hard decision of a
+quarter or more off the small minima (2 × 12/16 = 1.5 becomes 1). `Use
+case 4`_ gives the effect on the frame error rate. The hard decision of a
 posterior is its sign bit, so a bit decides 1 exactly when ``P < 0``.
 
 Arithmetic
