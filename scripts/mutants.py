@@ -383,7 +383,17 @@ def build_env():
 def run_top(rows, args, work):
     """One schemata build for every top-level row, then one run per row."""
     tree = work / "top"
+    binary = tree / "build/tb_top/Vtb_top"
     results = {}
+    if args.reuse and binary.exists():
+        live = []
+        for row in rows:
+            marker = f"(mnf_mutant_pkg::active == {int(row['id'].lstrip('M'))})"
+            if marker in (tree / row["file"]).read_text():
+                live.append(row)
+            else:
+                results[row["id"]] = "not in build"
+        return run_rows(live, args, work, binary, results)
     copy_tree(tree)
     (tree / "dv/tb/tb.f").write_text(
         f"{PACKAGE.relative_to(ROOT)}\n" + (tree / "dv/tb/tb.f").read_text())
@@ -410,7 +420,11 @@ def run_top(rows, args, work):
         for row in live:
             results[row["id"]] = "no build"
         return results
-    binary = tree / "build/tb_top/Vtb_top"
+    return run_rows(live, args, work, binary, results)
+
+
+def run_rows(live, args, work, binary, results):
+    budgets = {}
 
     def simulate(test, number):
         name, _, seed = test.partition(":")
@@ -418,7 +432,7 @@ def run_top(rows, args, work):
         log = work / f"{name}.{seed}.M{number:02d}.log"
         command = [str(binary), f"+test={name}", f"+seed={seed}", f"+mutant={number}",
                    "+verilator+rand+reset+2", f"+verilator+seed+{seed}",
-                   f"+verilator+coverage+file+{log}.dat"]
+                   f"+verilator+coverage+file+{log}.dat"] + budgets.get(test, [])
         code, seconds = run_log(command, log, args.timeout)
         pathlib.Path(f"{log}.dat").unlink(missing_ok=True)
         return judge_top(name, log, code), seconds
@@ -430,6 +444,14 @@ def run_top(rows, args, work):
     for test, (state, seconds) in baseline.items():
         print(f"baseline {test}: {'PASS' if state == 'survived' else state.upper()} in {seconds:.0f} s",
               flush=True)
+        # A mutant that hangs meets the cycle watchdog at four times the
+        # clean run's length instead of the test's own budget, which is sized
+        # for slower seeds and would outlast the wall-clock limit
+        name, _, seed = test.partition(":")
+        text = (work / f"{name}.{seed or '1'}.M00.log").read_text(errors="replace")
+        cycles = re.search(rf"^TEST {re.escape(name)}: .* (\d+) cycles", text, re.M)
+        if cycles:
+            budgets[test] = [f"+max_cycles={max(4 * int(cycles.group(1)), 100000)}"]
     judged = [row for row in live if baseline[row["test"]][0] == "survived"]
     for row in live:
         if row not in judged:
@@ -480,6 +502,8 @@ def cmd_run(args):
     rows = [r for r in read_table() if r["unit"] in units]
     if args.only:
         rows = [r for r in rows if r["id"] in args.only]
+    if args.test:
+        rows = [dict(r, test=args.test) for r in rows]
     if not rows:
         print("mutants: no rows to run")
         return 1
@@ -489,6 +513,8 @@ def cmd_run(args):
     for row in rows:
         if row["note"].startswith("waived"):
             results[row["id"]] = "waived"
+        elif row["note"].startswith("equivalent"):
+            results[row["id"]] = "equivalent"
         elif row["note"].startswith(("gone", "does not build")):
             results[row["id"]] = "gone"
         else:
@@ -513,8 +539,57 @@ def cmd_run(args):
             print(f"{row['id']:4} {row['unit']:5} {row['test']:18} {results[row['id']]}")
     counts = {state: list(results.values()).count(state) for state in sorted(set(results.values()))}
     print("mutants: " + ", ".join(f"{count} {state}" for state, count in counts.items()))
-    bad = [state for state in results.values() if state not in ("killed", "waived", "gone")]
+    bad = [state for state in results.values() if state not in ("killed", "waived", "equivalent", "gone")]
     return 1 if bad else 0
+
+
+def cmd_prove(args):
+    """Equivalence of the design and one mutant with eqy, at the mutated file's module."""
+    row = next((r for r in read_table() if r["id"] == args.row), None)
+    if row is None:
+        print(f"mutants: no row {args.row}")
+        return 1
+    work = ROOT / "build" / "mutants" / "eqy" / row["id"]
+    sides = {}
+    for side in ("gold", "gate"):
+        tree = work / side
+        if tree.exists():
+            shutil.rmtree(tree)
+        tree.mkdir(parents=True)
+        for item in ("rtl", "syn"):
+            shutil.copytree(ROOT / item, tree / item)
+        if side == "gate" and apply_row(row, tree, schema=False) != "applied":
+            print(f"{row['id']}: line not found")
+            return 1
+        files = []
+        for entry in (ROOT / "rtl" / "mnf_top.f").read_text().split():
+            if entry.startswith("+incdir+"):
+                files.append("+incdir+" + str(tree / entry[len("+incdir+"):]))
+            else:
+                files.append(str(tree / entry))
+        files.append(str(tree / "syn" / "macro_stubs.v"))
+        (tree / "files.f").write_text("\n".join(files) + "\n")
+        sides[side] = tree / "files.f"
+    top = pathlib.Path(row["file"]).stem
+    script = []
+    for side in ("gold", "gate"):
+        # A case table that proc turns into a ROM is mapped to logic, which the
+        # sat strategy can take
+        script += [f"[{side}]", f"read_slang -f {sides[side]} --top {top}", f"prep -top {top}", "memory_map", ""]
+    # sat takes the plain partitions, sby the ones that hold a memory
+    script += ["[strategy sat]", "use sat", f"depth {args.depth}", "",
+               "[strategy sby]", "use sby", f"depth {args.depth}", "engine smtbmc yices", ""]
+    if (work / "run").exists():
+        shutil.rmtree(work / "run")
+    config = work / f"{row['id']}.eqy"
+    config.write_text("\n".join(script))
+    result = subprocess.run(["eqy", "-f", str(config), "-d", str(work / "run")],
+                            capture_output=True, text=True)
+    (work / "eqy.log").write_text(result.stdout + result.stderr)
+    status = (work / "run" / "status") if (work / "run" / "status").exists() else None
+    verdict = status.read_text().strip() if status else ("PASS" if result.returncode == 0 else "FAIL")
+    print(f"{row['id']} eqy {verdict} (log in {work / 'eqy.log'})")
+    return 0 if verdict.startswith("PASS") else 1
 
 
 def cmd_show(args):
@@ -546,10 +621,15 @@ def main():
     run.add_argument("--timeout", type=int, default=1800)
     run.add_argument("--units", nargs="*")
     run.add_argument("--only", nargs="*")
+    run.add_argument("--test", help="run the rows against this name:seed instead of their own test")
+    run.add_argument("--reuse", action="store_true", help="run on the schemata build already in build/mutants")
+    prove = sub.add_parser("prove")
+    prove.add_argument("row")
+    prove.add_argument("--depth", type=int, default=5)
     show = sub.add_parser("show")
     show.add_argument("--only", nargs="*")
     args = parser.parse_args()
-    return {"draw": cmd_draw, "run": cmd_run, "show": cmd_show}[args.cmd](args)
+    return {"draw": cmd_draw, "run": cmd_run, "prove": cmd_prove, "show": cmd_show}[args.cmd](args)
 
 
 if __name__ == "__main__":

@@ -56,6 +56,30 @@ Pattern                              Lines      Reason
 Results
 -------
 
+Only the unit testbenches ``tb_bf`` and ``tb_enc`` have been run with
+coverage so far (``make test-units``). Their merged figures, which cover
+only the files those two testbenches contain, are:
+
+========= ==================== ====================
+Unit      Lines                Branches
+========= ==================== ====================
+bf        308 of 308, 100 %    169 of 170, 99.4 %
+enc       243 of 246, 98.8 %   104 of 105, 99.0 %
+common    14 of 34, 41.2 %     17 of 19, 89.5 %
+total     565 of 588, 96.1 %   290 of 294, 98.6 %
+========= ==================== ====================
+
+All six cover points of ``mnf_bf_chk`` and ``mnf_enc_chk`` were hit. The
+top-level tests have not yet run with coverage, so there is no figure for
+the whole of ``rtl/`` and no result for the cover points of
+``mnf_top_cov``. Neither is on the known-failures list.
+
+The cost of the instrumentation was measured on ``tb_enc``, one run with
+coverage and one without, side by side: 1.87 s and 1.86 s of user time
+(16.2 s and 14.9 s of wall time on a loaded machine). The top-level
+slow-down has not been measured. The test build with coverage would need
+a second top-level build to compare against, and that build did not fit.
+
 Mutants
 =======
 
@@ -115,3 +139,48 @@ Rows run ``JOBS`` at a time (``MUTANT_JOBS`` overrides it). The results go to
 
 Results
 -------
+
+The top-level rows of q, buf, chan, rr and xor were run on one schemata
+build, with the tests three at a time. Under the load of the shared machine
+the build took 43 minutes with two jobs (``-j 2``), most of it in the C++
+compile. A clean ``program_read`` ran in 73 to 122 s and a clean
+``read_preload`` in 114 s, and a killed row took from 2 s (an assertion
+in the first cycles) to about 10 minutes (the watchdog). The alternative,
+one top-level build per row, would have cost about that build time for each
+of the 22 rows.
+
+A hang is stopped by the cycle watchdog at four times the clean run's cycle
+count (at least 100,000 cycles), passed as ``+max_cycles``. The test's own
+budget (1,500,000 cycles for ``program_read``) would outlast the wall-clock
+limit at the speed of a loaded machine, and a wall-clock time-out is no kill.
+
+==== ===== ========================== ==========================================================
+Row  Unit  Test                       Outcome
+==== ===== ========================== ==========================================================
+M05  rr                               gone, no line holds the drawn text
+M06  rr    read_preload:102           survived
+M07  rr    read_preload:102           killed, ``a_reset_done_needs_request`` in ``mnf_rr_chk``
+M08  q     program_read:103           killed, die model: PHY in NV-DDR3 while the die is in SDR
+M09  q     program_read:103           killed, ``a_once`` in ``mnf_q_parts_prop_chk``
+M10  q     program_read:103           survived
+M11  q     program_read:103           survived
+M16  chan  program_read:103           killed, watchdog
+M17  chan  program_read:103           killed, ``a_lock_pair`` in ``mnf_seq_chk``
+M18  chan  program_read:103           killed, watchdog
+M19  chan  program_read:103           killed, ``a_reset_quiet`` in ``mnf_top_chk``
+M20  chan  chan_phase_unknown:235     killed, watchdog (it survives ``program_read``)
+M21  buf   program_read:103           killed, watchdog
+M22  buf   program_read:103           survived
+M23  buf   program_read:103           killed, scoreboard: wrong codewords on the die
+M24  buf   program_read:103           killed, AXI model: early WLAST
+M25  buf   program_read:103           killed, watchdog
+M29  xor   xor_stripe:1               not judged, the test fails without a mutant
+M30  xor                              gone, the line no longer exists
+M31  xor   xor_stripe:1               not judged
+M32  xor                              does not build (``!|`` is illegal)
+M33  xor   xor_stripe:1               not judged
+M34  xor   xor_stripe:1               not judged
+M35  xor   xor_stripe:1               not judged
+M36  xor   xor_stripe:1               not judged
+==== ===== ========================== ==========================================================
+
