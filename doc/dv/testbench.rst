@@ -719,9 +719,10 @@ its doorbell in the first cycle after reset reaches dies that are still in
 NV-DDR3 mode while the block is back in SDR. FFh cannot bring such a die
 back, since ONFI 4 keeps a die in NV-DDR3 across FFh. Its NV-DDR3 variant,
 ``chan_global_reset_ddr``, power cycles the dies with the block. ``chan_target_reset``, ``chan_phase_unknown``, ``chan_train_taps`` and
-``chan_global_reset_ddr`` pass. ``chan_feat_reselect`` fails on its first
-round with an uncorrectable codeword in the other LUN's read and is on the
-known-failures list. With four runs side by side the testbench
+``chan_global_reset_ddr`` pass, and so do ``chan_feat_reselect`` and
+``chan_train_skew`` since the 06h-E0h fix after the other LUN's feature bytes
+and the per-target training result (run one by one on that build, not in a
+whole ``make test-top``). With four runs side by side the testbench
 simulates about 5,800 cycles a second, and the 2 ms ``uc1`` run takes about
 four minutes.
 

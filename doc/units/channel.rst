@@ -171,8 +171,9 @@ past the end of the page.
 Our own 78h poll normally makes the plain 00h safe again, because it selects
 our LUN. It does not when the other LUN opened feature, parameter page or ID
 bytes after our read command. The die then stays on those bytes across the
-78h, and the 00h would return them (the rest of a LUN Get Features, which is
-zeros, in place of codeword 0). ``mnf_seq`` keeps a flag per LUN for this
+78h, and the 00h would return them. In ``chan_feat_reselect`` (seed 232) a
+read of LUN 1 got the bytes after LUN 0's four feature bytes in place of its
+codewords 0 and 1. ``mnf_seq`` keeps a flag per LUN for this
 case, set by a granted GET_FEAT-type phase of the other LUN and cleared by our
 own read command or change column. While it is set, our poll grant is passed
 to the context as a grant of the other LUN, so the first output goes through

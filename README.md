@@ -40,9 +40,9 @@ SystemVerilog.
   barriers.
 - ONFI sequencers with Read Status Enhanced polling over interleaved LUNs,
   program, erase, features, parameter page, Read ID, the switch from SDR to
-  NV-DDR3, read DQ training with a delay-tap sweep per bit, LUN timeout and
-  channel soft reset; SDR and NV-DDR3 beat generation and a scrambler seeded
-  by page address.
+  NV-DDR3, read DQ training with a delay-tap sweep per bit and a pass or
+  fail result per target, LUN timeout and channel soft reset; SDR and
+  NV-DDR3 beat generation and a scrambler seeded by page address.
 - 512 KiB page buffer in 64 SRAM macros with a 15-port crossbar,
   codeword-unit allocation, a stager and an AXI4 manager with 32 reads and
   32 writes outstanding.
@@ -84,7 +84,8 @@ make lint test elab formal mutants
 | `make uc1` | use case 1, a 2 ms run of random reads over all 128 LUNs (outside CI) |
 | `make uc2`, `make uc3` | use case 2 and the three mixes of use case 3 (outside CI) |
 | `make uc4` | use case 4, the soft decoder's frame error rate against NumPy min-sum (outside CI) |
-| `make uc5`, `make uc6` | exit non-zero with the feature each one still lacks |
+| `make uc5` | exits non-zero, because MOVE is not built |
+| `make uc6` | use case 6, bring-up from random state and traffic on seeds 601 to 603 (outside CI) |
 | `make random-long` | a longer run of the random mixed test (outside CI) |
 | `make synth` | ORFS synthesis and slow-corner timing before placement, of the top or of one block with `SYN_TOP` and `SYN_F` (outside CI) |
 
@@ -108,6 +109,7 @@ They are listed in `tests/cases/known_failures.list`, reported as
 | Use case 2 write throughput | at least 9.37 GB/s | no figure: the run stops on invalid-context completions (see known issues) | `make uc2` |
 | Use case 3 read latency and write throughput | 150 us, 70 % | no figure: the 1:64:256 and 1:64:512 mixes stopped on design faults (see known issues), 1:64:64 not run | `make uc3` |
 | Soft decoder frame error rate | twice NumPy min-sum | 3.11, 1.89 and 1.35 times NumPy at RBER 1.1e-2, 1.2e-2 and 1.3e-2; missed at 1.1e-2 | `make uc4` |
+| Use case 6, bring-up from random state, then traffic | pass on several seeds | seeds 601, 602 and 603 pass (64 parameter pages with good CRCs each, taps at the middle of every random window, no scoreboard error) | `make uc6` |
 | Testbench speed, four top-level runs side by side | 2 ms run under 30 minutes | about 5,800 cycles a second; the 2 ms `uc1` run took 4 minutes | `make uc1` |
 
 Synthesis before placement at the slow corner and 400 MHz, one block at a
@@ -136,8 +138,7 @@ has no figure either.
 | --- | --- |
 | Lost recovery reads | a recovery read that ends with TIMEOUT, ABORTED or FAIL ends its recovery with that status; no test exercises it |
 | global_reset runs in SDR | its doorbell in the first cycle after reset reaches dies still in NV-DDR3 while the block is back in SDR, and FFh cannot bring them back (ONFI 4 keeps NV-DDR3 across FFh); `chan_global_reset_ddr` is the NV-DDR3 variant, with the dies power cycled with the block |
-| Top-level test channel_reset | the Reset (FFh) now goes out in the channel's mode and the channel returns to SDR, but at the end of the reset a read of the reset channel (seed 221, cid 42) completes ABORTED with two codewords written wrong, though the test had not marked it as one that may abort; not yet explained |
-| Top-level test chan_feat_reselect | a read of LUN 1 beside a LUN Get Features of LUN 0 on the same target returns codeword 0 uncorrectable where the model predicts a pass (seed 232, first round); not yet explained |
+| Top-level test channel_reset | the test now fires the reset once the channel has work in the die, a decoder, the DMA, recovery, staging and XOR accumulation. With seed 221 the buffer checker then finds a unit of the reset channel freed while not taken (`a_no_double_free`, cycle 316,618, in the traffic after the reset); the source of the free is not traced |
 | Channel reset during MODE_SWITCH | a channel reset that aborts a mode switch between its first and last Set Features leaves the targets in mixed modes, and the FFh then goes out in the wrong mode to some of them |
 | MOVE, REGEN_PARITY | not built; sched drops MOVE and REGEN_PARITY tokens, so such a command never completes |
 | Cache read and cache program | not built; a cache read runs as a plain read |
@@ -145,7 +146,6 @@ has no figure either.
 | Member count | a member that completes without staging (LUN_FAILED, or a channel reset that aborts it before sched stages it) is never cancelled, so its context's PROG_PARITY would wait forever |
 | Parity page aborted by a channel reset | the reset frees its units and so releases the context; firmware must regenerate the parity, and REGEN_PARITY is not built |
 | Read DQ training | a sweep waits for the whole channel to go idle |
-| Output after the other LUN's 78h | feature and parameter-page outputs now hold the other LUN of the target off the bus, but top-level test chan_feat_reselect fails (a read of LUN 1 beside a LUN Get Features on LUN 0 returned a codeword uncorrectable that the model passes); cause not found |
 | Read hold counters | a read's mark is compared modulo 4,096, so a read that waits while 2,048 or more overflowed writes of its LUN claim an entry would be held wrongly |
 | Suspend deadline queue | a write that starts while its LUN already has three deadlines queued, or while the 128-entry queue is full, is never suspended; changing SUSP_MIN_TIME while writes run can make later suspends late |
 | Top-level reference model | a codeword that only a rebuild could still save (a read with the XOR flag and `RR_CTRL.REBUILD` set) may pass or fail, because the rebuild has no model yet |
@@ -167,6 +167,6 @@ has no figure either.
 | Soft read with reset registers | with RR_CTRL at its reset value (7) and no ladder levels, a failing codeword goes to a soft read with a zero LLR table, costing three reads and a min-sum decode before it is reported uncorrectable |
 | mnf_ms decode time and use case 4 | see the results table: 11,680 cycles against 11,600, and a frame error rate 3.11 times NumPy's at RBER 1.1e-2 |
 | Allocator free in the free_all cycle | the formal proof of `mnf_buf_alloc` needs the assumption that no unit of a channel is freed in the cycle of that channel's `free_all`; without it a unit can be granted twice. mnf_buf raises `free_all` only on a drained channel, and `a_free_all_quiet` watches for it in simulation |
-| Use cases 5 and 6 | not run; `make uc5` and `make uc6` exit non-zero naming what is missing |
+| Use case 5 | not run; `make uc5` exits non-zero because MOVE is not built |
 | Timing of the whole top at 400 MHz | no figure after three runs (see above); the best figures are the block figures above, and the crossbar's request-to-ready path, with no register, has the least margin of the three blocks |
-| Mutants | the rows of bf, enc and sched run in CI. The chan rows were run by hand: M16 to M19 are killed by program_read, and M20 (the outer default of the phase-type case) has a new test, chan_phase_unknown, that has not been run against the mutant, so chan is not in CI yet. The rows of q, buf, rr, ms and xor wait; the xor rows M31 to M36 were drawn for the new unit and not run, and M30 names a line that no longer exists |
+| Mutants | the rows of bf, enc and sched run in CI. The chan rows were run by hand on an earlier design: M16 to M19 were killed by program_read, and M20 (the outer default of the phase-type case) survived it. M20's row now names chan_phase_unknown, but no chan row has been run against the current design, because each needs a full top-level build (about 32 minutes on the shared machine), so chan is not in CI yet. The rows of q, buf, rr, ms and xor wait; the xor rows M31 to M36 were drawn for the new unit and not run, and M30 names a line that no longer exists |
