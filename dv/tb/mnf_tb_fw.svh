@@ -313,6 +313,14 @@
     // End-of-test register checks
     task check_idle_registers();
       bit [31:0] value;
+      // The last completion entry is in host memory before its write response,
+      // which the AXI model may hold for up to 5 us, and q frees the tag only
+      // then. So we give the block 10,000 cycles to go idle before checking.
+      for (int waited = 0; waited < 10_000; waited += 100) begin
+        read_reg(R_STATUS, value);
+        if (value[0]) break;
+        wait_cycles(100);
+      end
       read_reg(R_TAGS_FREE, value);
       sb.check(value[9:0] == 10'd512 || value == 32'd512, $sformatf("TAGS_FREE reads %0d at the end", value));
       read_reg(R_STATUS, value);
