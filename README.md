@@ -108,6 +108,7 @@ They are listed in `tests/cases/known_failures.list`, reported as
 | Min-sum decoder cycles for 20 iterations | about 29 us in the specification's budget | 11,680 (29.2 us) | `make test-units` (`tb_ms`) |
 | Use case 2 write throughput | at least 9.37 GB/s | no figure: the run stops on invalid-context completions (see known issues) | `make uc2` |
 | Use case 3 read latency and write throughput | 150 us, 70 % | no figure: the 1:64:256 and 1:64:512 mixes stopped on design faults (see known issues), 1:64:64 not run | `make uc3` |
+| Use case 5, 256 moves over all LUNs at RBER 1e-3 | destination decodes to the source, no AXI data beats | every destination read back as the model predicts, 0 data beats, 0.70 GB/s relocated with the two relocation slots (measured on the revision before failed moves were completed by rr) | `make uc5` |
 | Soft decoder frame error rate | twice NumPy min-sum | 3.11, 1.89 and 1.35 times NumPy at RBER 1.1e-2, 1.2e-2 and 1.3e-2; missed at 1.1e-2 | `make uc4` |
 | Testbench speed, four top-level runs side by side | 2 ms run under 30 minutes | about 5,800 cycles a second; the 2 ms `uc1` run took 4 minutes | `make uc1` |
 
