@@ -189,8 +189,9 @@ operations, each holding the LUN for two LUN Set Features and a page read.
 Rebuild
 =======
 
-A stripe is the page at one row address and LUN select on up to 64 dies,
-where a die is ``channel * 8 + target``. Firmware names the stripe in the
+A stripe is the page at one row address and LUN select on each of a set of
+dies, at most 32 of the 64 dies (``channel * 8 + target``) at that LUN
+select. Firmware names the stripe in the
 READ descriptor itself, because it already keeps the stripe layout and the
 block keeps nothing once a stripe's context is released. A READ with the XOR
 flag carries the dies of its stripe as a mask in dwords 4 and 5 and the
@@ -296,6 +297,15 @@ Test                        What it shows
 ``rec_rebuild_busy``        the rebuild starts while the parity page is
                             programming and reads it after the program ends
 =========================== ===================================================
+
+On the present revision ``make top-one-rec_rebuild:407`` passes with two
+codewords rebuilt and one rebuild failing as predicted (13 member reads in
+the model), and ``make top-one-rec_rebuild_busy:408`` passes with the first
+member read at trace cycle 29,448, the end of the parity program at 35,902
+and the read of the parity page at 43,854. ``rr_ladder`` (seed 401) passes
+with 30 codewords fixed at level 1, and ``rr_soft`` (seed 402) with 7
+codewords fixed by the soft read. No test resets a channel during a member
+read, so RBLD_ABORT has not been seen.
 
 Open interface points
 =====================
