@@ -724,6 +724,9 @@ In ``make test-top`` with the retry ladder and soft read in the design,
 ``rec_other_channels`` pass. ``rec_ctrl`` fails because NO_RCV does not
 reach rr. The model's classification of drifted, noisy and dead pages was
 also run on its own (outside the testbench) to choose the page kinds above.
+With the rebuild in the design, ``rec_rebuild``, ``rec_rebuild_busy``,
+``rr_ladder`` and ``rr_soft`` pass, each run alone with ``make top-one``, and
+so do the six ``rec_`` tests above that passed before.
 
 Open failures
 =============
