@@ -726,7 +726,7 @@ reach rr. The model's classification of drifted, noisy and dead pages was
 also run on its own (outside the testbench) to choose the page kinds above.
 With the rebuild in the design, ``rec_rebuild``, ``rec_rebuild_busy``,
 ``rr_ladder`` and ``rr_soft`` pass, each run alone with ``make top-one``, and
-so do the six ``rec_`` tests above that passed before.
+the five ``rec_`` tests above still pass, and ``rec_ctrl`` fails as before.
 
 Open failures
 =============
