@@ -1509,6 +1509,30 @@ module tb_sched;
     end_test("g5_group_other_lun_reads");
   endtask
 
+  // A program group waits for a read of the other LUN of its target to
+  // finish, rather than going alone, and holds that LUN off meanwhile
+  task automatic test_g6();
+    int t[4];
+    int r0;
+    int r1;
+    begin_test("g6_group_waits_for_other_lun", 26);
+    read_min = 2000;
+    read_max = 2000;
+    r0 = send(`MNF_OP_READ, 63, 20'h12300);
+    while (lop_time(r0) < 0) wait_cycles(1);
+    group_cmds(62, 9, t);
+    wait_cycles(800);
+    r1 = send(`MNF_OP_READ, 63, 20'h12301);
+    drain(40000);
+    expect_program_lops("G6", 62, 4, t[0], t[1], t[2], 0, 0, 0, t[3], 1);
+    if (stg_time[t[0]] < 0) fail("G6: first program never staged");
+    else if (stg_time[t[0]] <= final_time[r0])
+      fail($sformatf("G6: first program staged at %0d, before the read of LUN 63 ended at %0d", stg_time[t[0]],
+                     final_time[r0]));
+    expect_after("G6", r1, lop_time(t[3]), "the last member");
+    end_test("g6_group_waits_for_other_lun");
+  endtask
+
   task automatic test_a1(bit lead_read);
     int p, r[$], lead;
     longint limit = 1024;
@@ -1985,6 +2009,7 @@ module tb_sched;
     if (want("g3")) test_g3();
     if (want("g4")) test_g4();
     if (want("g5")) test_g5();
+    if (want("g6")) test_g6();
     if (want("a1")) test_a1(0);
     if (want("a1b")) test_a1(1);
     if (want("r1")) test_r1();
