@@ -12,6 +12,9 @@ const
   OPQ: 2;
   -- the rule under test; with false the model finds the deadlock
   PAIR_RULE: true;
+  -- a program that would open a group waits for a busy other LUN instead
+  -- of going alone, and that LUN gets nothing new meanwhile
+  WAIT_RULE: true;
 
 type
   lun_t: 0..NLUN-1;
@@ -47,6 +50,7 @@ var
   gcnt: array [lun_t] of grp_t;
   ops: array [lun_t] of grp_t;
   wrun: array [lun_t] of boolean;
+  pwait: array [lun_t] of boolean;
   -- channel queue and seq
   fifo: array [fifo_t] of tag_t;
   fifo_n: fifon_t;
@@ -165,6 +169,12 @@ begin
   return PAIR_RULE & paired(l) & program_group(other(l));
 end;
 
+-- The other LUN of the target waits for this one to be quiet
+function waited(l: lun_t): boolean;
+begin
+  return PAIR_RULE & WAIT_RULE & paired(l) & pwait[other(l)];
+end;
+
 function lun_free(l: lun_t): boolean;
 begin
   return ops[l] = 0 & !slot(l) & !grp[l];
@@ -244,7 +254,7 @@ end;
 ruleset l: lun_t do
   rule "dispatch read"
     head(l) != NCMD & cmd[head(l)].kind = K_READ & lun_free(l) & !blocked(l)
-    & fifo_n < FIFO
+    & !waited(l) & fifo_n < FIFO
   ==>
   begin
     push_lop(head(l), true);
@@ -252,7 +262,7 @@ ruleset l: lun_t do
 
   rule "dispatch program"
     head(l) != NCMD & cmd[head(l)].kind = K_PROG & !blocked(l) & !staging(l)
-    & (lun_free(l) | grp[l])
+    & (grp[l] | (lun_free(l) & !waited(l) & !(pwait[l] & pair_busy(l))))
   ==>
   var h: tag_t;
   var n: tagx_t;
@@ -261,16 +271,21 @@ ruleset l: lun_t do
     h := head(l);
     n := next_after(l, h);
     more := n != NCMD & cmd[n].kind = K_PROG & gcnt[l] < MAXGRP - 1 & !form_other(l);
-    if PAIR_RULE & gcnt[l] = 0 & pair_busy(l) then
-      more := false;
-    end;
-    cmd[h].st := C_STAGING;
-    cmd[h].more := more;
-    grp[l] := more;
-    if more then
-      gcnt[l] := gcnt[l] + 1;
+    if PAIR_RULE & WAIT_RULE & gcnt[l] = 0 & pair_busy(l) & more then
+      pwait[l] := true;
     else
-      gcnt[l] := 0;
+      if PAIR_RULE & gcnt[l] = 0 & pair_busy(l) then
+        more := false;
+      end;
+      pwait[l] := false;
+      cmd[h].st := C_STAGING;
+      cmd[h].more := more;
+      grp[l] := more;
+      if more then
+        gcnt[l] := gcnt[l] + 1;
+      else
+        gcnt[l] := 0;
+      end;
     end;
   end;
 
@@ -481,6 +496,7 @@ begin
     gcnt[l] := 0;
     ops[l] := 0;
     wrun[l] := false;
+    pwait[l] := false;
     opq_n[l] := 0;
     dst[l] := D_IDLE;
     lock[l] := false;
@@ -519,3 +535,6 @@ invariant "the other LUN of a forming group holds no unit"
     (paired(l) & lock[l] & program_group(l)) ->
       forall t: tag_t do (cmd[t].lun = other(l) & cmd[t].st != C_DONE) -> cmd[t].units = 0 end
   end;
+
+invariant "one LUN of a target waits at a time"
+  !(pwait[0] & pwait[1]);
