@@ -171,7 +171,7 @@ Per-LUN flags in flops (128 each): operations outstanding in seq (0 to 4),
 group being formed and its class, group open at seq (last operation sent had
 ``LAST`` clear), staging outstanding, picked, ready per class, list not
 empty, write head is a program, write head aged, other head is a barrier and
-its scope, claim wanted. The suspend module keeps, per LUN, the suspend state,
+its scope, claim wanted, pair wait. The suspend module keeps, per LUN, the suspend state,
 the suspend count of the running operation, its tag, a write running flag,
 the minimum-time flags (ripe, lost, deadlines queued), the reads taken while
 suspended and a read in flight.
@@ -251,11 +251,20 @@ nothing in seq except a running program or erase, and no staging job, staged
 program, group or suspend. From the first member until the last one has gone
 to seq, the other LUN gets no new operation, not even a read. The picks of
 the two LUNs of a target never overlap in the pipeline, so stage 2 of the
-first member sees every operation of the other LUN. When the other LUN is
-busy, the program goes alone and the next program of the LUN may start a
-group later. For example, with a read of LUN 1 of target 2 in seq, a program
-of LUN 0 of that target goes with ``LAST`` set, and a read of LUN 1 fetched
-while LUN 0 forms a group waits until the group's last member is sent.
+first member sees every operation of the other LUN.
+
+When the other LUN is busy, stage 2 leaves the program at the head of its
+list instead of sending it alone, and sets the LUN's pair-wait flag. While
+the flag is set the other LUN takes no new operation (its open groups, its
+reads while suspended and its RESUME still go), and the waiting program is
+picked again only once the other LUN is quiet. The next write dispatch of
+the LUN clears the flag. A barrier over the target lifts the hold, because
+the waiting program cannot go before the barrier ends anyway. For example,
+with a read of LUN 1 of target 2 in seq, four programs of one page of LUN 0
+wait until that read's final event and then go as one group with ``LAST``
+0, 0, 0, 1, and a read of LUN 1 fetched meanwhile goes after the last
+member. A program that another LUN's group formation keeps from grouping
+(``form_other``) still goes alone.
 
 Barriers
 --------
@@ -330,8 +339,10 @@ commands stay queued and go after the reset. Final events from seq
 (``ABORTED``) are taken as usual.
 
 Staged data is not aborted. A ``std`` that returns during the reset is
-handled as usual, and a group member waiting in its slot keeps waiting, so
-their LUN operations reach seq after the reset, although buf has freed the
+handled as usual, and a group member waiting in its slot keeps waiting. The
+flush of a last member also waits until the request falls, because a flush
+is not counted by ``ch_reset_done`` and would take it low again. So their
+LUN operations reach seq after the reset, although buf has freed the
 channel's units by then. This is a gap in the specification that is still
 open, because sched has no completion port to abort such a program itself.
 
@@ -493,7 +504,11 @@ conserved, that one LUN at a time forms a program group and that the other
 LUN of a locked group that still forms holds no unit. With the constant
 ``PAIR_RULE`` set to false it finds the deadlock: LUN 1's program takes two
 units while LUN 0's group is locked, and LUN 0's last member never gets its
-units.
+units. The constant ``WAIT_RULE`` adds the pair wait: a program that would
+open a group while the other LUN is busy waits instead of going alone, and
+the other LUN gets nothing new meanwhile. The model checks that no state is
+stuck with the wait and that the two LUNs of a target never wait at the same
+time. With ``WAIT_RULE`` false it explores 7,284 states.
 
 Runs
 ----
@@ -507,7 +522,7 @@ Model                                States    Time
 LUN protocol                         740,459   6 to 12 s
 pipeline, two LUNs, three commands   1,338,531 13 to 17 s
 pipeline, one LUN, four commands     2,034,501 23 s
-units                                7,284     1 s
+units                                2,524     1 s
 ==================================== ========= ===========
 
 The pipeline model with two LUNs and four commands ran past five minutes and
@@ -661,6 +676,15 @@ G4   G1 on LUNs 50 and 51 of one channel at the same time    only one LUN has a
 G5   G1 on LUN 60, and three READs of LUN 61 (the other LUN   the group goes with
      of its target) fetched once the first program has been  ``LAST`` 0, 0, 0, 1
      staged                                                  and every read
+                                                             goes after the
+                                                             last member
+G6   a READ of LUN 63 taking 2,000 cycles at the die, then   the group goes with
+     G1 on LUN 62 (the other LUN of its target), and 800     ``LAST`` 0, 0, 0, 1,
+     cycles later a second READ of LUN 63                    its first program
+                                                             is staged after
+                                                             the first read's
+                                                             final event, and
+                                                             the second read
                                                              goes after the
                                                              last member
 A1   ``AGING_LIMIT`` 1,024: a PROGRAM on one LUN, then 80    the program goes
