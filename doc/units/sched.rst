@@ -687,6 +687,9 @@ G6   a READ of LUN 63 taking 2,000 cycles at the die, then   the group goes with
                                                              the second read
                                                              goes after the
                                                              last member
+G7   ERASE of block 0x300 on LUN 44, then READs of rows      four reads with
+     0x55422, 0x55522, 0x55622 and 0x55722                   ``LAST`` 0, 0, 0, 1
+                                                             in that order
 A1   ``AGING_LIMIT`` 1,024: a PROGRAM on one LUN, then 80    the program goes
      READs of that LUN, each read taking 30 cycles at the    before the last
      die                                                     read and at most

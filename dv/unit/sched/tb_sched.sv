@@ -1533,6 +1533,25 @@ module tb_sched;
     end_test("g6_group_waits_for_other_lun");
   endtask
 
+  // Reads of four planes of one page queued behind an erase go as one group
+  task automatic test_g7();
+    int t[4];
+    int k = 0;
+    begin_test("g7_read_group", 27);
+    void'(send(`MNF_OP_ERASE, 44, 20'h30000));
+    for (int i = 0; i < 4; i++) t[i] = send(`MNF_OP_READ, 44, 20'h55422 + (i << 8));
+    drain(20000);
+    foreach (lop_log[i])
+      if (lop_log[i].lun == 44 && lop_log[i].op == `MNF_LOPC_READ) begin
+        if (k < 4 && (lop_log[i].tag != t[k] || lop_log[i].last != (k == 3)))
+          fail($sformatf("G7: read %0d is tag %0d LAST %0d, expected tag %0d LAST %0d", k, lop_log[i].tag,
+                         lop_log[i].last, t[k], k == 3));
+        k++;
+      end
+    if (k != 4) fail($sformatf("G7: %0d read lops, expected 4", k));
+    end_test("g7_read_group");
+  endtask
+
   task automatic test_a1(bit lead_read);
     int p, r[$], lead;
     longint limit = 1024;
@@ -2010,6 +2029,7 @@ module tb_sched;
     if (want("g4")) test_g4();
     if (want("g5")) test_g5();
     if (want("g6")) test_g6();
+    if (want("g7")) test_g7();
     if (want("a1")) test_a1(0);
     if (want("a1b")) test_a1(1);
     if (want("r1")) test_r1();
