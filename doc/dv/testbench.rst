@@ -479,10 +479,10 @@ cycles after its D0h. In ``susp_mode_switch``
 the barrier resumed the suspended LUN before it had served a read, which
 the barrier rule allows.
 
-``susp_mp_other_lun`` hangs. The two erase groups reach the die with four
-planes, and then the first program member goes out with 11h while a read
-of the other LUN of the target waits for its output. Nothing more happens
-on the channel until the cycle watchdog fires. The two cache program tests
+``susp_mp_other_lun`` passes (seed 409). All four program groups and both
+erase groups reach the die with four planes, because a program that would
+open a group now waits for the read of the other LUN to finish rather than
+going alone. The two cache program tests
 fail only because no 15h reaches the die while cache program is not built,
 and ``susp_cache_read`` only because no 31h does while cache read is not
 built. In ``susp_cache_read`` the program was suspended twice and served
