@@ -482,6 +482,14 @@ PROGRAM's mask is not 0xF, or a pointer is not 32-byte aligned. A scatter
 entry that is not 4 KiB aligned is legal and is moved in two bursts split at
 the 4 KiB boundary.
 
+The flags change how a READ is decoded. With ``NO_CRC`` its codewords are
+decoded without the sector CRC check, so a codeword passes on a zero
+syndrome alone. Firmware sets it to read a parity page, whose CRC slots hold
+the XOR of the members' CRCs. With ``NO_RCV`` a codeword that fails its first
+decode is not recovered and completes UNCORR at once, whatever ``RR_CTRL``
+holds. For a PROGRAM, ``NO_CRC`` keeps the metadata as given instead of
+filling in the CRCs.
+
 Completion entry
 ================
 
@@ -746,6 +754,12 @@ the part. A raw ``cwl`` (parameter page) carries its length in 32-byte words
 in ``LEN``, which is 0 for codewords. For a RAW ``dmo`` job a ``LEN`` of 0 stands for 4,096
 bytes. A ``dmo`` job with ``UNC`` and without ``DROP`` is written, and its part
 carries status UNCORR and the codeword's bit in ``UNC``.
+
+The LUN operation of a READ carries the descriptor's ``NO_CRC`` and
+``NO_RCV`` as ``NOCRC`` and ``NORCV``, and seq copies both into the ``cwl``
+of every codeword it lands. rr clears the decode job's ``CRC`` bit for
+``NOCRC`` and starts no recovery for ``NORCV``. A recovery read carries
+neither flag.
 
 Recovery operation
 ------------------

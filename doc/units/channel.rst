@@ -240,7 +240,9 @@ ERASE, RESET, the four feature operations, READ_ID and MODE_SW, all with count
 1, and for a READ or PARAM only when it ends without its data (``TIMEOUT``,
 ``ABORTED`` or ``LUN_FAILED``). A READ that ends normally is completed by the
 buffer's parts after decoding. ``cwl`` for a codeword goes out after the
-``nwr_ack`` of its last word, in landing order.
+``nwr_ack`` of its last word, in landing order. Its ``NOCRC`` and ``NORCV``
+come from the READ's LUN operation, through the phase request and the
+landing descriptor.
 
 Data path
 =========

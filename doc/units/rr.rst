@@ -20,7 +20,7 @@ Ports
 Port                         Width Direction Meaning
 ============================ ===== ========= ======================================
 ``cwl_valid/ready``          8     in/out    codeword landed, one per channel
-``cwl_data``                 8x64  in        ``MNF_CWL_`` fields
+``cwl_data``                 8x65  in        ``MNF_CWL_`` fields
 ``dj0_*``, ``dj1_*``         24    out       decode job to BF0 and BF1
 ``dr0_*``, ``dr1_*``         48    in        decode result from BF0 and BF1
 ``dmo_*``                    48    out       DMA-out job to buf
@@ -86,9 +86,10 @@ raw transfer (``RAW`` set)          ``dmo`` with ``RAW`` and ``LEN``, no decode
 =================================== =========================================
 
 Recovery is on when ``RR_CTRL.RETRY`` is set with a nonzero ``RR_LEVELS``, or
-``RR_CTRL.SOFT`` is set. The descriptor flag ``NO_RCV`` does not reach the
-unit, because neither the LUN operation nor ``cwl`` carries it, so it has no
-effect yet.
+``RR_CTRL.SOFT`` is set. A codeword whose ``cwl`` has ``NORCV`` set (a READ
+with the descriptor flag ``NO_RCV``) is handled as with recovery off, so a
+first-pass failure ends it uncorrectable. The job context keeps the flag
+until the result comes back.
 
 A part's ``ITER`` is the codeword's iteration count, capped at 127. For a
 codeword that passes, buf sends the part and copies ``ITER`` from ``dmo``.

@@ -50,7 +50,9 @@ erases share the write list, so their order on a LUN is always fetch order.
 ================== ======== ================ ==================================
 Opcode             List     LUN operation    Note
 ================== ======== ================ ==================================
-READ               read     ``READ``         ``CWMASK`` from the token
+READ               read     ``READ``         ``CWMASK`` from the token,
+                                             ``NOCRC`` and ``NORCV`` from
+                                             the flags
 PROGRAM            write    ``PROGRAM``      staged from the host, ``XEN`` and
                                              ``NOCRC`` from the flags
 PROG_PARITY        write    ``PROGRAM``      staged from the XOR context,
@@ -163,9 +165,9 @@ Link word (512 x 61 bits): next tag, and the next command's row, erase bit,
 no-entry bit, barrier bits, fetch time and overflow mark, so that popping a
 head also yields the new head's fields without a second RAM read. In the
 read lists the fetch time field holds the read's writes-fetched mark
-instead. Operation word (512 x 81 bits): the
+instead. Operation word (512 x 82 bits): the
 LUN operation code, row, codeword mask, feature address and data, staging
-source, ``XEN``, ``NOCRC``, XOR context, class and barrier bits.
+source, ``XEN``, ``NOCRC``, ``NORCV``, XOR context, class and barrier bits.
 
 Per-LUN flags in flops (128 each): operations outstanding in seq (0 to 4),
 group being formed and its class, group open at seq (last operation sent had

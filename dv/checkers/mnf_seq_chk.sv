@@ -10,7 +10,7 @@ module mnf_seq_chk (
     input logic [ 31:0] lev_data,
     input logic         cwl_valid,
     input logic         cwl_ready,
-    input logic [ 63:0] cwl_data,
+    input logic [ 64:0] cwl_data,
     input logic         prt_valid,
     input logic         prt_ready,
     input logic [ 95:0] prt_data,

@@ -129,7 +129,10 @@
 `define MNF_LOP_STAGED     145
 // Default offset of a recovery read, in bits that only programs use as CW1 to CW3
 `define MNF_LOP_FDEF       94:63
-`define MNF_LOP_RSVD       159:146
+// Read flags from the descriptor, for the decoder and rr
+`define MNF_LOP_NOCRC      146
+`define MNF_LOP_NORCV      147
+`define MNF_LOP_RSVD       159:148
 
 `define MNF_LOP_OP_W       4
 `define MNF_LOPC_READ      4'd0
@@ -243,7 +246,7 @@
 `define MNF_RCV_SOFT_LEVEL 4'd15
 
 // Codeword landed, seq to rr
-`define MNF_CWL_W          64
+`define MNF_CWL_W          65
 `define MNF_CWL_TAG        8:0
 `define MNF_CWL_ADDR       22:9
 `define MNF_CWL_CWIDX      24:23
@@ -253,6 +256,7 @@
 `define MNF_CWL_RAW        54
 `define MNF_CWL_NOCRC      55
 `define MNF_CWL_LEN        63:56
+`define MNF_CWL_NORCV      64
 
 // Decode job, rr to bf or ms
 `define MNF_DJ_W           24

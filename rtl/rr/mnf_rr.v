@@ -96,7 +96,7 @@ module mnf_rr (
   localparam IDS = 16;
   localparam ID_W = 4;
   localparam CTX_W = `MNF_TAG_W + `MNF_BADDR_W + 2 + CH_W;
-  localparam INFO_W = 3 + `MNF_ROW_W + `MNF_LUN_W;
+  localparam INFO_W = 4 + `MNF_ROW_W + `MNF_LUN_W;
   localparam JOBS_W = 6;
   localparam [6:0] ITER_MAX = 7'd127;
 
@@ -313,8 +313,9 @@ module mnf_rr (
   wire [CH_W-1:0] result_channel = result_ctx[CH_W-1:0];
   wire result_decoded = dr0_take || dr1_take;
   wire [INFO_W-1:0] result_info = info_reg[result_id];
-  wire result_rcv = result_info[INFO_W-1];
-  wire [1:0] result_context = result_info[INFO_W-2-:2];
+  wire result_norcv = result_info[INFO_W-1];
+  wire result_rcv = result_info[INFO_W-2];
+  wire [1:0] result_context = result_info[INFO_W-3-:2];
   wire [`MNF_ROW_W-1:0] result_row = result_info[`MNF_LUN_W+:`MNF_ROW_W];
   wire [`MNF_LUN_W-1:0] result_lun = result_info[`MNF_LUN_W-1:0];
   wire [6:0] result_iter7 = (result_iter > {1'b0, ITER_MAX}) ? ITER_MAX : result_iter[6:0];
@@ -331,9 +332,11 @@ module mnf_rr (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [1:0] soft_context;
   /* verilator lint_on UNUSEDSIGNAL */
+  // A read with NO_RCV ends uncorrectable after its first decode
+  wire result_recover = recovery_on && !result_norcv;
   wire first_fail = result_decoded && !result_rcv && !result_pass;
-  wire fail_enter = first_fail && recovery_on;
-  wire unc_now = (first_fail && !recovery_on) || (step_valid && step_final) || drop_take;
+  wire fail_enter = first_fail && result_recover;
+  wire unc_now = (first_fail && !result_recover) || (step_valid && step_final) || drop_take;
   wire dmo_push = result_fire && !(step_valid && !result_pass) && !drop_take;
   // 128 words wrap to 0, which the DMA reads as 4,096 bytes
   wire [6:0] raw_words = head_cwl[CWL_LEN_HI-1:CWL_LEN_LO];
@@ -361,7 +364,7 @@ module mnf_rr (
       dmo_entry[`MNF_DMO_ADDR]  = result_addr;
       dmo_entry[`MNF_DMO_CWIDX] = result_cwidx;
       dmo_entry[`MNF_DMO_DROP]  = !result_pass;
-      dmo_entry[`MNF_DMO_UNC]   = !result_pass && !recovery_on;
+      dmo_entry[`MNF_DMO_UNC]   = !result_pass && !result_recover;
       dmo_entry[`MNF_DMO_ITER]  = result_iter7;
     end
     prt_entry[`MNF_PRT_STATUS] = `MNF_ST_UNCORR;
@@ -524,7 +527,7 @@ module mnf_rr (
         job_cwl[`MNF_CWL_TAG], job_cwl[`MNF_CWL_ADDR], job_cwl[`MNF_CWL_CWIDX], job_channel
       };
       info_reg[ctx_pick_id] <= {
-        pick_rcv, find_context, job_cwl[`MNF_CWL_ROW], job_cwl[`MNF_CWL_LUN]
+        job_cwl[`MNF_CWL_NORCV], pick_rcv, find_context, job_cwl[`MNF_CWL_ROW], job_cwl[`MNF_CWL_LUN]
       };
     end
   end

@@ -13,6 +13,7 @@ module mnf_sched_map (
     output reg  [              1:0] src,
     output reg                      xen,
     output reg                      nocrc,
+    output reg                      norcv,
     output reg                      full_page,
     output reg                      erase,
     output reg                      barrier,
@@ -25,7 +26,7 @@ module mnf_sched_map (
 
   wire [7:0] opcode = tok_data[`MNF_TOK_OPCODE];
   /* verilator lint_off UNUSEDSIGNAL */
-  // only XOR and NO_CRC matter here
+  // IRQ_NOW is taken by q and CACHE is reserved
   wire [7:0] flags = tok_data[`MNF_TOK_FLAGS];
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -37,14 +38,17 @@ module mnf_sched_map (
     src = `MNF_SRC_HOST;
     xen = 1'b0;
     nocrc = 1'b0;
+    norcv = 1'b0;
     full_page = 1'b0;
     erase = 1'b0;
     barrier = 1'b0;
     barrier_channel = 1'b0;
     case (opcode)
       `MNF_OP_READ: begin
-        lopc = `MNF_LOPC_READ;
-        cls  = CLS_READ;
+        lopc  = `MNF_LOPC_READ;
+        cls   = CLS_READ;
+        nocrc = flags[`MNF_FLAG_NO_CRC];
+        norcv = flags[`MNF_FLAG_NO_RCV];
       end
       `MNF_OP_PROGRAM: begin
         lopc = `MNF_LOPC_PROGRAM;

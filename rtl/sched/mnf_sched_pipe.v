@@ -198,7 +198,8 @@ module mnf_sched_pipe (
   localparam OP_ERASE = 78;
   localparam OP_BAR = 79;
   localparam OP_BARCH = 80;
-  localparam OP_W = 81;
+  localparam OP_NORCV = 81;
+  localparam OP_W = 82;
 
   genvar gc;
   integer i;
@@ -377,6 +378,7 @@ module mnf_sched_pipe (
   wire [1:0] map_src;
   wire map_xen;
   wire map_nocrc;
+  wire map_norcv;
   wire map_full_page;
   wire map_erase;
   wire map_barrier;
@@ -392,6 +394,7 @@ module mnf_sched_pipe (
       .src            (map_src),
       .xen            (map_xen),
       .nocrc          (map_nocrc),
+      .norcv          (map_norcv),
       .full_page      (map_full_page),
       .erase          (map_erase),
       .barrier        (map_barrier),
@@ -407,6 +410,7 @@ module mnf_sched_pipe (
     tok_opf[OP_FDATA+:32] = tok_data[`MNF_TOK_FDATA];
     tok_opf[OP_XEN] = map_xen;
     tok_opf[OP_NOCRC] = map_nocrc;
+    tok_opf[OP_NORCV] = map_norcv;
     tok_opf[OP_XCTX+:3] = tok_data[`MNF_TOK_XCTX];
     tok_opf[OP_SRC+:2] = map_src;
     tok_opf[OP_CLS+:2] = map_cls;
@@ -951,6 +955,8 @@ module mnf_sched_pipe (
     lop_push_data[`MNF_LOP_PURPOSE] = `MNF_PURP_HOST;
     lop_push_data[`MNF_LOP_FADDR] = opd[OP_FADDR+:8];
     lop_push_data[`MNF_LOP_FDATA] = opd[OP_FDATA+:32];
+    lop_push_data[`MNF_LOP_NOCRC] = opd[OP_NOCRC];
+    lop_push_data[`MNF_LOP_NORCV] = opd[OP_NORCV];
     if (staged_push) begin
       lop_push_data[`MNF_LOP_TAG] = rd_tag;
       lop_push_data[`MNF_LOP_OP] = `MNF_LOPC_PROGRAM;
@@ -984,6 +990,8 @@ module mnf_sched_pipe (
       lop_push_data[`MNF_LOP_FADDR] = s2_rcv_reg[`MNF_RCV_FADDR];
       lop_push_data[`MNF_LOP_FDATA] = s2_rcv_reg[`MNF_RCV_FDATA];
       lop_push_data[`MNF_LOP_FDEF] = s2_rcv_reg[`MNF_RCV_FDEF];
+      lop_push_data[`MNF_LOP_NOCRC] = 1'b0;
+      lop_push_data[`MNF_LOP_NORCV] = 1'b0;
     end
     if ((ev_disp && s2_mk_lop_reg) || staged_push || ev_ctl) lop_push = 1'b1;
 

@@ -74,7 +74,7 @@ module mnf_seq #(
 );
 
   localparam N = `MNF_NLUN_CH;
-  localparam OP_W = 146;
+  localparam OP_W = 148;
 
   localparam [2:0] CR_IDLE = 3'd0;
   localparam [2:0] CR_DRAIN = 3'd1;

@@ -125,6 +125,8 @@ module mnf_seq_land #(
     cwl_entry[`MNF_CWL_LUN]          = LUN_BASE + {3'd0, desc[`MNF_LD_LUN]};
     cwl_entry[`MNF_CWL_PURPOSE]      = desc[`MNF_LD_PURPOSE];
     cwl_entry[`MNF_CWL_RAW]          = (kind == `MNF_LDK_RAW);
+    cwl_entry[`MNF_CWL_NOCRC]        = desc[`MNF_LD_NOCRC];
+    cwl_entry[`MNF_CWL_NORCV]        = desc[`MNF_LD_NORCV];
     cwl_entry[CWL_LEN_HI:CWL_LEN_LO] = (kind == `MNF_LDK_RAW) ? raw_words : 8'd0;
   end
 

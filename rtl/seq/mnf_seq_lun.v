@@ -16,10 +16,10 @@ module mnf_seq_lun #(
     input  wire                    rst_n,
     // operation queue
     input  wire                    head_valid,
-    input  wire [           145:0] head_data,
+    input  wire [           147:0] head_data,
     output wire                    head_pop,
     input  wire                    next_valid,
-    input  wire [           145:0] next_data,
+    input  wire [           147:0] next_data,
     output wire                    next_pop,
     // phases
     output wire                    req,
@@ -159,7 +159,7 @@ module mnf_seq_lun #(
 
   // While the head is suspended, the context runs the second entry
   wire op_valid = suspended_reg ? next_valid : head_valid;
-  wire [145:0] op_data = suspended_reg ? next_data : head_data;
+  wire [147:0] op_data = suspended_reg ? next_data : head_data;
   wire [3:0] next_code = next_data[`MNF_LOP_OP];
 
   // Head operation. An offset read of recovery runs as LUN Set Features,
@@ -276,6 +276,8 @@ module mnf_seq_lun #(
     params[`MNF_PH_LUNSEL] = LUNSEL;
     params[`MNF_PH_TAG] = op_tag;
     params[`MNF_PH_PURPOSE] = op_data[`MNF_LOP_PURPOSE];
+    params[`MNF_PH_NOCRC] = op_data[`MNF_LOP_NOCRC];
+    params[`MNF_PH_NORCV] = op_data[`MNF_LOP_NORCV];
     params[`MNF_PH_UNITS] = unit_addr_reg;
     params[`MNF_PH_CW] = next_cw;
     params[`MNF_PH_NCW] = chain_count;

@@ -169,6 +169,8 @@ module mnf_seq_phase #(
     land_word[`MNF_LD_TAG]     = phase_reg[`MNF_PH_TAG];
     land_word[`MNF_LD_ROW]     = ph_row;
     land_word[`MNF_LD_PURPOSE] = phase_reg[`MNF_PH_PURPOSE];
+    land_word[`MNF_LD_NOCRC]   = phase_reg[`MNF_PH_NOCRC];
+    land_word[`MNF_LD_NORCV]   = phase_reg[`MNF_PH_NORCV];
 
     if (step_reg == 5'd0 && ph_type != `MNF_PHT_MODE && ph_type != `MNF_PHT_PROG) begin
       item_kind = `MNF_IK_SEL;

@@ -17,7 +17,9 @@
 `define MNF_PH_LAND 153:152
 `define MNF_PH_TAG 162:154
 `define MNF_PH_PURPOSE 164:163
-`define MNF_PH_RSVD 167:165
+`define MNF_PH_NOCRC 165
+`define MNF_PH_NORCV 166
+`define MNF_PH_RSVD 167
 
 `define MNF_PHT_RDCMD 4'd1
 `define MNF_PHT_POLL 4'd2
@@ -39,7 +41,7 @@
 `define MNF_TRAIN_PATTERN 16'haa55
 
 // Landing descriptor, phase generator to landing
-`define MNF_LD_W 64
+`define MNF_LD_W 66
 `define MNF_LD_KIND 1:0
 `define MNF_LD_LUN 5:2
 `define MNF_LD_ADDR 19:6
@@ -48,6 +50,8 @@
 `define MNF_LD_ROW 50:31
 `define MNF_LD_PURPOSE 52:51
 `define MNF_LD_BEATS 63:53
+`define MNF_LD_NOCRC 64
+`define MNF_LD_NORCV 65
 
 `define MNF_LDK_STAT 2'd0
 `define MNF_LDK_DATA 2'd1
