@@ -155,6 +155,8 @@
     int next_erase;
     int erases;
     int parity_pages;
+    int parity_end[2];
+    bit parity_posted[2];
     real seconds;
     real gbps;
 
@@ -188,11 +190,24 @@
       group = batches % 4;
       ctx_base = 4 * (group % 2);
 
-      // The group's contexts must be free, and tags left for a whole batch
+      // The group's contexts must be free, and tags left for a whole batch.
+      // A context reads free again only after q has fetched the PROG_PARITY
+      // that closes it, so we also wait for SQ_HEAD of ring 1 to pass the
+      // last parity page posted into these contexts. Before that fetch the
+      // register can still show the contexts free.
       forever begin
+        bit [31:0] head;
+        int size;
+        int unfetched;
+        bit closed;
         uc2_retire(members, window_start, start + run_cycles, window_bytes, window_programs, failed);
+        fw.read_reg(sq_reg(1, 'h14), head);
         fw.read_reg(R_XOR_CTX_FREE, free_mask);
-        if (((free_mask >> ctx_base) & 32'hf) == 32'hf && sb.pending.num() <= 512 - 140) break;
+        size = 1 << fw.sq_log2[1];
+        unfetched = (fw.sq_tail[1] - int'(head[11:0]) + size) % size;
+        closed = !parity_posted[group % 2] ||
+                 unfetched <= (fw.sq_tail[1] - parity_end[group % 2] + size) % size;
+        if (closed && ((free_mask >> ctx_base) & 32'hf) == 32'hf && sb.pending.num() <= 512 - 140) break;
         fw.wait_cycles(200);
       end
       for (int x = ctx_base; x < ctx_base + 4; x++) model.release_ctx(x);
@@ -228,6 +243,8 @@
         fw.post(cmd);
         parity_pages++;
       end
+      parity_end[group % 2] = fw.sq_tail[1];
+      parity_posted[group % 2] = 1'b1;
       next_page[parity_die]++;
       groups += dies.size() + 1;
 
