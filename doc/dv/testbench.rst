@@ -337,9 +337,12 @@ dies). Each die of the group gets a four-plane program of its next page
 with the XOR flag, plane ``p`` naming context ``4(g mod 2) + p`` of group
 ``g``, and the last die of the group gets the four PROG_PARITY commands.
 Groups follow each other round-robin, so two groups fill their stripes while
-the other two program. Before a batch the firmware model polls
-XOR_CTX_FREE until the group's four contexts are free and waits for 140
-free tags. For every 64 four-plane program groups it posts one four-plane
+the other two program. Before a batch the firmware model waits until
+``SQ_HEAD`` of ring 1 has passed the PROG_PARITY commands last posted into
+the group's four contexts, polls XOR_CTX_FREE until those contexts are free,
+and waits for 140 free tags. The head check matters because a context still
+reads free before q has fetched the previous group's members, and new
+members fetched after that group's PROG_PARITY complete with INV_CTX. For every 64 four-plane program groups it posts one four-plane
 erase to a die of the batch just posted, and that die sits out its group's
 stripes until the erase completes, so such a stripe has 31 dies. The user
 throughput counts 16 KiB for every member program completed with OK in the

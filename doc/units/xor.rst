@@ -125,6 +125,23 @@ The release needs no job. No ACC of the context can be in flight at that
 point, because the count was zero when the parity page was staged and every
 later member was completed with INV_CTX.
 
+Reading a parity page
+=====================
+
+A parity page holds the XOR of its members' information words, CRC slots
+included, so its sector CRCs generally do not match its sector data. Because
+the code is linear the page is still a valid codeword, and we read it with
+the descriptor flag ``NO_CRC``. sched copies the flag into the READ's LUN
+operation (``NOCRC``), seq copies it into every landed codeword (``cwl``
+``NOCRC``), and rr sends the decode job with ``CRC`` clear, so a parity
+codeword passes on a zero syndrome alone. For example, ``xor_stripe`` reads
+the parity page of an eight-member stripe this way, and all four codewords
+must match the model's XOR of the members.
+
+Recovery reads carry no ``NOCRC``, so a parity codeword that fails its first
+decode is recovered with CRC checking on and ends uncorrectable. Firmware
+should therefore set ``NO_RCV`` together with ``NO_CRC`` on a parity read.
+
 Pipeline
 ========
 
@@ -165,9 +182,12 @@ Throughput
 
 Every mode reads and writes one word per cycle, so a job takes 528 cycles of
 issue plus the pipeline latency. The use case 2 figure in the specification
-needs one job every 576 cycles (see Performance there). ``make top-one-xor_reuse:1``
-prints the mean time from the accept of an ACC job into an open context to
-its done answer, measured in the top with the real crossbar.
+needs one job every 576 cycles (see Performance there). ``make
+top-one-xor_reuse:1`` prints the mean time from the accept of an ACC job into
+an open context to its done answer, measured in the top with the real
+crossbar. It printed 719.2 cycles over 72 jobs. That time includes the
+pipeline latency, and the next job is accepted once the previous one has
+issued its last read, so jobs overlap.
 
 Synthesis
 =========
@@ -193,3 +213,24 @@ every ACC or CANCEL owed by a fetched member, and ``xor_ctx_pending``
 matching a count kept by the checker. It also counts the writes owed by
 granted reads per address and asserts that no read on either port is
 granted while a write to its address is owed, and that every write was owed.
+
+Tests
+=====
+
+The top-level tests are in ``dv/tb/tests_xor.svh``. Both run in NV-DDR3.
+
+============== ===================================================== ============================
+Test           What it does                                          Result (seed 1)
+============== ===================================================== ============================
+``xor_stripe`` eight members into context 5, the parity page, a      PASS, 51,252 cycles
+               member after the parity page (INV_CTX), then reads
+               of the parity page with ``NO_CRC`` and of every
+               member
+``xor_reuse``  all eight contexts at once for three rounds, four     PASS, 207,975 cycles
+               members each with two on one LUN, a late member per
+               context in the first round, then reads of the 24
+               parity pages with ``NO_CRC``
+============== ===================================================== ============================
+
+Both tests check ``XOR_CTX_FREE`` against the model after reset, with the
+stripe open and after each parity page.

@@ -157,7 +157,7 @@ has no figure either.
 | Top-level test cq_wrap | the hazard-row property checker (`mnf_sched_prop_chk`, `a_leave`) fires at cycle 1,000: a write leaves the hazard row without an entry holding a count. It passed before the checker was bound; whether the scheduler or the property is wrong is not known |
 | SUSP_MIN_TIME origin | sched counts it from the LUN operation, so a suspend can come 109 cycles after the program's 10h on the die; the interface defines it as the time an operation runs. Top-level tests susp_min_time and susp_erase_min_time fail on it; the specification must settle which is meant |
 | Use case 3 runs | uc3_512 (seed 333) reported a codeword UNCORR with ITER 20 where the model predicts a pass at ITER 2, then `mnf_sched_chk` `a_final_has_op` fired; uc3_256 (seed 332) left four-plane program groups uncompleted for 2.8 M cycles |
-| Top-level tests xor_stripe and xor_reuse | a READ with NO_CRC never reaches the decoder as such (sched sets it only for programs, and seq does not drive the codeword's NOCRC), so a parity page, whose CRC slots hold the XOR of the members' CRCs, reads back uncorrectable. After integration xor_reuse (seed 1) hits the cycle watchdog at 3,000,000 cycles, which costs about 25 minutes of CI time, and the cause is not traced |
+| Parity page read with recovery | recovery reads carry no NOCRC, so a parity codeword read with NO_CRC that fails its first decode is recovered with CRC checking on and ends uncorrectable; firmware should set NO_RCV with NO_CRC on a parity read |
 | Use case 2 | `make uc2` (seed 301) stops after 20 scoreboard errors at about cycle 61,700: programs of the second stripe group (ring 1, channels 0 and 1, targets 4 and 5) complete with status 08, invalid context, where the model expects OK. XOR_CTX_FREE now reports a context free only when it is neither open nor pending, and the firmware model waits for that, so a context still closes or reopens out of step with the register; not traced further, and there is no throughput figure |
 | Top-level test rec_ctrl | NO_RCV has no effect: neither the LUN operation nor `cwl` carries it to rr, so a read marked NO_RCV is recovered anyway |
 | Top-level tests rr_ladder and rr_soft | their weak-page search assumes the die's former read-offset curve, which the threshold-voltage error model replaced, so no page qualifies; rec_ladder and rec_soft cover the ladder and the soft read |
