@@ -217,20 +217,13 @@ granted while a write to its address is owed, and that every write was owed.
 Tests
 =====
 
-The top-level tests are in ``dv/tb/tests_xor.svh``. Both run in NV-DDR3.
+The top-level tests ``xor_stripe`` and ``xor_reuse`` are in
+``dv/tb/tests_xor.svh`` and are described in the testbench document. Both
+run in NV-DDR3 and read their parity pages with ``NO_CRC``.
 
-============== ===================================================== ============================
-Test           What it does                                          Result (seed 1)
-============== ===================================================== ============================
-``xor_stripe`` eight members into context 5, the parity page, a      PASS, 51,252 cycles
-               member after the parity page (INV_CTX), then reads
-               of the parity page with ``NO_CRC`` and of every
-               member
-``xor_reuse``  all eight contexts at once for three rounds, four     PASS, 207,975 cycles
-               members each with two on one LUN, a late member per
-               context in the first round, then reads of the 24
-               parity pages with ``NO_CRC``
-============== ===================================================== ============================
-
-Both tests check ``XOR_CTX_FREE`` against the model after reset, with the
-stripe open and after each parity page.
+============== ================= ==============
+Test           Result (seed 1)   Cycles
+============== ================= ==============
+``xor_stripe`` PASS              51,252
+``xor_reuse``  PASS              207,975
+============== ================= ==============
