@@ -716,8 +716,8 @@ flips. That copy is not part of the repository.
 
 In ``make test-top`` with the retry ladder and soft read in the design,
 ``rec_ladder``, ``rec_soft``, ``rec_unc``, ``rec_fail_status`` and
-``rec_other_channels`` pass. ``rec_ctrl`` fails because NO_RCV does not
-reach rr. The model's classification of drifted, noisy and dead pages was
+``rec_other_channels`` pass, and ``rec_ctrl`` (seed 404) passes now that
+NO_RCV reaches rr. The model's classification of drifted, noisy and dead pages was
 also run on its own (outside the testbench) to choose the page kinds above.
 
 Open failures

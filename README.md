@@ -159,7 +159,6 @@ has no figure either.
 | Use case 3 runs | uc3_512 (seed 333) reported a codeword UNCORR with ITER 20 where the model predicts a pass at ITER 2, then `mnf_sched_chk` `a_final_has_op` fired; uc3_256 (seed 332) left four-plane program groups uncompleted for 2.8 M cycles |
 | Parity page read with recovery | recovery reads carry no NOCRC, so a parity codeword read with NO_CRC that fails its first decode is recovered with CRC checking on and ends uncorrectable; firmware should set NO_RCV with NO_CRC on a parity read |
 | Use case 2 | `make uc2` (seed 301) stops after 20 scoreboard errors at about cycle 61,700: programs of the second stripe group (ring 1, channels 0 and 1, targets 4 and 5) complete with status 08, invalid context, where the model expects OK. XOR_CTX_FREE now reports a context free only when it is neither open nor pending, and the firmware model waits for that, so a context still closes or reopens out of step with the register; not traced further, and there is no throughput figure |
-| Top-level test rec_ctrl | NO_RCV has no effect: neither the LUN operation nor `cwl` carries it to rr, so a read marked NO_RCV is recovered anyway |
 | Top-level tests rr_ladder and rr_soft | their weak-page search assumes the die's former read-offset curve, which the threshold-voltage error model replaced, so no page qualifies; rec_ladder and rec_soft cover the ladder and the soft read |
 | Rebuild and REGEN_PARITY in mnf_rr | not built; a codeword that fails the ladder and the soft read ends uncorrectable |
 | Recovery pending table | when its 16 entries are full, host reads on every channel wait until recovery catches up |
