@@ -455,8 +455,11 @@ module mnf_if (
           end
         end
 
+        // A Set Features ends on its data, so tWB also runs from the end of
+        // an NV-DDR3 data burst
         S_WPST: begin
           if (count_done) begin
+            wb_left_reg[8*select_target_reg+:8] <= t_wb;
             din_open_reg <= 1'b0;
             state_reg    <= S_IDLE;
           end
