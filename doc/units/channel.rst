@@ -317,8 +317,9 @@ These readings cover points where the interface specification is silent.
   held low for a whole tWPRE before it toggles again, because the die takes
   the next rise as the start of a new burst.
 * tWB is kept per target. Every write cycle to a target starts it again, and
-  a 70h or 78h to that target waits for it, so a status poll never follows a
-  confirm to the other LUN of the target too early.
+  so does the end of an NV-DDR3 data burst, because a Set Features ends on
+  its P4. A 70h or 78h to that target waits for it, so a status poll never
+  follows a confirm to the other LUN of the target too early.
 
 Budget of a read
 ================

@@ -138,7 +138,7 @@ has no figure either.
 | --- | --- |
 | Lost recovery reads | a recovery read that ends with TIMEOUT, ABORTED or FAIL ends its recovery with that status; no test exercises it |
 | global_reset runs in SDR | its doorbell in the first cycle after reset reaches dies still in NV-DDR3 while the block is back in SDR, and FFh cannot bring them back (ONFI 4 keeps NV-DDR3 across FFh); `chan_global_reset_ddr` is the NV-DDR3 variant, with the dies power cycled with the block |
-| Top-level test channel_reset | the test now refills the reset channel until it has work in the die, a decoder, the DMA, recovery, staging and XOR accumulation at once. Seeds 221 and 222 then stop before the reset on the die's tWB check: a status command followed the P4 of a recovery LUN Set Features 29 beats later. mnf_if now restarts the per-target tWB at the end of an NV-DDR3 data burst, which has not been built or run. An earlier run of the test (reset with work only in die, recovery and staging) hit the buffer checker `a_no_double_free` after the reset, because staged programs held in sched through the reset reach seq afterwards although buf has freed their units (the gap named in the sched unit document) |
+| Top-level test channel_reset | the test now refills the reset channel until it has work in the die, a decoder, the DMA, recovery, staging and XOR accumulation at once. Seeds 221 and 222 then stop before the reset on the die's tWB check: a status command followed the P4 of a recovery LUN Set Features 29 beats later. mnf_if now restarts the per-target tWB at the end of an NV-DDR3 data burst, which has not been built or run. An earlier run of the test (reset with work only in die, recovery and staging) hit the buffer checker `a_no_double_free` after the reset. The likely cause, not yet confirmed by a trace, is the gap named in the sched unit document: staged programs held in sched through the reset reach seq afterwards although buf has freed their units |
 | Channel reset during MODE_SWITCH | a channel reset that aborts a mode switch between its first and last Set Features leaves the targets in mixed modes, and the FFh then goes out in the wrong mode to some of them |
 | MOVE, REGEN_PARITY | not built; sched drops MOVE and REGEN_PARITY tokens, so such a command never completes |
 | Cache read and cache program | not built; a cache read runs as a plain read |
