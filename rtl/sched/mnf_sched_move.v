@@ -2,15 +2,12 @@
 
 // Relocation slots of the moves
 //
-// Moves wait in fetch order for one of the two relocation slots, so slots are
-// granted in fetch order and two crossed moves can never hold each other's
-// slot. A move with a slot sends its source read as a recovery-class read of
-// the source LUN, and its destination program, which sits in the destination
-// LUN's write list since fetch, may go only when the read has ended and rr has
-// decoded all four codewords. The slot is freed at the program's final event,
-// or at once when the program is dropped after an uncorrectable source or a
-// failed source read. A dropped move is completed by rr, which hears of the
-// drop here, because the tag must not be reused while it is still listed.
+// Moves wait in fetch order for one of the two relocation slots, so crossed
+// moves can never hold each other's slot. A move with a slot sends its source
+// read as a recovery-class read of the source LUN, and its destination
+// program, listed since fetch, goes once the read has ended and rr has decoded
+// the slot. A failed move is dropped instead and completed by rr, because its
+// tag must not be reused while it is still listed.
 module mnf_sched_move #(
     parameter DEPTH = 32,
     parameter CNT_W = 6
