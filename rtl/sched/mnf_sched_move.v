@@ -62,15 +62,15 @@ module mnf_sched_move #(
   localparam WAIT_W = TAG_W + LUN_W + ROW_W + LUN_W;
   localparam [`MNF_BADDR_W-1:0] SLOT_SIZE = 14'd576;
 
-  integer i;
-  integer e;
+  integer              i;
+  integer              e;
 
   // Moves waiting for a slot
-  wire              wait_valid;
-  wire              wait_pop;
-  wire [WAIT_W-1:0] wait_head;
+  wire                 wait_valid;
+  wire                 wait_pop;
+  wire    [WAIT_W-1:0] wait_head;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [ CNT_W-1:0] wait_count;
+  wire    [ CNT_W-1:0] wait_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   mnf_fifo #(
@@ -90,32 +90,32 @@ module mnf_sched_move #(
   );
 
   // One entry per slot
-  reg [      1:0] valid_reg;
-  reg [      1:0] read_wait_reg;
-  reg [      1:0] read_run_reg;
-  reg [      1:0] read_done_reg;
-  reg [      1:0] read_ok_reg;
-  reg [      1:0] verdict_reg;
-  reg [      1:0] verdict_ok_reg;
-  reg [      1:0] staged_reg;
+  reg  [      1:0] valid_reg;
+  reg  [      1:0] read_wait_reg;
+  reg  [      1:0] read_run_reg;
+  reg  [      1:0] read_done_reg;
+  reg  [      1:0] read_ok_reg;
+  reg  [      1:0] verdict_reg;
+  reg  [      1:0] verdict_ok_reg;
+  reg  [      1:0] staged_reg;
   // entry 1 was granted before entry 0
-  reg             second_first_reg;
-  reg [TAG_W-1:0] tag_reg           [0:1];
-  reg [LUN_W-1:0] src_reg           [0:1];
-  reg [ROW_W-1:0] row_reg           [0:1];
-  reg [      7:0] status_reg        [0:1];
-  reg [LUN_W-1:0] dst_reg           [0:1];
+  reg              second_first_reg;
+  reg  [TAG_W-1:0] tag_reg                                 [0:1];
+  reg  [LUN_W-1:0] src_reg                                 [0:1];
+  reg  [ROW_W-1:0] row_reg                                 [0:1];
+  reg  [      7:0] status_reg                              [0:1];
+  reg  [LUN_W-1:0] dst_reg                                 [0:1];
 
-  wire grant_any = wait_valid && !(&valid_reg);
-  wire grant_slot = valid_reg[0];
+  wire             grant_any = wait_valid && !(&valid_reg);
+  wire             grant_slot = valid_reg[0];
   assign wait_pop = grant_any;
 
   // Entry 0 is older when both are valid unless entry 1 came first
   wire [1:0] older = second_first_reg ? 2'b10 : 2'b01;
 
   // Source reads
-  reg [1:0] read_hit;
-  reg [1:0] read_pick;
+  reg  [1:0] read_hit;
+  reg  [1:0] read_pick;
 
   // Kept apart from the lookups by read_lun and write_lun, which depend on
   // the pick that these per-LUN flags feed.
