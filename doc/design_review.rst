@@ -56,7 +56,7 @@ row whose test does not exist yet says so.
      - Crossed moves each hold a relocation slot and wait for the other
      - blocker
      - a move reserves its slot before its source read, in fetch order
-     - top-level test of crossed moves: not written yet (moves not built)
+     - top-level tests ``move_crossed_luns`` and ``move_crossed_channels``
    * - 9
      - The read-after-program hold would search linked lists in RAM
      - serious
