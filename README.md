@@ -153,7 +153,7 @@ has no figure either.
 | Coverage runs | not set up yet |
 | Top-level test random_mix | seeds 201 to 203 still hit the cycle watchdog. A program group now starts only when the other LUN of its target is quiet (the units model of `make model` finds the deadlock without that rule and none with it), but another cause remains and is not traced |
 | Top-level test mp_pair | the read groups did not reach the die as posted (seed 401); the expected plane counts were taken from the die model by reading, not from a run, and the cause is not traced |
-| Top-level test susp_mp_other_lun | channel 5 hangs after the first member (11h) of a four-plane program group while a read of the other LUN of the target waits for its output (seed 409) |
+| Top-level test susp_mp_other_lun | with the other LUN's reads running as cache read chains the channel no longer hangs, but only 3 of the 4 program groups reach the die with four planes (seed 409); cause not traced |
 | Top-level tests cq_wrap and cache_read_random | the hazard-row property checker (`mnf_sched_prop_chk`, `a_leave`) fires at cycle 1,000, before any command (cache_read_random with seed 416): a write leaves the hazard row without an entry holding a count. It passed before the checker was bound; whether the scheduler or the property is wrong is not known |
 | Use case 3 runs | uc3_512 (seed 333) reported a codeword UNCORR with ITER 20 where the model predicts a pass at ITER 2, then `mnf_sched_chk` `a_final_has_op` fired; uc3_256 (seed 332) left four-plane program groups uncompleted for 2.8 M cycles |
 | Top-level tests xor_stripe and xor_reuse | a READ with NO_CRC never reaches the decoder as such (sched sets it only for programs, and seq does not drive the codeword's NOCRC), so a parity page, whose CRC slots hold the XOR of the members' CRCs, reads back uncorrectable. After integration xor_reuse (seed 1) hits the cycle watchdog at 3,000,000 cycles, which costs about 25 minutes of CI time, and the cause is not traced |
