@@ -158,6 +158,7 @@ the rest of the machine, so it has no figure either.
 | Coverage runs | not set up yet |
 | Top-level test random_mix | seeds 201 to 203 still hit the cycle watchdog. A program group now starts only when the other LUN of its target is quiet (the units model of `make model` finds the deadlock without that rule and none with it), but another cause remains and is not traced |
 | Top-level test mp_pair | no read group reaches the die as 32h members (seed 401). sched sends the members with `LAST` clear on all but the last, but seq issues every read as 00h-30h and steps planes for programs and erases only |
+| Top-level test susp_mp_other_lun | with the other LUN's reads running as cache read chains the channel no longer hangs, but only 3 of the 4 program groups reach the die with four planes (seed 409); cause not traced |
 | Top-level tests cq_wrap and cache_read_random | the hazard-row property checker (`mnf_sched_prop_chk`, `a_leave`) fires at cycle 1,000, before any command (cache_read_random with seed 416): a write leaves the hazard row without an entry holding a count. It passed before the checker was bound; whether the scheduler or the property is wrong is not known |
 | Use case 3 runs | uc3_512 (seed 333) reported a codeword UNCORR with ITER 20 where the model predicts a pass at ITER 2, then `mnf_sched_chk` `a_final_has_op` fired; uc3_256 (seed 332) left four-plane program groups uncompleted for 2.8 M cycles |
 | Parity page read with recovery | recovery reads carry no NOCRC, so a parity codeword read with NO_CRC that fails its first decode is recovered with CRC checking on and ends uncorrectable; firmware should set NO_RCV with NO_CRC on a parity read |
