@@ -347,7 +347,9 @@ erase to a die of the batch just posted, and that die sits out its group's
 stripes until the erase completes, so such a stripe has 31 dies. The user
 throughput counts 16 KiB for every member program completed with OK in the
 last 600,000 cycles, and is printed against 85 % of the 11.02 GB/s bus
-bound. ``make uc2`` fails on a miss or on any scoreboard error.
+bound. ``make uc2`` fails on a miss or on any scoreboard error. Seed 301
+ran to its end without a scoreboard error and printed 3.88 GB/s (35.2 % of
+the bound), a miss. Only five groups were posted in its 800,000 cycles.
 ``uc2_short`` runs a quarter of the time and is not judged.
 
 ``make uc5`` and ``make uc6`` print one line naming what is missing and exit

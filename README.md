@@ -105,7 +105,7 @@ They are listed in `tests/cases/known_failures.list`, reported as
 | Bus time of a page read beside its data, NV-DDR3, idle channel | at most 0.9 us | 727.5 ns (291 cycles) | `make test-top` (`ddr_read_bus_time`) |
 | Encoder cycles per page, jobs back to back | | 529 | `make test-units` (`tb_enc`) |
 | Min-sum decoder cycles for 20 iterations | about 29 us in the specification's budget | 11,680 (29.2 us) | `make test-units` (`tb_ms`) |
-| Use case 2 write throughput | at least 9.37 GB/s | no figure: the run stops on invalid-context completions (see known issues) | `make uc2` |
+| Use case 2 write throughput | at least 9.37 GB/s (85 % of 11.02 GB/s) | 3.88 GB/s, 35.2 % of the bus bound, missed (run to its end, seed 301) | `make uc2` |
 | Use case 3 read latency and write throughput | 150 us, 70 % | no figure: the 1:64:256 and 1:64:512 mixes stopped on design faults (see known issues), 1:64:64 not run | `make uc3` |
 | Soft decoder frame error rate | twice NumPy min-sum | 3.11, 1.89 and 1.35 times NumPy at RBER 1.1e-2, 1.2e-2 and 1.3e-2; missed at 1.1e-2 | `make uc4` |
 | Testbench speed, four top-level runs side by side | 2 ms run under 30 minutes | about 5,800 cycles a second; the 2 ms `uc1` run took 4 minutes | `make uc1` |
@@ -158,7 +158,7 @@ has no figure either.
 | SUSP_MIN_TIME origin | sched counts it from the LUN operation, so a suspend can come 109 cycles after the program's 10h on the die; the interface defines it as the time an operation runs. Top-level tests susp_min_time and susp_erase_min_time fail on it; the specification must settle which is meant |
 | Use case 3 runs | uc3_512 (seed 333) reported a codeword UNCORR with ITER 20 where the model predicts a pass at ITER 2, then `mnf_sched_chk` `a_final_has_op` fired; uc3_256 (seed 332) left four-plane program groups uncompleted for 2.8 M cycles |
 | Parity page read with recovery | recovery reads carry no NOCRC, so a parity codeword read with NO_CRC that fails its first decode is recovered with CRC checking on and ends uncorrectable; firmware should set NO_RCV with NO_CRC on a parity read |
-| Use case 2 | `make uc2` (seed 301) stops after 20 scoreboard errors at about cycle 61,700: programs of the second stripe group (ring 1, channels 0 and 1, targets 4 and 5) complete with status 08, invalid context, where the model expects OK. XOR_CTX_FREE now reports a context free only when it is neither open nor pending, and the firmware model waits for that, so a context still closes or reopens out of step with the register; not traced further, and there is no throughput figure |
+| Use case 2 | `make uc2` (seed 301) runs to its end with no scoreboard error but reaches 3.88 GB/s against 9.37 GB/s. Only five stripe groups were posted in the 800,000 cycles, because the firmware model waited for contexts to be released. The likely cause, from reasoning and not yet traced, is that a group takes both LUNs of each of its targets while a program group starts only when the other LUN of its target is quiet, so the second LUN's members, and with them the parity page and the context release, wait for a whole tPROG |
 | Top-level tests rr_ladder and rr_soft | their weak-page search assumes the die's former read-offset curve, which the threshold-voltage error model replaced, so no page qualifies; rec_ladder and rec_soft cover the ladder and the soft read |
 | Rebuild and REGEN_PARITY in mnf_rr | not built; a codeword that fails the ladder and the soft read ends uncorrectable |
 | Recovery pending table | when its 16 entries are full, host reads on every channel wait until recovery catches up |
