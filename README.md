@@ -168,4 +168,4 @@ has no figure either.
 | Allocator free in the free_all cycle | the formal proof of `mnf_buf_alloc` needs the assumption that no unit of a channel is freed in the cycle of that channel's `free_all`; without it a unit can be granted twice. mnf_buf raises `free_all` only on a drained channel, and `a_free_all_quiet` watches for it in simulation |
 | Use cases 5 and 6 | not run; `make uc5` and `make uc6` exit non-zero naming what is missing |
 | Timing of the whole top at 400 MHz | no figure after three runs (see above); the best figures are the block figures above, and the crossbar's request-to-ready path, with no register, has the least margin of the three blocks |
-| Mutants | the rows of bf, enc and sched run in CI. The chan rows were run by hand: M16 to M19 are killed by program_read, and M20 (the outer default of the phase-type case) has a new test, chan_phase_unknown, that has not been run against the mutant, so chan is not in CI yet. The rows of q, buf, rr, ms and xor wait; the xor rows M31 to M36 were drawn for the new unit and not run, and M30 names a line that no longer exists |
+| Mutants | the rows of bf, enc and sched run in CI. The chan rows were run by hand: M16 to M19 are killed by program_read, and M20 (the outer default of the phase-type case) has a new test, chan_phase_unknown, that has not been run against the mutant, so chan is not in CI yet. The rows of q, buf, rr, ms and xor wait. Of the xor rows, M30 was removed because its line is gone, and M36 was run and survived `xor_stripe` (an early context release that no test observes; it needs a new test). M29 and M31 to M35 have not been run, because each top-level mutant build took about 40 minutes on the shared machine, so xor is not in CI yet |
