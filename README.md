@@ -109,7 +109,7 @@ They are listed in `tests/cases/known_failures.list`, reported as
 | Bus time of a page read beside its data, NV-DDR3, idle channel | at most 0.9 us | 727.5 ns (291 cycles) | `make test-top` (`ddr_read_bus_time`) |
 | Encoder cycles per page, jobs back to back | | 529 | `make test-units` (`tb_enc`) |
 | Min-sum decoder cycles for 20 iterations, acceptance to result | at most 11,600 (29 us) | 11,534 (28.8 us) | `make test-units` (`tb_ms`) |
-| Use case 2 write throughput | at least 9.37 GB/s | no figure: the run stops on invalid-context completions (see known issues) | `make uc2` |
+| Use case 2 write throughput | at least 9.37 GB/s (85 % of 11.02 GB/s) | 3.88 GB/s, 35.2 % of the bus bound, missed (run to its end, seed 301) | `make uc2` |
 | Use case 3 read latency and write throughput | 150 us, 70 % | no figure: the 1:64:256 and 1:64:512 mixes stopped on design faults (see known issues), 1:64:64 not run | `make uc3` |
 | Use case 5, 256 moves over all LUNs at RBER 1e-3 | destination decodes to the source, no AXI data beats | every destination read back as the model predicts, 0 data beats, 0.70 GB/s relocated with the two relocation slots (measured on the revision before failed moves were completed by rr) | `make uc5` |
 | Soft decoder frame error rate | at most twice NumPy min-sum | 1.07, 1.13 and 1.06 times NumPy at RBER 1.1e-2, 1.2e-2 and 1.3e-2 | `make uc4` |
@@ -162,7 +162,7 @@ the rest of the machine, so it has no figure either.
 | Top-level tests cq_wrap and cache_read_random | the hazard-row property checker (`mnf_sched_prop_chk`, `a_leave`) fires at cycle 1,000, before any command (cache_read_random with seed 416): a write leaves the hazard row without an entry holding a count. It passed before the checker was bound; whether the scheduler or the property is wrong is not known |
 | Use case 3 runs | uc3_512 (seed 333) reported a codeword UNCORR with ITER 20 where the model predicts a pass at ITER 2, then `mnf_sched_chk` `a_final_has_op` fired; uc3_256 (seed 332) left four-plane program groups uncompleted for 2.8 M cycles |
 | Parity page read with recovery | recovery reads carry no NOCRC, so a parity codeword read with NO_CRC that fails its first decode is recovered with CRC checking on and ends uncorrectable; firmware should set NO_RCV with NO_CRC on a parity read |
-| Use case 2 | `make uc2` (seed 301) stops after 20 scoreboard errors at about cycle 61,700: programs of the second stripe group (ring 1, channels 0 and 1, targets 4 and 5) complete with status 08, invalid context, where the model expects OK. XOR_CTX_FREE now reports a context free only when it is neither open nor pending, and the firmware model waits for that, so a context still closes or reopens out of step with the register; not traced further, and there is no throughput figure |
+| Use case 2 | `make uc2` (seed 301) runs to its end with no scoreboard error but reaches 3.88 GB/s against 9.37 GB/s. Only five stripe groups were posted in the 800,000 cycles, because the firmware model waited for contexts to be released. The likely cause, from reasoning and not yet traced, is that a group takes both LUNs of each of its targets while a program group starts only when the other LUN of its target is quiet, so the second LUN's members, and with them the parity page and the context release, wait for a whole tPROG |
 | Stripe after a parity program failure | REGEN_PARITY is not built, so a stripe whose parity program failed cannot get new parity, and design review finding 13 has no test |
 | Rebuild limits | a stripe member that fails its BF decode ends the rebuild (members get no ladder or soft read), and members are read one at a time |
 | Recovery pending table | when its 16 entries are full, host reads on every channel wait until recovery catches up |
@@ -171,4 +171,4 @@ the rest of the machine, so it has no figure either.
 | Allocator free in the free_all cycle | the formal proof of `mnf_buf_alloc` needs the assumption that no unit of a channel is freed in the cycle of that channel's `free_all`; without it a unit can be granted twice. mnf_buf raises `free_all` only on a drained channel, and `a_free_all_quiet` watches for it in simulation |
 | Timing of mnf_ms at 400 MHz | no cell count or slack: three runs of `make synth SYN_TOP=mnf_ms` were stopped by the kernel for lack of memory on the shared machine, the last one 7 minutes in, during the optimization after the techmap |
 | Timing of the whole top at 400 MHz | no figure after three runs (see above); the best figures are the block figures above, and the crossbar's request-to-ready path, with no register, has the least margin of the three blocks |
-| Mutants | the rows of bf, enc and sched run in CI. The chan rows were run by hand: M16 to M19 are killed by program_read, and M20 (the outer default of the phase-type case) has a new test, chan_phase_unknown, that has not been run against the mutant, so chan is not in CI yet. The ms rows were run by hand against tb_ms: M37 and M38 are killed, and M39 and M40, which turn `<` into `<=` at the lower saturation bound of Q and P, survive because they are equivalent (by inspection, no eqy proof yet). The table already holds its two waivers, so ms is not in CI. The rows of q, buf, rr and xor wait; the xor rows M31 to M36 were drawn for the new unit and not run, and M30 names a line that no longer exists |
+| Mutants | the rows of bf, enc and sched run in CI. The chan rows were run by hand: M16 to M19 are killed by program_read, and M20 (the outer default of the phase-type case) has a new test, chan_phase_unknown, that has not been run against the mutant, so chan is not in CI yet. The rows of q, buf, rr, ms and xor wait. Of the xor rows, M30 was removed because its line is gone, and M36 was run and survived `xor_stripe` (an early context release that no test observes; it needs a new test). M29 and M31 to M35 have not been run, because each top-level mutant build took about 40 minutes on the shared machine, so xor is not in CI yet |
