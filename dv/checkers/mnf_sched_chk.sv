@@ -144,28 +144,34 @@ module mnf_sched_chk (
     trace_cycle = 0;
   end
 
+  logic [`MNF_LOP_W-1:0] trace_lop;
+  logic [`MNF_LEV_W-1:0] trace_lev;
+
+  always_comb begin
+    trace_lop = lop_data[trace_ch[2:0]*`MNF_LOP_W+:`MNF_LOP_W];
+    trace_lev = lev_data[trace_ch[2:0]*`MNF_LEV_W+:`MNF_LEV_W];
+  end
+
   always @(posedge clk) begin
     trace_cycle <= trace_cycle + 1;
     if (rst_n && trace_ch >= 0) begin
-      if (lop_valid[trace_ch] && lop_ready[trace_ch])
-        $display("[sched %0d] lop tag %0d op %0d lun %0d row %05h mask %h last %0d staged %0d", trace_cycle,
-                 lop_data[trace_ch*`MNF_LOP_W+:`MNF_LOP_W][`MNF_LOP_TAG],
-                 lop_data[trace_ch*`MNF_LOP_W+:`MNF_LOP_W][`MNF_LOP_OP],
-                 {lop_data[trace_ch*`MNF_LOP_W+:`MNF_LOP_W][`MNF_LOP_TGT],
-                  lop_data[trace_ch*`MNF_LOP_W+:`MNF_LOP_W][`MNF_LOP_LUNSEL]},
-                 lop_data[trace_ch*`MNF_LOP_W+:`MNF_LOP_W][`MNF_LOP_ROW],
-                 lop_data[trace_ch*`MNF_LOP_W+:`MNF_LOP_W][`MNF_LOP_CWMASK],
-                 lop_data[trace_ch*`MNF_LOP_W+:`MNF_LOP_W][`MNF_LOP_LAST],
-                 lop_data[trace_ch*`MNF_LOP_W+:`MNF_LOP_W][`MNF_LOP_STAGED]);
-      if (lev_valid[trace_ch] && lev_ready[trace_ch])
-        $display("[sched %0d] lev tag %0d lun %0d evt %0d", trace_cycle,
-                 lev_data[trace_ch*`MNF_LEV_W+:`MNF_LEV_W][`MNF_LEV_TAG],
-                 lev_data[trace_ch*`MNF_LEV_W+:`MNF_LEV_W][`MNF_LEV_LUN],
-                 lev_data[trace_ch*`MNF_LEV_W+:`MNF_LEV_W][`MNF_LEV_EVT]);
-      if (stg_valid && stg_ready && stg_data[`MNF_STG_CH] == trace_ch[2:0])
+      if (lop_valid[trace_ch] && lop_ready[trace_ch]) begin
+        $display("[sched %0d] lop tag %0d op %0d lun %0d row %05h mask %h last %0d staged %0d",
+                 trace_cycle, trace_lop[`MNF_LOP_TAG], trace_lop[`MNF_LOP_OP],
+                 trace_lop[`MNF_LOP_TGT] * 2 + trace_lop[`MNF_LOP_LUNSEL], trace_lop[`MNF_LOP_ROW],
+                 trace_lop[`MNF_LOP_CWMASK], trace_lop[`MNF_LOP_LAST], trace_lop[`MNF_LOP_STAGED]);
+      end
+      if (lev_valid[trace_ch] && lev_ready[trace_ch]) begin
+        $display("[sched %0d] lev tag %0d lun %0d evt %0d", trace_cycle, trace_lev[`MNF_LEV_TAG],
+                 trace_lev[`MNF_LEV_LUN], trace_lev[`MNF_LEV_EVT]);
+      end
+      if (stg_valid && stg_ready && stg_data[`MNF_STG_CH] == trace_ch[2:0]) begin
         $display("[sched %0d] stg tag %0d", trace_cycle, stg_data[`MNF_STG_TAG]);
-      if (std_valid && std_ready)
-        $display("[sched %0d] std tag %0d err %0d", trace_cycle, std_data[`MNF_STD_TAG], std_data[`MNF_STD_ERR]);
+      end
+      if (std_valid && std_ready) begin
+        $display("[sched %0d] std tag %0d err %0d", trace_cycle, std_data[`MNF_STD_TAG],
+                 std_data[`MNF_STD_ERR]);
+      end
     end
   end
 

@@ -232,15 +232,15 @@ module mnf_sched_pipe (
     end
   endgenerate
 
-  assign lun_grp   = grp_reg;
-  assign lun_stg   = stg_reg;
-  assign lun_sel   = sel_reg;
+  assign lun_grp = grp_reg;
+  assign lun_stg = stg_reg;
+  assign lun_sel = sel_reg;
   assign lun_wprog = wprog_reg;
-  assign lun_bar   = bar_reg;
+  assign lun_bar = bar_reg;
   assign lun_barch = barch_reg;
   assign lun_claim = claim_reg;
-  assign lun_open  = open_reg;
-  assign lun_aged  = aged_reg;
+  assign lun_open = open_reg;
+  assign lun_aged = aged_reg;
   assign lun_pair_wait = pair_wait_reg;
 
   // ---------------------------------------------------------------------
