@@ -505,7 +505,11 @@ module mnf_sched (
       // A LUN whose program waits for this one to be quiet takes no new
       // operation, but its open groups, suspended reads and resume go on.
       wire start = lun_free[gl] && !in_scope[gl] && !other_wait[gl];
-      assign elig_read[gl] = base && (grp_read ? lun_ne[gl*2] :
+      // seq holds two operations of a LUN and keeps a read until its data
+      // is out, so a third read member would block the channel queue for
+      // every other LUN. It waits here until the first member's final event.
+      wire read_member = grp_read && lun_ne[gl*2] && (lun_ops[gl*3+:3] < 3'd2);
+      assign elig_read[gl] = base && (grp_read ? read_member :
                              ((start || susp_read_ok[gl]) && lun_rdy[gl*3]));
       assign elig_write[gl] = base && (!lun_wprog[gl] || stg_room) &&
                               (grp_write ? lun_ne[gl*2+1] :
