@@ -151,7 +151,7 @@ has no figure either.
 | Top-level reference model | a codeword that only a rebuild could still save (a read with the XOR flag and `RR_CTRL.REBUILD` set) may pass or fail, because the rebuild has no model yet |
 | Decoder syndrome check | the top checker cannot decide a result whose FLIPS count is saturated |
 | Coverage runs | not set up yet |
-| Top-level test random_mix | seeds 201 to 203 still hit the cycle watchdog. A program group now starts only when the other LUN of its target is quiet (the units model of `make model` finds the deadlock without that rule and none with it), but another cause remains and is not traced |
+| Top-level test random_mix | seeds 201 to 203 hit the cycle watchdog, and seed 201 still does with the pair wait. A suspected cause is a third read-group member waiting in the channel queue behind seq's two operations of its LUN, which holds back every other LUN of the channel. sched now holds such a member back, but that change has no top-level run yet |
 | Top-level test mp_pair | no read group reaches the die as 32h members (seed 401). sched sends the members with `LAST` clear on all but the last, but seq issues every read as 00h-30h and steps planes for programs and erases only |
 | SUSP_MIN_TIME origin | sched counts it from the LUN operation, so a suspend can come 109 cycles after the program's 10h on the die; the interface defines it as the time an operation runs. Top-level tests susp_min_time and susp_erase_min_time fail on it; the specification must settle which is meant |
 | Use case 3 runs | uc3_512 (seed 333) reported a codeword UNCORR with ITER 20 where the model predicts a pass at ITER 2, then `mnf_sched_chk` `a_final_has_op` fired; uc3_256 (seed 332) left four-plane program groups uncompleted for 2.8 M cycles |
