@@ -444,6 +444,14 @@ REGEN_PARITY tokens (dropped, and the checker fails on them), the
 read-after-program hold for recovery reads, and aborting commands that are
 still queued at a channel reset.
 
+Trace
+=====
+
+The bound checker ``mnf_sched_chk`` prints every LUN operation and LUN event
+of one channel, and the staging jobs and results, when a simulation runs
+with ``+sched_trace=<channel>``. For example, ``+sched_trace=3`` in
+``mp_pair`` shows the read members of LUN 4 going out with ``LAST`` clear.
+
 Model checking
 ==============
 
