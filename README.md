@@ -156,7 +156,7 @@ the rest of the machine, so it has no figure either.
 | Suspend deadline queue | a write that starts while its LUN already has three deadlines queued, or while the 128-entry queue is full, is never suspended; changing SUSP_MIN_TIME while writes run can make later suspends late |
 | Decoder syndrome check | the top checker cannot decide a result whose FLIPS count is saturated |
 | Coverage runs | not set up yet |
-| Top-level test random_mix | seeds 201 to 203 still hit the cycle watchdog. A program group now starts only when the other LUN of its target is quiet (the units model of `make model` finds the deadlock without that rule and none with it), but another cause remains and is not traced |
+| Top-level test random_mix | seeds 201 to 203 hit the cycle watchdog, and seed 201 still does with the pair wait. A suspected cause is a third read-group member waiting in the channel queue behind seq's two operations of its LUN, which holds back every other LUN of the channel. sched now holds such a member back, but that change has no top-level run yet |
 | Top-level test mp_pair | no read group reaches the die as 32h members (seed 401). sched sends the members with `LAST` clear on all but the last, but seq issues every read as 00h-30h and steps planes for programs and erases only |
 | Top-level test susp_mp_other_lun | with the other LUN's reads running as cache read chains the channel no longer hangs, but only 3 of the 4 program groups reach the die with four planes (seed 409); cause not traced |
 | Top-level tests cq_wrap and cache_read_random | the hazard-row property checker (`mnf_sched_prop_chk`, `a_leave`) fires at cycle 1,000, before any command (cache_read_random with seed 416): a write leaves the hazard row without an entry holding a count. It passed before the checker was bound; whether the scheduler or the property is wrong is not known |
