@@ -184,3 +184,31 @@ M35  xor   xor_stripe:1               not judged
 M36  xor   xor_stripe:1               not judged
 ==== ===== ========================== ==========================================================
 
+M20 was run against ``chan_phase_unknown``, the test written for it, and the
+table now names that test. With every chan row killed, chan joins M01 to M28
+of bf, enc and sched in ``enabled.list``. In CI that adds one schemata build
+of the top, which shares most of its C++ objects with the test build through
+ccache because both carry the same coverage flags.
+
+The survivors are:
+
+* M06 (``mnf_rr``, output space taken as ``dmo_in_ready || prt_in_ready``)
+  also survives ``axi_errors``. It can only matter when one of the two
+  output queues is full and the other is not, so a test must fill the DMA
+  queue while parts still flow, for example many failing codewords with the
+  AXI write channel held off.
+* M10 (``mnf_q_fetch``, ``>`` made ``>=`` in the credit update) looks
+  equivalent, because both arms give zero when the credit equals the pick.
+  ``python3 scripts/mutants.py prove M10`` runs eqy on ``mnf_q_fetch``. The
+  first run proved 2,005 of its 2,348 partitions and none failed before it
+  was stopped at its time limit.
+* M11 (``mnf_q_regs``, one more pass of a loop over the rings) has not been
+  run through eqy. The extra pass touches index ``NRING`` of arrays sized
+  by ``NRING``, so it may well be equivalent too.
+* M22 (``mnf_buf``, a reset condition inverted) survives ``program_read``
+  and ``axi_errors``. The registers it holds in reset during traffic are not
+  observed by either test. We have not traced which test would see them.
+
+q, buf and rr stay out of CI until these rows are killed or proved. The
+xor rows wait for ``xor_stripe`` to pass, because a test that already fails
+cannot kill a mutant.

@@ -151,7 +151,7 @@ has no figure either.
 | Suspend deadline queue | a write that starts while its LUN already has three deadlines queued, or while the 128-entry queue is full, is never suspended; changing SUSP_MIN_TIME while writes run can make later suspends late |
 | Top-level reference model | a codeword that only a rebuild could still save (a read with the XOR flag and `RR_CTRL.REBUILD` set) may pass or fail, because the rebuild has no model yet |
 | Decoder syndrome check | the top checker cannot decide a result whose FLIPS count is saturated |
-| Coverage runs | not set up yet |
+| Coverage figures | `make test` builds both testbenches with coverage, but the top-level tests have not yet run that way, so there is no line or branch figure for `rtl/` and no result for the cover points of `mnf_top_cov`. tb_bf and tb_enc alone give 96.1 % of the lines and 98.6 % of the branches of their own files. When the first run falls short, the figure goes on the known-failures list as `coverage:lines` or `coverage:branches`, and a cover point that no test hits as `coverage:<name>` |
 | Top-level test random_mix | seeds 201 to 203 still hit the cycle watchdog. A program group now starts only when the other LUN of its target is quiet (the units model of `make model` finds the deadlock without that rule and none with it), but another cause remains and is not traced |
 | Top-level test mp_pair | the read groups did not reach the die as posted (seed 401); the expected plane counts were taken from the die model by reading, not from a run, and the cause is not traced |
 | Top-level test susp_mp_other_lun | channel 5 hangs after the first member (11h) of a four-plane program group while a read of the other LUN of the target waits for its output (seed 409) |
@@ -170,4 +170,4 @@ has no figure either.
 | Allocator free in the free_all cycle | the formal proof of `mnf_buf_alloc` needs the assumption that no unit of a channel is freed in the cycle of that channel's `free_all`; without it a unit can be granted twice. mnf_buf raises `free_all` only on a drained channel, and `a_free_all_quiet` watches for it in simulation |
 | Use cases 5 and 6 | not run; `make uc5` and `make uc6` exit non-zero naming what is missing |
 | Timing of the whole top at 400 MHz | no figure after three runs (see above); the best figures are the block figures above, and the crossbar's request-to-ready path, with no register, has the least margin of the three blocks |
-| Mutants | the rows of bf, enc and sched run in CI. The chan rows were run by hand: M16 to M19 are killed by program_read, and M20 (the outer default of the phase-type case) has a new test, chan_phase_unknown, that has not been run against the mutant, so chan is not in CI yet. The rows of q, buf, rr, ms and xor wait; the xor rows M31 to M36 were drawn for the new unit and not run, and M30 names a line that no longer exists |
+| Mutants | the rows of bf, enc, sched and chan run in CI, M20 now against chan_phase_unknown. M06 (rr) survives read_preload and axi_errors, M22 (buf) survives program_read and axi_errors, and M10 and M11 (q) survive program_read, so q, buf and rr are not in CI. The xor rows cannot be judged while xor_stripe fails with no mutant. M05 and M30 name lines that no longer exist and M32 does not build |
