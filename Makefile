@@ -194,6 +194,7 @@ formal:
 # first when there is no data. A failing test writes no data, so only passing
 # runs count.
 coverage: $(if $(wildcard $(TB_DIR)/*.dat),,test-units test-top)
+	@ls $(TB_DIR)/*.dat > /dev/null 2>&1 || { echo "coverage: no top-level data"; exit 1; }
 	python3 scripts/coverage.py --report $(BUILD)/coverage/report.txt \
 		$(wildcard $(BUILD)/unit/*/coverage.dat) $(wildcard $(TB_DIR)/*.dat)
 

@@ -185,10 +185,11 @@ M36  xor   xor_stripe:1               not judged
 ==== ===== ========================== ==========================================================
 
 M20 was run against ``chan_phase_unknown``, the test written for it, and the
-table now names that test. With every chan row killed, chan joins M01 to M28
-of bf, enc and sched in ``enabled.list``. In CI that adds one schemata build
-of the top, which shares most of its C++ objects with the test build through
-ccache because both carry the same coverage flags.
+table now names that test. With every chan row killed, chan joins bf, enc
+and sched in ``enabled.list``. In CI that adds one schemata build of the
+top. It carries the same coverage flags as the test build so that ccache can
+reuse the objects of the modules it does not change, but that reuse has not
+been measured.
 
 The survivors are:
 
