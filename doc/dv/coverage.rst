@@ -194,7 +194,7 @@ been measured.
 The survivors are:
 
 * M06 (``mnf_rr``, output space taken as ``dmo_in_ready || prt_in_ready``)
-  also survives ``axi_errors``. It can only matter when one of the two
+  also survives ``axi_errors`` and ``ecc_rber_1e3`` (seed 301). It can only matter when one of the two
   output queues is full and the other is not, so a test must fill the DMA
   queue while parts still flow, for example many failing codewords with the
   AXI write channel held off.
@@ -206,9 +206,9 @@ The survivors are:
 * M11 (``mnf_q_regs``, one more pass of a loop over the rings) has not been
   run through eqy. The extra pass touches index ``NRING`` of arrays sized
   by ``NRING``, so it may well be equivalent too.
-* M22 (``mnf_buf``, a reset condition inverted) survives ``program_read``
-  and ``axi_errors``. The registers it holds in reset during traffic are not
-  observed by either test. We have not traced which test would see them.
+* M22 (``mnf_buf``, a reset condition inverted) survives ``program_read``,
+  ``axi_errors`` and ``ecc_rber_1e3`` (seed 301). The registers it holds in
+  reset during traffic are not observed by these tests. We have not traced which test would see them.
 
 q, buf and rr stay out of CI until these rows are killed or proved. The
 xor rows wait for ``xor_stripe`` to pass, because a test that already fails
