@@ -162,7 +162,7 @@ M06  rr    read_preload:102           survived
 M07  rr    read_preload:102           killed, ``a_reset_done_needs_request`` in ``mnf_rr_chk``
 M08  q     program_read:103           killed, die model: PHY in NV-DDR3 while the die is in SDR
 M09  q     program_read:103           killed, ``a_once`` in ``mnf_q_parts_prop_chk``
-M10  q     program_read:103           survived
+M10  q     program_read:103           survived, proved equivalent by eqy
 M11  q     program_read:103           survived
 M16  chan  program_read:103           killed, watchdog
 M17  chan  program_read:103           killed, ``a_lock_pair`` in ``mnf_seq_chk``
@@ -194,20 +194,21 @@ been measured.
 The survivors are:
 
 * M06 (``mnf_rr``, output space taken as ``dmo_in_ready || prt_in_ready``)
-  also survives ``axi_errors`` and ``ecc_rber_1e3`` (seed 301). It can only matter when one of the two
+  also survives ``axi_errors``, ``ecc_rber_1e3`` (seed 301) and
+  ``ecc_rber_2e3`` (seed 311). It can only matter when one of the two
   output queues is full and the other is not, so a test must fill the DMA
   queue while parts still flow, for example many failing codewords with the
   AXI write channel held off.
-* M10 (``mnf_q_fetch``, ``>`` made ``>=`` in the credit update) looks
+* M10 (``mnf_q_fetch``, ``>`` made ``>=`` in the credit update) is
   equivalent, because both arms give zero when the credit equals the pick.
-  ``python3 scripts/mutants.py prove M10`` runs eqy on ``mnf_q_fetch``. The
-  first run proved 2,005 of its 2,348 partitions and none failed before it
-  was stopped at its time limit.
+  ``python3 scripts/mutants.py prove M10`` proves it with eqy on
+  ``mnf_q_fetch`` (all 2,348 partitions, sat, with the case ROM mapped to
+  logic), and its note says so.
 * M11 (``mnf_q_regs``, one more pass of a loop over the rings) has not been
   run through eqy. The extra pass touches index ``NRING`` of arrays sized
   by ``NRING``, so it may well be equivalent too.
 * M22 (``mnf_buf``, a reset condition inverted) survives ``program_read``,
-  ``axi_errors`` and ``ecc_rber_1e3`` (seed 301). The registers it holds in
+  ``axi_errors``, ``ecc_rber_1e3`` (seed 301) and ``chan_global_reset_ddr``. The registers it holds in
   reset during traffic are not observed by these tests. We have not traced which test would see them.
 
 q, buf and rr stay out of CI until these rows are killed or proved. The
