@@ -332,7 +332,7 @@ def apply_row(row, tree, schema):
     lines = path.read_text().splitlines(keepends=True)
     index = locate(row, [line.rstrip("\n") for line in lines])
     if index is None:
-        return "gone"
+        return "line not found"
     if schema:
         changed = schema_line(row, lines[index])
         if changed is None:

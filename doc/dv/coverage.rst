@@ -88,15 +88,17 @@ The mutants are one-line faults in ``dv/mutants/mutants.tsv``, drawn with
 <name:seed>``. Each row names the line, its old and new text and the test
 that must fail on it. A row is never removed. A row whose line no longer
 exists is marked ``gone`` and one whose mutant does not compile is marked
-``does not build``, each with the reason in its note. An equivalent mutant is
-marked ``waived`` with the argument.
+``does not build``, each with the reason in its note. A survivor that eqy
+proves equivalent (``python3 scripts/mutants.py prove <row>``) is marked
+``equivalent``. At most two rows may be ``waived`` on an argument alone, and
+M03 and M28 already are.
 
 ``make mutants`` runs the rows of the units in ``dv/mutants/enabled.list``.
 A row keeps its drawn line number. When the file has changed since the draw,
 the script follows the line through ``git diff`` from the commit that added
 the row, and takes the only exact match of the old text when there is no
-history. A line that cannot be found this way is reported ``gone`` and fails
-the run until the table says so.
+history. A line that cannot be found this way is reported ``line not
+found`` and fails the run until the table marks the row ``gone``.
 
 Rows tested by a unit testbench (``tb_bf``, ``tb_enc``, ``tb_sched``) build one
 copy of the tree each, with the mutated line as drawn.
