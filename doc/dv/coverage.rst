@@ -165,7 +165,7 @@ M07  rr    read_preload:102           killed, ``a_reset_done_needs_request`` in 
 M08  q     program_read:103           killed, die model: PHY in NV-DDR3 while the die is in SDR
 M09  q     program_read:103           killed, ``a_once`` in ``mnf_q_parts_prop_chk``
 M10  q     program_read:103           survived, proved equivalent by eqy
-M11  q     program_read:103           survived
+M11  q     program_read:103           survived, proved equivalent by eqy
 M16  chan  program_read:103           killed, watchdog
 M17  chan  program_read:103           killed, ``a_lock_pair`` in ``mnf_seq_chk``
 M18  chan  program_read:103           killed, watchdog
@@ -206,13 +206,16 @@ The survivors are:
   ``python3 scripts/mutants.py prove M10`` proves it with eqy on
   ``mnf_q_fetch`` (all 2,348 partitions, sat, with the case ROM mapped to
   logic), and its note says so.
-* M11 (``mnf_q_regs``, one more pass of a loop over the rings) has not been
-  run through eqy. The extra pass touches index ``NRING`` of arrays sized
-  by ``NRING``, so it may well be equivalent too.
+* M11 (``mnf_q_regs``, one more pass of a loop over the rings) is proved
+  equivalent the same way (1,492 partitions). Both netlists carry the same
+  640 undriven read-mux bits of ``rr_level_reg`` and ``rr_soft_reg`` after
+  ``memory_map``, which eqy warns about. We take the proof as sound because
+  the two sides match bit for bit there, but it rests on that.
 * M22 (``mnf_buf``, a reset condition inverted) survives ``program_read``,
   ``axi_errors``, ``ecc_rber_1e3`` (seed 301) and ``chan_global_reset_ddr``. The registers it holds in
   reset during traffic are not observed by these tests. We have not traced which test would see them.
 
-q, buf and rr stay out of CI until these rows are killed or proved. The
+With M10 and M11 proved and M08 and M09 killed, q joins ``enabled.list``
+as well. buf and rr stay out of CI until M06 and M22 are killed or proved. The
 xor rows wait for ``xor_stripe`` to pass, because a test that already fails
 cannot kill a mutant.
