@@ -170,4 +170,4 @@ has no figure either.
 | Allocator free in the free_all cycle | the formal proof of `mnf_buf_alloc` needs the assumption that no unit of a channel is freed in the cycle of that channel's `free_all`; without it a unit can be granted twice. mnf_buf raises `free_all` only on a drained channel, and `a_free_all_quiet` watches for it in simulation |
 | Use cases 5 and 6 | not run; `make uc5` and `make uc6` exit non-zero naming what is missing |
 | Timing of the whole top at 400 MHz | no figure after three runs (see above); the best figures are the block figures above, and the crossbar's request-to-ready path, with no register, has the least margin of the three blocks |
-| Mutants | the rows of bf, enc, sched, chan and q run in CI, M20 now against chan_phase_unknown, and M10 and M11 (q) are proved equivalent with eqy. M06 (rr) survives read_preload, axi_errors and both ECC tests, M22 (buf) survives program_read, axi_errors, ecc_rber_1e3 and chan_global_reset_ddr so buf and rr are not in CI. The xor rows cannot be judged while xor_stripe fails with no mutant. M05 and M30 name lines that no longer exist and M32 does not build |
+| Mutants | the rows of bf, enc, sched, chan and q run in CI, M20 now against chan_phase_unknown, and M10 and M11 (q) are proved equivalent with eqy. M06 (rr) survives read_preload, axi_errors and both ECC tests, M22 (buf) survives program_read, axi_errors, ecc_rber_1e3 and chan_global_reset_ddr, so buf and rr are not in CI. The xor rows cannot be judged while xor_stripe fails with no mutant. M05 and M30 name lines that no longer exist and M32 does not build |
