@@ -88,15 +88,17 @@ The mutants are one-line faults in ``dv/mutants/mutants.tsv``, drawn with
 <name:seed>``. Each row names the line, its old and new text and the test
 that must fail on it. A row is never removed. A row whose line no longer
 exists is marked ``gone`` and one whose mutant does not compile is marked
-``does not build``, each with the reason in its note. An equivalent mutant is
-marked ``waived`` with the argument.
+``does not build``, each with the reason in its note. A survivor that eqy
+proves equivalent (``python3 scripts/mutants.py prove <row>``) is marked
+``equivalent``. At most two rows may be ``waived`` on an argument alone, and
+M03 and M28 already are.
 
 ``make mutants`` runs the rows of the units in ``dv/mutants/enabled.list``.
 A row keeps its drawn line number. When the file has changed since the draw,
 the script follows the line through ``git diff`` from the commit that added
 the row, and takes the only exact match of the old text when there is no
-history. A line that cannot be found this way is reported ``gone`` and fails
-the run until the table says so.
+history. A line that cannot be found this way is reported ``line not
+found`` and fails the run until the table marks the row ``gone``.
 
 Rows tested by a unit testbench (``tb_bf``, ``tb_enc``, ``tb_sched``) build one
 copy of the tree each, with the mutated line as drawn.
@@ -162,8 +164,8 @@ M06  rr    read_preload:102           survived
 M07  rr    read_preload:102           killed, ``a_reset_done_needs_request`` in ``mnf_rr_chk``
 M08  q     program_read:103           killed, die model: PHY in NV-DDR3 while the die is in SDR
 M09  q     program_read:103           killed, ``a_once`` in ``mnf_q_parts_prop_chk``
-M10  q     program_read:103           survived
-M11  q     program_read:103           survived
+M10  q     program_read:103           survived, proved equivalent by eqy
+M11  q     program_read:103           survived, proved equivalent by eqy
 M16  chan  program_read:103           killed, watchdog
 M17  chan  program_read:103           killed, ``a_lock_pair`` in ``mnf_seq_chk``
 M18  chan  program_read:103           killed, watchdog
@@ -184,3 +186,36 @@ M35  xor   xor_stripe:1               not judged
 M36  xor   xor_stripe:1               not judged
 ==== ===== ========================== ==========================================================
 
+M20 was run against ``chan_phase_unknown``, the test written for it, and the
+table now names that test. With every chan row killed, chan joins bf, enc
+and sched in ``enabled.list``. In CI that adds one schemata build of the
+top. It carries the same coverage flags as the test build so that ccache can
+reuse the objects of the modules it does not change, but that reuse has not
+been measured.
+
+The survivors are:
+
+* M06 (``mnf_rr``, output space taken as ``dmo_in_ready || prt_in_ready``)
+  also survives ``axi_errors``, ``ecc_rber_1e3`` (seed 301) and
+  ``ecc_rber_2e3`` (seed 311). It can only matter when one of the two
+  output queues is full and the other is not, so a test must fill the DMA
+  queue while parts still flow, for example many failing codewords with the
+  AXI write channel held off.
+* M10 (``mnf_q_fetch``, ``>`` made ``>=`` in the credit update) is
+  equivalent, because both arms give zero when the credit equals the pick.
+  ``python3 scripts/mutants.py prove M10`` proves it with eqy on
+  ``mnf_q_fetch`` (all 2,348 partitions, sat, with the case ROM mapped to
+  logic), and its note says so.
+* M11 (``mnf_q_regs``, one more pass of a loop over the rings) is proved
+  equivalent the same way (1,492 partitions). Both netlists carry the same
+  640 undriven read-mux bits of ``rr_level_reg`` and ``rr_soft_reg`` after
+  ``memory_map``, which eqy warns about. We take the proof as sound because
+  the two sides match bit for bit there, but it rests on that.
+* M22 (``mnf_buf``, a reset condition inverted) survives ``program_read``,
+  ``axi_errors``, ``ecc_rber_1e3`` (seed 301) and ``chan_global_reset_ddr``. The registers it holds in
+  reset during traffic are not observed by these tests. We have not traced which test would see them.
+
+With M10 and M11 proved and M08 and M09 killed, q joins ``enabled.list``
+as well. buf and rr stay out of CI until M06 and M22 are killed or proved. The
+xor rows wait for ``xor_stripe`` to pass, because a test that already fails
+cannot kill a mutant.

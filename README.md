@@ -155,11 +155,9 @@ the rest of the machine, so it has no figure either.
 | Read hold counters | a read's mark is compared modulo 4,096, so a read that waits while 2,048 or more overflowed writes of its LUN claim an entry would be held wrongly |
 | Suspend deadline queue | a write that starts while its LUN already has three deadlines queued, or while the 128-entry queue is full, is never suspended; changing SUSP_MIN_TIME while writes run can make later suspends late |
 | Decoder syndrome check | the top checker cannot decide a result whose FLIPS count is saturated |
-| Coverage runs | not set up yet |
+| Coverage figures | `make test` builds both testbenches with coverage, but the top-level tests have not yet run that way, so there is no line or branch figure for `rtl/` and no result for the cover points of `mnf_top_cov`. tb_bf and tb_enc alone give 96.1 % of the lines and 98.6 % of the branches of their own files. When the first run falls short, the figure goes on the known-failures list as `coverage:lines` or `coverage:branches`, and a cover point that no test hits as `coverage:<name>` |
 | Top-level test random_mix | seeds 201 to 203 hit the cycle watchdog, and seed 201 still does with the pair wait. A suspected cause is a third read-group member waiting in the channel queue behind seq's two operations of its LUN, which holds back every other LUN of the channel. sched now holds such a member back, but that change has no top-level run yet |
 | Top-level test mp_pair | no read group reaches the die as 32h members (seed 401). sched sends the members with `LAST` clear on all but the last, but seq issues every read as 00h-30h and steps planes for programs and erases only |
-| Top-level test susp_mp_other_lun | with the other LUN's reads running as cache read chains the channel no longer hangs, but only 3 of the 4 program groups reach the die with four planes (seed 409); cause not traced |
-| Top-level tests cq_wrap and cache_read_random | the hazard-row property checker (`mnf_sched_prop_chk`, `a_leave`) fires at cycle 1,000, before any command (cache_read_random with seed 416): a write leaves the hazard row without an entry holding a count. It passed before the checker was bound; whether the scheduler or the property is wrong is not known |
 | Use case 3 runs | uc3_512 (seed 333) reported a codeword UNCORR with ITER 20 where the model predicts a pass at ITER 2, then `mnf_sched_chk` `a_final_has_op` fired; uc3_256 (seed 332) left four-plane program groups uncompleted for 2.8 M cycles |
 | Parity page read with recovery | recovery reads carry no NOCRC, so a parity codeword read with NO_CRC that fails its first decode is recovered with CRC checking on and ends uncorrectable; firmware should set NO_RCV with NO_CRC on a parity read |
 | Use case 2 | `make uc2` (seed 301) runs to its end with no scoreboard error but reaches 3.88 GB/s against 9.37 GB/s. Only five stripe groups were posted in the 800,000 cycles, because the firmware model waited for contexts to be released. The likely cause, from reasoning and not yet traced, is that a group takes both LUNs of each of its targets while a program group starts only when the other LUN of its target is quiet, so the second LUN's members, and with them the parity page and the context release, wait for a whole tPROG |
@@ -171,4 +169,4 @@ the rest of the machine, so it has no figure either.
 | Allocator free in the free_all cycle | the formal proof of `mnf_buf_alloc` needs the assumption that no unit of a channel is freed in the cycle of that channel's `free_all`; without it a unit can be granted twice. mnf_buf raises `free_all` only on a drained channel, and `a_free_all_quiet` watches for it in simulation |
 | Timing of mnf_ms at 400 MHz | no cell count or slack: three runs of `make synth SYN_TOP=mnf_ms` were stopped by the kernel for lack of memory on the shared machine, the last one 7 minutes in, during the optimization after the techmap |
 | Timing of the whole top at 400 MHz | no figure after three runs (see above); the best figures are the block figures above, and the crossbar's request-to-ready path, with no register, has the least margin of the three blocks |
-| Mutants | the rows of bf, enc and sched run in CI. The chan rows were run by hand: M16 to M19 are killed by program_read, and M20 (the outer default of the phase-type case) has a new test, chan_phase_unknown, that has not been run against the mutant, so chan is not in CI yet. The rows of q, buf, rr, ms and xor wait. Of the xor rows, M30 was removed because its line is gone, and M36 was run and survived `xor_stripe` (an early context release that no test observes; it needs a new test). M29 and M31 to M35 have not been run, because each top-level mutant build took about 40 minutes on the shared machine, so xor is not in CI yet |
+| Mutants | the rows of bf, enc, sched, chan and q run in CI, M20 now against chan_phase_unknown, and M10 and M11 (q) are proved equivalent with eqy. M06 (rr) survives read_preload, axi_errors and both ECC tests, M22 (buf) survives program_read, axi_errors, ecc_rber_1e3 and chan_global_reset_ddr, so buf and rr are not in CI. The xor rows cannot be judged while xor_stripe fails with no mutant. M05 and M30 name lines that no longer exist and M32 does not build |
