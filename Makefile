@@ -15,8 +15,8 @@ TOP_TESTS := $(shell sed -e 's/\#.*//' tests/cases/top_tests.list 2>/dev/null)
 UNIT_TBS := $(basename $(notdir $(wildcard dv/unit/*/tb_*.sv)))
 
 VERILATOR_TB_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal \
-	--x-initial unique --x-assign unique -O2 \
-	-CFLAGS "-O1" -LDFLAGS "-lz"
+	--x-initial unique --x-assign unique -O2 --output-groups 0 \
+	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" -LDFLAGS "-lz"
 
 # The unit and top-level testbenches carry line and cover-point coverage, and
 # each run writes its own data file for make coverage
