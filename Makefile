@@ -23,7 +23,7 @@ VERILATOR_TB_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal \
 COVERAGE_FLAGS := --coverage-line --coverage-user dv/coverage/coverage.vlt
 
 .PHONY: all lint test test-tables test-regs test-models test-units test-top elab \
-	coverage formal mutants model synth pnr clean uc1 uc2 uc3 uc4 uc5 uc6
+	coverage formal mutants mutants-eqy model synth pnr clean uc1 uc2 uc3 uc4 uc5 uc6
 
 all: lint test elab
 
@@ -216,8 +216,12 @@ coverage: $(if $(wildcard $(TB_DIR)/*.dat),,test-units test-top)
 # time with +mutant=N; the unit rows build one copy each.
 MUTANT_JOBS ?= $(JOBS)
 
-mutants:
+mutants: mutants-eqy
 	python3 scripts/mutants.py run --jobs $(MUTANT_JOBS) --build-jobs $(JOBS)
+
+# Equivalence proofs of the rows no test can kill, one eqy run on a copy each
+mutants-eqy:
+	python3 dv/mutants/eqy/prove.py
 
 # Synthesis and pre-placement timing at the slow corner, outside CI. The
 # whole top by default; one block with SYN_TOP and SYN_F (make synth

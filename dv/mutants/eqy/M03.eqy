@@ -1,0 +1,26 @@
+# M03 of the mutant table on mnf_bf_load
+
+# Only ports and flop outputs keep their names, so eqy cuts the design at the
+# flops and not at every internal wire. That keeps the partitions to a few
+# hundred instead of several thousand, each a yosys call.
+[gold]
+read_slang -f gold.f --top mnf_bf_load
+prep -top mnf_bf_load
+memory_map
+flatten
+opt_clean
+rename -hide w:* i:* %d o:* %d t:*dff* %x:+[Q] t:*dff* %d %d
+
+[gate]
+# The extra loop pass selects past the end of a vector, an error in slang by
+# default. As a warning the write is dropped, as in Verilator and synthesis.
+read_slang -f gate.f --top mnf_bf_load -Wno-error=range-oob
+prep -top mnf_bf_load
+memory_map
+flatten
+opt_clean
+rename -hide w:* i:* %d o:* %d t:*dff* %x:+[Q] t:*dff* %d %d
+
+[strategy sat]
+use sat
+depth 5

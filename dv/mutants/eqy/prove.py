@@ -1,0 +1,71 @@
+#!/usr/bin/env python3
+"""Equivalence proofs of the mutants that no test can kill."""
+
+import pathlib
+import shutil
+import subprocess
+import sys
+import time
+
+HERE = pathlib.Path(__file__).resolve().parent
+ROOT = HERE.parent.parent.parent
+sys.path.insert(0, str(ROOT / "scripts"))
+import mutants  # noqa: E402
+
+
+def file_list(tree):
+    entries = []
+    for entry in (ROOT / "rtl" / "mnf_top.f").read_text().split():
+        if entry.startswith("+incdir+"):
+            entries.append("+incdir+" + str(tree / entry[len("+incdir+"):]))
+        else:
+            entries.append(str(tree / entry))
+    entries.append(str(ROOT / "syn" / "macro_stubs.v"))
+    return "\n".join(entries) + "\n"
+
+
+def prove(row):
+    work = ROOT / "build" / "mutants" / "eqy" / row["id"]
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+
+    # Gold reads rtl/ in place, gate a copy holding the mutated line
+    shutil.copytree(ROOT / "rtl", work / "gate" / "rtl")
+    if mutants.apply_row(row, work / "gate", schema=False) != "applied":
+        return "line not found", 0.0
+    (work / "gold.f").write_text(file_list(ROOT))
+    (work / "gate.f").write_text(file_list(work / "gate"))
+    shutil.copy2(HERE / f"{row['id']}.eqy", work / "proof.eqy")
+
+    start = time.time()
+    with (work / "eqy.log").open("w") as log:
+        result = subprocess.run(["eqy", "-j", "2", "-d", "run", "proof.eqy"], cwd=work,
+                                stdout=log, stderr=subprocess.STDOUT)
+    seconds = time.time() - start
+
+    # Only a status file that says PASS counts, a crash or an unknown is a failure
+    status = work / "run" / "status"
+    verdict = status.read_text().split()[0] if status.exists() else "ERROR"
+    if result.returncode != 0 and verdict == "PASS":
+        verdict = "ERROR"
+    return verdict, seconds
+
+
+def main():
+    wanted = sys.argv[1:] or sorted(path.stem for path in HERE.glob("M*.eqy"))
+    rows = {row["id"]: row for row in mutants.read_table()}
+    failed = 0
+    for name in wanted:
+        if name not in rows:
+            verdict, seconds = "no row", 0.0
+        else:
+            verdict, seconds = prove(rows[name])
+        print(f"{name:4} {verdict:8} {seconds:6.1f} s")
+        failed += verdict != "PASS"
+    print(f"mutants-eqy: {len(wanted) - failed} proved, {failed} not proved")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
