@@ -708,6 +708,16 @@ and ``make coverage`` merges the data of the passing runs. The mutants of
 single build of a copy of the tree that selects each mutant with
 ``+mutant=N``. Both are described in ``coverage.rst`` with their results.
 
+A mutant that no test can kill is proved equivalent to the design with eqy
+instead of being waived. ``make mutants-eqy`` (run first by ``make mutants``)
+applies each such row to a copy of ``rtl/`` under ``build/mutants/eqy/`` and
+checks the mutated file's module against the original with the configuration
+``dv/mutants/eqy/<id>.eqy``. The module is the real one, flattened with its
+submodules, and only the ASAP7 macros behind the RAM wrappers are black boxes.
+Any result other than PASS fails the target, a crash or an unfinished proof
+included. The rows it proves are listed below, with the wall-clock time of
+one run on two jobs.
+
 Readings of the specification
 =============================
 

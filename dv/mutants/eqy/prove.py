@@ -44,12 +44,15 @@ def prove(row):
                                 stdout=log, stderr=subprocess.STDOUT)
     seconds = time.time() - start
 
-    # Only a status file that says PASS counts, a crash or an unknown is a failure
-    status = work / "run" / "status"
-    verdict = status.read_text().split()[0] if status.exists() else "ERROR"
-    if result.returncode != 0 and verdict == "PASS":
-        verdict = "ERROR"
-    return verdict, seconds
+    # eqy leaves an empty file named after its verdict. Anything but a clean
+    # PASS counts as a failure, a crash or an unfinished partition included.
+    log = (work / "eqy.log").read_text(errors="replace")
+    if result.returncode == 0 and (work / "run" / "PASS").exists() and "DONE (PASS, rc=0)" in log:
+        return "PASS", seconds
+    for verdict in ("FAIL", "UNKNOWN", "ERROR"):
+        if (work / "run" / verdict).exists():
+            return verdict, seconds
+    return "ERROR", seconds
 
 
 def main():
