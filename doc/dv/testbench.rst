@@ -715,8 +715,34 @@ checks the mutated file's module against the original with the configuration
 ``dv/mutants/eqy/<id>.eqy``. The module is the real one, flattened with its
 submodules, and only the ASAP7 macros behind the RAM wrappers are black boxes.
 Any result other than PASS fails the target, a crash or an unfinished proof
-included. The rows it proves are listed below, with the wall-clock time of
-one run on two jobs.
+included. The rows and the wall-clock time of one run on two jobs are listed
+below.
+
+===== ======================= ================ =========== =====================
+Row   Module                  Partitions       Time        Result
+===== ======================= ================ =========== =====================
+M03   ``mnf_bf_load``         3,384            5 min 53 s  PASS
+M28   ``mnf_enc_acc``         14               4 min 54 s  PASS
+M39   ``mnf_ms_dec``          3,864            over 22 min not finished
+M40   ``mnf_ms_dec``          3,864            over 18 min not finished
+===== ======================= ================ =========== =====================
+
+In M03 and M28 the mutated generate loop runs one pass past the end of a
+vector. slang rejects that selection by default, so the gate side reads the
+copy with ``-Wno-error=range-oob``, and the extra pass then drives nothing.
+M39 and M40 move the -127 saturation bound of the min-sum decoder from ``<``
+to ``<=``, which cannot change a result because a value of exactly -127
+saturates to itself. Their proofs are set up the same way. In ``mnf_ms_dec``
+every partition of ``r3_q_reg`` (M39) was proved, but several wide register partitions
+(``done_index_reg``, ``cur_old_reg``, ``min2_reg``, ``next_old_reg`` and
+others) were not proved by sat within one minute and went to abc, and neither
+run had finished when we stopped it. Both rows stay open until a run
+finishes, and ``make mutants`` fails on them.
+
+The M03 and M28 times were measured with sat alone and no time limit, where
+the slowest partition (``rows_reg`` of M28) took a little over two minutes.
+The configurations now limit sat to five minutes per partition, so the same
+partitions are expected to go the same way.
 
 Readings of the specification
 =============================

@@ -20,12 +20,12 @@ opt_clean
 rename -hide w:* i:* %d o:* %d t:*dff* %x:+[Q] t:*dff* %d %d
 
 # Most partitions are small and sat proves them at once. A wide one can take
-# sat many minutes, so after a minute it goes to abc, whose structural
+# sat many minutes, so after five minutes it goes to abc, whose structural
 # hashing merges the identical gold and gate logic.
 [strategy sat]
 use sat
 depth 5
-timeout 60
+timeout 300
 
 [strategy abc]
 use sby
