@@ -723,8 +723,8 @@ Row   Module                  Partitions       Time        Result
 ===== ======================= ================ =========== =====================
 M03   ``mnf_bf_load``         3,384            5 min 53 s  PASS
 M28   ``mnf_enc_acc``         14               4 min 54 s  PASS
-M39   ``mnf_ms_dec``          3,864            over 22 min not finished
-M40   ``mnf_ms_dec``          3,864            over 18 min not finished
+M39   ``mnf_ms_dec``          3,864            over 21 min not finished
+M40   ``mnf_ms_dec``          3,864            over 16 min not finished
 ===== ======================= ================ =========== =====================
 
 In M03 and M28 the mutated generate loop runs one pass past the end of a
