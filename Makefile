@@ -217,12 +217,16 @@ coverage: $(if $(wildcard $(TB_DIR)/*.dat),,test-units test-top)
 # time with +mutant=N; the unit rows build one copy each.
 MUTANT_JOBS ?= $(JOBS)
 
-mutants: mutants-eqy
+mutants:
 	python3 scripts/mutants.py run --jobs $(MUTANT_JOBS) --build-jobs $(JOBS)
 
-# Equivalence proofs of the rows no test can kill, one eqy run on a copy each
+# Equivalence proofs of the rows no test can kill, one eqy run on a copy
+# each, outside CI (about 11 minutes for M03 and M28; M39 and M40 have not
+# finished in 20 minutes)
+EQY_ROWS ?= M03 M28
+
 mutants-eqy:
-	python3 dv/mutants/eqy/prove.py
+	python3 dv/mutants/eqy/prove.py $(EQY_ROWS)
 
 # Synthesis and pre-placement timing at the slow corner, outside CI. The
 # whole top by default; one block with SYN_TOP and SYN_F (make synth

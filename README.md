@@ -109,7 +109,7 @@ They are listed in `tests/cases/known_failures.list`, reported as
 | Bus time of a page read beside its data, NV-DDR3, idle channel | at most 0.9 us | 727.5 ns (291 cycles) | `make test-top` (`ddr_read_bus_time`) |
 | Encoder cycles per page, jobs back to back | | 529 | `make test-units` (`tb_enc`) |
 | Min-sum decoder cycles for 20 iterations, acceptance to result | at most 11,600 (29 us) | 11,534 (28.8 us) | `make test-units` (`tb_ms`) |
-| Use case 2 write throughput | at least 9.37 GB/s (85 % of 11.02 GB/s) | 3.88 GB/s, 35.2 % of the bus bound, missed (run to its end, seed 301) | `make uc2` |
+| Use case 2 write throughput | at least 9.37 GB/s (85 % of 11.02 GB/s) | 3.88 GB/s, 35.2 % of the bus bound, run to its end with no scoreboard error (seed 301); a listed miss after two attempts | `make uc2` |
 | Use case 3 read latency and write throughput | 150 us, 70 % | no figure: the 1:64:256 and 1:64:512 mixes stopped on design faults (see known issues), 1:64:64 not run | `make uc3` |
 | Use case 5, 256 moves over all LUNs at RBER 1e-3 | destination decodes to the source, no AXI data beats | every destination read back as the model predicts, 0 data beats, 0.70 GB/s relocated with the two relocation slots (measured on the revision before failed moves were completed by rr) | `make uc5` |
 | Soft decoder frame error rate | at most twice NumPy min-sum | 1.07, 1.13 and 1.06 times NumPy at RBER 1.1e-2, 1.2e-2 and 1.3e-2 | `make uc4` |
@@ -160,7 +160,7 @@ the rest of the machine, so it has no figure either.
 | Top-level test mp_pair | no read group reaches the die as 32h members (seed 401). sched sends the members with `LAST` clear on all but the last, but seq issues every read as 00h-30h and steps planes for programs and erases only |
 | Use case 3 runs | uc3_512 (seed 333) reported a codeword UNCORR with ITER 20 where the model predicts a pass at ITER 2, then `mnf_sched_chk` `a_final_has_op` fired; uc3_256 (seed 332) left four-plane program groups uncompleted for 2.8 M cycles |
 | Parity page read with recovery | recovery reads carry no NOCRC, so a parity codeword read with NO_CRC that fails its first decode is recovered with CRC checking on and ends uncorrectable; firmware should set NO_RCV with NO_CRC on a parity read |
-| Use case 2 | `make uc2` (seed 301) runs to its end with no scoreboard error but reaches 3.88 GB/s against 9.37 GB/s. Only five stripe groups were posted in the 800,000 cycles, because the firmware model waited for contexts to be released. The likely cause, from reasoning and not yet traced, is that a group takes both LUNs of each of its targets while a program group starts only when the other LUN of its target is quiet, so the second LUN's members, and with them the parity page and the context release, wait for a whole tPROG |
+| Use case 2, listed miss | `make uc2` (seed 301) runs to its end with no scoreboard error but reaches 3.88 GB/s against 9.37 GB/s. Only five stripe groups were posted in the 800,000 cycles, because the firmware model waited for contexts to be released. The likely cause, from reasoning and not yet traced, is that a group takes both LUNs of each of its targets while a program group starts only when the other LUN of its target is quiet, so the second LUN's members, and with them the parity page and the context release, wait for a whole tPROG |
 | Stripe after a parity program failure | REGEN_PARITY is not built, so a stripe whose parity program failed cannot get new parity, and design review finding 13 has no test |
 | Rebuild limits | a stripe member that fails its BF decode ends the rebuild (members get no ladder or soft read), and members are read one at a time |
 | Recovery pending table | when its 16 entries are full, host reads on every channel wait until recovery catches up |
