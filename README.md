@@ -114,6 +114,7 @@ They are listed in `tests/cases/known_failures.list`, reported as
 | Use case 5, 256 moves over all LUNs at RBER 1e-3 | destination decodes to the source, no AXI data beats | every destination read back as the model predicts, 0 data beats, 0.70 GB/s relocated with the two relocation slots (measured on the revision before failed moves were completed by rr) | `make uc5` |
 | Soft decoder frame error rate | at most twice NumPy min-sum | 1.07, 1.13 and 1.06 times NumPy at RBER 1.1e-2, 1.2e-2 and 1.3e-2 | `make uc4` |
 | Use case 6, bring-up from random state, then traffic | pass on several seeds | seeds 601, 602 and 603 pass (64 parameter pages with good CRCs each, taps at the middle of every random window, no scoreboard error) | `make uc6` |
+| Line and branch coverage of `rtl/` from the unit testbenches and the passing top-level tests | at least 90 % each | 97.3 % of lines, 95.2 % of branches; 52 of 56 cover points hit | `make coverage` |
 | Testbench speed, four top-level runs side by side | 2 ms run under 30 minutes | about 5,800 cycles a second; the 2 ms `uc1` run took 4 minutes | `make uc1` |
 
 Synthesis before placement at the slow corner and 400 MHz, one block at a
@@ -143,7 +144,7 @@ the rest of the machine, so it has no figure either.
 | --- | --- |
 | Lost recovery reads | a recovery read that ends with TIMEOUT, ABORTED or FAIL ends its recovery with that status; no test exercises it |
 | global_reset runs in SDR | its doorbell in the first cycle after reset reaches dies still in NV-DDR3 while the block is back in SDR, and FFh cannot bring them back (ONFI 4 keeps NV-DDR3 across FFh); `chan_global_reset_ddr` is the NV-DDR3 variant, with the dies power cycled with the block |
-| Top-level test channel_reset | the test now refills the reset channel until it has work in the die, a decoder, the DMA, recovery, staging and XOR accumulation at once. Seeds 221 and 222 then stop before the reset on the die's tWB check: a status command followed the P4 of a recovery LUN Set Features 29 beats later. mnf_if now restarts the per-target tWB at the end of an NV-DDR3 data burst, which has not been built or run. An earlier run of the test (reset with work only in die, recovery and staging) hit the buffer checker `a_no_double_free` after the reset. The likely cause, not yet confirmed by a trace, is the gap named in the sched unit document: staged programs held in sched through the reset reach seq afterwards although buf has freed their units |
+| Top-level test channel_reset | the test refills the reset channel so that codewords should be in every stage at the reset, but on seed 221 only the die, recovery and staging hold work then, and after the reset the buffer checker `a_no_double_free` fires. The likely cause, not confirmed by a trace, is the gap named in the sched unit document: staged programs held in sched through the reset reach seq afterwards although buf has freed their units |
 | Channel reset during MODE_SWITCH | a channel reset that aborts a mode switch between its first and last Set Features leaves the targets in mixed modes, and the FFh then goes out in the wrong mode to some of them |
 | REGEN_PARITY | not built; sched drops REGEN_PARITY tokens, so such a command never completes |
 | MOVE gaps | a source codeword that fails its first decode ends the move UNCORR without recovery; the source read does not wait for earlier programs of its page; a failed source read is not tested; copy-back is not built |
@@ -155,8 +156,8 @@ the rest of the machine, so it has no figure either.
 | Read hold counters | a read's mark is compared modulo 4,096, so a read that waits while 2,048 or more overflowed writes of its LUN claim an entry would be held wrongly |
 | Suspend deadline queue | a write that starts while its LUN already has three deadlines queued, or while the 128-entry queue is full, is never suspended; changing SUSP_MIN_TIME while writes run can make later suspends late |
 | Decoder syndrome check | the top checker cannot decide a result whose FLIPS count is saturated |
-| Coverage figures | `make test` builds both testbenches with coverage, but the top-level tests have not yet run that way, so there is no line or branch figure for `rtl/` and no result for the cover points of `mnf_top_cov`. tb_bf and tb_enc alone give 96.1 % of the lines and 98.6 % of the branches of their own files. When the first run falls short, the figure goes on the known-failures list as `coverage:lines` or `coverage:branches`, and a cover point that no test hits as `coverage:<name>` |
-| Top-level test random_mix | seeds 201 to 203 hit the cycle watchdog, and seed 201 still does with the pair wait. A suspected cause is a third read-group member waiting in the channel queue behind seq's two operations of its LUN, which holds back every other LUN of the channel. sched now holds such a member back, but that change has no top-level run yet |
+| Coverage cover points | c_reset_done (only channel_reset reaches it, and that test fails), c_raw and c_decode_synz_crc_fail are hit by no test; each is on the known-failures list as `coverage:<name>` |
+| Top-level test random_mix | seeds 201 to 203 hit the cycle watchdog at 1,500,000 cycles. sched now holds a third read-group member back while seq has two operations of its LUN (a suspected cause, seen in an mp_pair trace), and program groups wait for the other LUN of the target, but the runs still hang; the cause is not traced |
 | Top-level test mp_pair | no read group reaches the die as 32h members (seed 401). sched sends the members with `LAST` clear on all but the last, but seq issues every read as 00h-30h and steps planes for programs and erases only |
 | Use case 3 runs | uc3_512 (seed 333) reported a codeword UNCORR with ITER 20 where the model predicts a pass at ITER 2, then `mnf_sched_chk` `a_final_has_op` fired; uc3_256 (seed 332) left four-plane program groups uncompleted for 2.8 M cycles |
 | Parity page read with recovery | recovery reads carry no NOCRC, so a parity codeword read with NO_CRC that fails its first decode is recovered with CRC checking on and ends uncorrectable; firmware should set NO_RCV with NO_CRC on a parity read |
@@ -169,4 +170,4 @@ the rest of the machine, so it has no figure either.
 | Allocator free in the free_all cycle | the formal proof of `mnf_buf_alloc` needs the assumption that no unit of a channel is freed in the cycle of that channel's `free_all`; without it a unit can be granted twice. mnf_buf raises `free_all` only on a drained channel, and `a_free_all_quiet` watches for it in simulation |
 | Timing of mnf_ms at 400 MHz | no cell count or slack: three runs of `make synth SYN_TOP=mnf_ms` were stopped by the kernel for lack of memory on the shared machine, the last one 7 minutes in, during the optimization after the techmap |
 | Timing of the whole top at 400 MHz | no figure after three runs (see above); the best figures are the block figures above, and the crossbar's request-to-ready path, with no register, has the least margin of the three blocks |
-| Mutants | the rows of bf, enc, sched, chan and q run in CI, M20 now against chan_phase_unknown, and M10 and M11 (q) are proved equivalent with eqy. M06 (rr) survives read_preload, axi_errors and both ECC tests, M22 (buf) survives program_read, axi_errors, ecc_rber_1e3 and chan_global_reset_ddr, so buf and rr are not in CI. The xor rows cannot be judged while xor_stripe fails with no mutant. M05 and M30 name lines that no longer exist and M32 does not build |
+| Mutants | the rows of bf, enc, sched, chan and q run in CI, M20 against chan_phase_unknown, and M10 and M11 (q) are proved equivalent with eqy. M03 (bf) and M28 (enc), waived before as equivalent, have eqy proofs (`make mutants-eqy`, outside CI, about 14 minutes for M03). M06 (rr) survives read_preload, axi_errors and both ECC tests and M22 (buf) survives program_read, axi_errors, ecc_rber_1e3 and chan_global_reset_ddr, so buf and rr are not in CI. The ms rows M37 and M38 are killed by tb_ms, and M39 and M40, which turn `<` into `<=` at the lower saturation bound, survive; their eqy proofs did not finish in 20 minutes, so ms is not in CI. The xor rows were not judged: xor_stripe failed with no mutant when they were run, and M36 survived xor_stripe by hand (a context released two cycles after its COPY, which no test watches). M05 and M30 name lines that no longer exist and M32 does not build |
