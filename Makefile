@@ -221,8 +221,8 @@ mutants:
 	python3 scripts/mutants.py run --jobs $(MUTANT_JOBS) --build-jobs $(JOBS)
 
 # Equivalence proofs of the rows no test can kill, one eqy run on a copy
-# each, outside CI (about 11 minutes for M03 and M28; M39 and M40 have not
-# finished in 20 minutes)
+# each, outside CI (18 minutes for M03 and M28 with two jobs; M39 and M40
+# have not finished in 20 minutes)
 EQY_ROWS ?= M03 M28
 
 mutants-eqy:
