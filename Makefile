@@ -11,7 +11,7 @@ MODELS_F := rtl/sim_models.f
 TB_F := dv/tb/tb.f
 TB_DIR := $(BUILD)/tb_top
 TB_BIN := $(TB_DIR)/Vtb_top
-TOP_TESTS := $(shell sed -e 's/\#.*//' tests/cases/top_tests.list 2>/dev/null)
+TOP_TESTS := $(shell sed -e 's/\#.*//' dv/tests/cases/top_tests.list 2>/dev/null)
 UNIT_TBS := $(basename $(notdir $(wildcard dv/unit/*/tb_*.sv)))
 
 VERILATOR_TB_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal \
@@ -90,7 +90,7 @@ top-one-%:
 	if $(TB_BIN) +test=$$name +seed=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed \
 		+verilator+coverage+file+$(TB_DIR)/$$name.$$seed.dat > $$log 2>&1 && grep -q "^TEST $$name PASS" $$log; then \
 		echo "PASS $$name seed $$seed" | tee $$log.res; \
-	elif grep -q "^top:$$name\b" tests/cases/known_failures.list; then \
+	elif grep -q "^top:$$name\b" dv/tests/cases/known_failures.list; then \
 		echo "KNOWN FAIL top:$$name seed $$seed" | tee $$log.res; \
 	else \
 		echo "FAIL $$name seed $$seed" | tee $$log.res; tail -20 $$log; \
@@ -132,7 +132,7 @@ uc3: $(TB_BIN)
 # against the C model on every codeword, and the NumPy min-sum on the same sets
 uc4: unit-build-tb_ms
 	@mkdir -p $(BUILD)/uc4; rm -f $(BUILD)/uc4/*.log; \
-	for set in tests/cases/uc4/rber_*.bin.gz; do \
+	for set in dv/tests/cases/uc4/rber_*.bin.gz; do \
 		$(BUILD)/unit/tb_ms/Vtb_ms +uc4=$$set +verilator+rand+reset+2 +verilator+seed+4 \
 			> $(BUILD)/uc4/$$(basename $$set .bin.gz).log 2>&1 & \
 	done; \

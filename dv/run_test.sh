@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Build the top-level testbench with Verilator and run tests from tests/cases/top_tests.list
+# Build the top-level testbench with Verilator and run tests from dv/tests/cases/top_tests.list
 #
 #   dv/run_test.sh [-b] [name[:seed] ...]    -b rebuilds first; no name runs the whole list
 set -uo pipefail
@@ -25,7 +25,7 @@ if [ $rebuild = 1 ] || [ ! -x "$binary" ]; then
   fi
 fi
 
-list=$root/tests/cases/top_tests.list
+list=$root/dv/tests/cases/top_tests.list
 tests=("$@")
 if [ ${#tests[@]} = 0 ]; then
   mapfile -t tests < <(sed -e 's/#.*//' -e '/^\s*$/d' "$list")

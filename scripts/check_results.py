@@ -9,7 +9,7 @@ import pathlib
 import re
 import sys
 
-KNOWN = pathlib.Path(__file__).resolve().parent.parent / "tests" / "cases" / "known_failures.list"
+KNOWN = pathlib.Path(__file__).resolve().parent.parent / "dv" / "tests" / "cases" / "known_failures.list"
 
 
 def known_failures():

@@ -10,7 +10,7 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 EXCLUDE = ROOT / "dv" / "coverage" / "exclude.tsv"
-KNOWN = ROOT / "tests" / "cases" / "known_failures.list"
+KNOWN = ROOT / "dv" / "tests" / "cases" / "known_failures.list"
 TARGET = 90.0
 
 

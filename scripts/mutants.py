@@ -52,7 +52,7 @@ OPERATORS = [
 ]
 
 CONTROL_HINTS = re.compile(r"\b(if|case)\b|_valid|_ready|state|_cnt|count|busy|pending|grant")
-COPY_ITEMS = ["rtl", "dv", "tests", "scripts", "Makefile"]
+COPY_ITEMS = ["rtl", "dv", "scripts", "Makefile"]
 
 
 # Drawing

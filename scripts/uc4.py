@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Use case 4: soft-decoder frame error rate against a floating-point min-sum.
 
-generate   writes the codeword sets tests/cases/uc4/rber_*.bin.gz (fixed seed)
+generate   writes the codeword sets dv/tests/cases/uc4/rber_*.bin.gz (fixed seed)
 reference  decodes them with a NumPy floating-point layered min-sum
 compare    reads the tb_ms logs of the RTL runs and prints the figures
 """
@@ -20,7 +20,7 @@ ROOT = pathlib.Path(__file__).resolve().parent
 sys.path.insert(0, str(ROOT))
 import ldpc_gen  # noqa: E402
 
-CASES = ROOT.parent / "tests" / "cases" / "uc4"
+CASES = ROOT.parent / "dv" / "tests" / "cases" / "uc4"
 SEED = 4
 CODEWORDS = 2000
 POOL = 16

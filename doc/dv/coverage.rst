@@ -32,7 +32,7 @@ Verilator gives every statement block a line point and every ``if``,
 The figures are given per unit (the directory under ``rtl/``) and in total.
 The total must reach 90 % for lines and for branches, and every cover point
 must be hit. A figure under target, or a cover point never hit, fails the
-check unless ``tests/cases/known_failures.list`` names it as
+check unless ``dv/tests/cases/known_failures.list`` names it as
 ``coverage:lines``, ``coverage:branches`` or ``coverage:<cover point>``.
 
 A test that fails ends with ``$fatal`` and writes no data, so only passing

@@ -53,7 +53,7 @@ counterexample, an induction that does not close, an unreached cover, a tool
 error and the time limit all fail it. The result lines go to
 ``build/formal/formal.log``, and ``scripts/check_results.py`` judges them the
 same way as a unit testbench: a failed run is excused only if
-``tests/cases/known_failures.list`` names it as ``formal:<run>`` (for example
+``dv/tests/cases/known_failures.list`` names it as ``formal:<run>`` (for example
 ``formal:q_tags_prove``).
 
 Proofs

@@ -45,7 +45,7 @@ File                            Content
                                 the decoder model call and the checker's distance
 ``dv/c/mnf_bf_model.c``         bit-exact C model of ``mnf_bf``, shared with the
                                 unit testbench
-``tests/cases/*.list``          test names with fixed seeds, known failures
+``dv/tests/cases/*.list``          test names with fixed seeds, known failures
 =============================== ===================================================
 
 Each group file defines ``<group>_defaults(name)``, which sets the cycle
@@ -303,7 +303,7 @@ Running
 =======
 
 ``make test-top`` builds the testbench from ``dv/tb/tb.f`` and runs every
-entry of ``tests/cases/top_tests.list``. ``dv/run_test.sh`` does the same
+entry of ``dv/tests/cases/top_tests.list``. ``dv/run_test.sh`` does the same
 into ``build/tb`` and takes test names, for example ``dv/run_test.sh -b
 read_preload``. A test prints ``TEST <name> PASS`` and exits with status zero,
 or prints ``TEST <name> FAIL`` and exits non-zero. The cycle watchdog,
@@ -852,6 +852,6 @@ Open failures
 =============
 
 The open failures are listed with their reasons in
-``tests/cases/known_failures.list`` and the README. The ``ITER`` fault that
+``dv/tests/cases/known_failures.list`` and the README. The ``ITER`` fault that
 the ECC tests found (reads whose codewords all pass reported 0) is fixed:
 rr now puts the count on ``dmo`` and buf copies it into the part.

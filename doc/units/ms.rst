@@ -394,7 +394,7 @@ Use case 4
 
 ``make uc4`` compares the frame error rate of ``mnf_ms`` with that of a
 floating-point min-sum on the same codewords. ``scripts/uc4.py generate``
-writes three codeword sets of 2,000 codewords each into ``tests/cases/uc4``
+writes three codeword sets of 2,000 codewords each into ``dv/tests/cases/uc4``
 from a fixed seed. ``tb_ms +uc4=SET`` runs every codeword of a set through the
 RTL with ``MS_NORM`` of 12, ``MS_MAX_ITER`` of 20 and the CRC check on,
 checks each result and written word against the C model, and counts a frame

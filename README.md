@@ -78,7 +78,7 @@ make lint test elab formal coverage mutants
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator -Wall and slang on the shipped build, and the bound checkers |
-| `make test` | LDPC table check, register header check, NAND model self-test, unit testbenches of mnf_bf, mnf_enc, mnf_ms and mnf_sched, and the top-level tests of `tests/cases/top_tests.list` |
+| `make test` | LDPC table check, register header check, NAND model self-test, unit testbenches of mnf_bf, mnf_enc, mnf_ms and mnf_sched, and the top-level tests of `dv/tests/cases/top_tests.list` |
 | `make elab` | Yosys elaboration, failing on latches, combinational loops, and undriven or multiply driven nets |
 | `make coverage` | line and branch coverage of `rtl/` and the cover points, merged from the runs of `make test` and judged against 90 % (`doc/dv/coverage.rst`) |
 | `make mutants` | the mutants of `dv/mutants/mutants.tsv` for the units in `dv/mutants/enabled.list`, the top-level rows in one shared build of a copy |
@@ -95,7 +95,7 @@ make lint test elab formal coverage mutants
 Every top-level test brings the channels up in SDR, trains them, switches
 them to NV-DDR3 and runs there, except `apb_regs`, `sdr_program_read` and
 `global_reset`. Tests that fail on the design as it stands stay in the suite.
-They are listed in `tests/cases/known_failures.list`, reported as
+They are listed in `dv/tests/cases/known_failures.list`, reported as
 `KNOWN FAIL`, and do not fail the run.
 
 ## Measured results
