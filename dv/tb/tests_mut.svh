@@ -5,9 +5,21 @@
   localparam int STALL_CYCLES = 40_000;
   localparam int STALL_AFTER_BEATS = 40;
 
+  int stall_held;
+
+  task automatic hold_axi_writes(int beats_before);
+    int stalls_before;
+    while (u_axi.w_beats < beats_before + STALL_AFTER_BEATS) @(posedge clk);
+    axi_config::w_ready_pct = 0;
+    stalls_before = u_axi.stall_cycles;
+    repeat (STALL_CYCLES) @(posedge clk);
+    stall_held = u_axi.stall_cycles - stalls_before;
+    axi_config::w_ready_pct = 100;
+  endtask
+
   task automatic test_axi_write_stall();
     int pages;
-    int held;
+    int beats_before;
     bring_up();
     pages = 32 * scale;
     for (int i = 0; i < pages; i++) begin
@@ -21,31 +33,25 @@
       fw.post(make_read(ch, tgt, lunsel, row, 4'hf));
     end
 
-    held = 0;
+    stall_held = 0;
+    beats_before = u_axi.w_beats;
     fork
-      begin
-        int stalls_before;
-        while (u_axi.w_beats < STALL_AFTER_BEATS) @(posedge clk);
-        axi_config::w_ready_pct = 0;
-        stalls_before = u_axi.stall_cycles;
-        repeat (STALL_CYCLES) @(posedge clk);
-        held = u_axi.stall_cycles - stalls_before;
-        axi_config::w_ready_pct = 100;
-      end
+      hold_axi_writes(beats_before);
     join_none
     fw.doorbell(0);
     fw.wait_idle(3_000_000);
 
     // The hold must have met W data, or the test proved nothing
-    $display("axi_write_stall: W held for %0d cycles, %0d of them with the block stalled", STALL_CYCLES, held);
-    sb.check(held >= STALL_CYCLES / 2,
-             $sformatf("the block waited on AXI for only %0d of the %0d held cycles", held, STALL_CYCLES));
+    $display("axi_write_stall: W held for %0d cycles, %0d of them with the block stalled", STALL_CYCLES,
+             stall_held);
+    sb.check(stall_held >= STALL_CYCLES / 2,
+             $sformatf("the block waited on AXI for only %0d of the %0d held cycles", stall_held, STALL_CYCLES));
   endtask
 
   // PROG_PARITY with XOR_CTX_FREE polled throughout. The context may read
   // free only once the parity page's data has gone to the die, and must read
   // free before the PROG_PARITY completes.
-  localparam realtime CORE_PERIOD = 2.5ns;
+  localparam real CORE_PERIOD_NS = 2.5;
 
   task automatic test_xor_ctx_release();
     nfc_cmd parity;
@@ -119,7 +125,7 @@
     if (!seen || program_index < 0 || burst_index < 0) return;
 
     data_start = sb.kept_trace[burst_index].stamp -
-                 CORE_PERIOD * real'(sb.kept_trace[burst_index].cycle - sb.kept_trace[burst_index].start_cycle);
+                 CORE_PERIOD_NS * real'(sb.kept_trace[burst_index].cycle - sb.kept_trace[burst_index].start_cycle);
     $display("xor_ctx_release: context %0d read free at %0t, last parity data burst %0t to %0t, 10h at %0t",
              ctx, free_time, data_start, sb.kept_trace[burst_index].stamp, sb.kept_trace[program_index].stamp);
     sb.check(free_time >= data_start,
