@@ -19,9 +19,41 @@ flatten
 opt_clean
 rename -hide w:* i:* %d o:* %d t:*dff* %x:+[Q] t:*dff* %d %d
 
-# Most partitions are small and sat proves them at once. A wide one can take
-# sat many minutes, so after five minutes it goes to abc, whose structural
-# hashing merges the identical gold and gate logic.
+# Most partitions are one lane of a register and sat proves them at once.
+# The whole-register partitions below hold every lane's logic, where sat
+# runs past its time-out without giving up, so they go straight to abc,
+# whose structural hashing merges the identical gold and gate logic.
+[strategy wide]
+use sby
+depth 5
+engine abc pdr
+pin mnf_ms_dec.cur_old_reg
+pin mnf_ms_dec.done_index_reg
+pin mnf_ms_dec.done_min1_reg
+pin mnf_ms_dec.done_min2_reg
+pin mnf_ms_dec.done_prod_reg
+pin mnf_ms_dec.final_reg
+pin mnf_ms_dec.index_reg
+pin mnf_ms_dec.iter_reg
+pin mnf_ms_dec.layer_ok_reg
+pin mnf_ms_dec.min1_reg
+pin mnf_ms_dec.min2_reg
+pin mnf_ms_dec.next_old_reg
+pin mnf_ms_dec.norm_state_reg
+pin mnf_ms_dec.prod_reg
+pin mnf_ms_dec.rd_column_reg
+pin mnf_ms_dec.rd_shift_reg
+pin mnf_ms_dec.state_reg
+pin mnf_ms_dec.w1_valid_reg
+pin mnf_ms_dec.w2_valid_reg
+pin mnf_ms_dec.w3_changed_reg
+pin mnf_ms_dec.w3_p_reg
+pin mnf_ms_dec.w3_valid_reg
+pin mnf_ms_dec.wr_active_reg
+pin mnf_ms_dec.wr_column_reg
+pin mnf_ms_dec.wr_pos_reg
+pin mnf_ms_dec.wr_shift_reg
+
 [strategy sat]
 use sat
 depth 5
