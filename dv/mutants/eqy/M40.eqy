@@ -1,8 +1,8 @@
 # M40 of the mutant table on mnf_ms_dec
 
 # Only ports and flop outputs keep their names, so eqy cuts the design at the
-# flops and not at every internal wire. That keeps the partitions to a few
-# hundred instead of several thousand, each a yosys call.
+# flops and not at every internal wire. mnf_ms_dec still gives 3,864
+# partitions, most of them one lane of a register, each a yosys call.
 [gold]
 read_slang -f gold.f --top mnf_ms_dec
 prep -top mnf_ms_dec
@@ -19,10 +19,10 @@ flatten
 opt_clean
 rename -hide w:* i:* %d o:* %d t:*dff* %x:+[Q] t:*dff* %d %d
 
-# Most partitions are one lane of a register and sat proves them at once.
-# The whole-register partitions below hold every lane's logic, where sat
-# runs past its time-out without giving up, so they go straight to abc,
-# whose structural hashing merges the identical gold and gate logic.
+# The whole-register partitions below hold every lane's logic. sat ran past
+# its time-out on them without giving up, so they go straight to abc. Every
+# other partition skips this strategy (noapply), because a pin alone leaves
+# the strategy open to all partitions.
 [strategy wide]
 use sby
 depth 5
@@ -53,6 +53,7 @@ pin mnf_ms_dec.wr_active_reg
 pin mnf_ms_dec.wr_column_reg
 pin mnf_ms_dec.wr_pos_reg
 pin mnf_ms_dec.wr_shift_reg
+noapply *
 
 [strategy sat]
 use sat
