@@ -334,11 +334,10 @@ def apply_row(row, tree, schema):
     if index is None:
         return "line not found"
     if schema:
+        # The pick replaces one expression and keeps the statement, so an
+        # else on the next line stays with its if
         changed = schema_line(row, lines[index])
         if changed is None:
-            return "no schema"
-        if index + 1 < len(lines) and re.match(r"\s*else\b", lines[index + 1]) and \
-                not lines[index].rstrip().endswith(("begin", "end")):
             return "no schema"
         lines[index] = changed
     else:
