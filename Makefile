@@ -221,8 +221,8 @@ mutants:
 	python3 scripts/mutants.py run --jobs $(MUTANT_JOBS) --build-jobs $(JOBS)
 
 # Equivalence proofs of the rows no test can kill, one eqy run on a copy
-# each, outside CI (18 minutes for M03 and M28 with two jobs; M39 and M40
-# have not finished in 20 minutes)
+# each, outside CI (18 minutes for M03 and M28 with two jobs). M39 and M40
+# are waived, since no run of theirs has finished (EQY_ROWS="M39 M40")
 EQY_ROWS ?= M03 M28
 
 mutants-eqy:
