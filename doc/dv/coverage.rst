@@ -167,10 +167,9 @@ sched rows were not run in this revision either.
 The schemata build took 3,804 s (63 minutes) with two jobs, on a machine
 whose load average stood at about 25, and 1,734 s of user time. The build
 goes through ccache, and how many of its objects came from the cache was not
-measured. A clean run of a
-test took 44 s (``xor_ctx_release``) to 180 s (``read_preload``), and a
-killed row took 2 s (an assertion in the first cycles) to 325 s (the
-watchdog).
+measured. A clean run of a test took 44 s (``xor_ctx_release``) to 180 s
+(``read_preload``), and a killed row took 2 s (an assertion in the first
+cycles) to 325 s (the watchdog).
 
 A hang is stopped by the cycle watchdog at four times the clean run's cycle
 count (at least 100,000 cycles), passed as ``+max_cycles``. The test's own
@@ -216,16 +215,17 @@ The three rows that survived the last revision are killed now.
   not. ``axi_write_stall`` posts 32 reads over 32 LUNs and, 40 beats into
   the first page's DMA, holds ``WREADY`` low for 40,000 cycles while the
   reads keep landing and decoding. The DMA-out queue fills while the parts
-  queue is empty, and with the mutant a decode result is taken into the full
-  queue and lost. In the clean run the block waited on AXI for 39,999 of the
+  queue is empty. With the mutant a decode result is taken while the DMA-out
+  queue is full, and ``a_jobs_bounded`` in ``mnf_rr_chk`` finds the job
+  count out of bounds. In the clean run the block waited on AXI for 39,999 of the
   40,000 held cycles, and the test checks that it waited for at least half.
 * M22 (``mnf_buf``, the reset of ``dmo_in_valid_reg`` and
   ``wfree_valid_reg`` inverted) holds both registers at zero in operation.
   buf then never reports a recovery slot free after its codeword has gone
   to the host, so every recovery context that passes stays in its DMA
   state. ``rec_ladder`` recovers more codewords than there are contexts and
-  hangs once all four are held. The tests tried before never wait for a
-  context held this way.
+  hangs once all four are held. We read this from the RTL and did not trace
+  the run. The tests tried before never wait for a context held this way.
 * M36 (``mnf_xor``, the parity page's units dropped from the release match)
   releases a context two cycles after its COPY is accepted.
   ``xor_ctx_release`` opens a stripe, posts its PROG_PARITY and polls
@@ -240,16 +240,18 @@ The three rows that survived the last revision are killed now.
 
 M29 (``issue_busy_reg`` never set) survived ``program_read``, which has no
 stripe members, so no ACC or COPY job is issued. The table now names
-``xor_stripe``, which exercises the issue path and kills it. M41 (``slot1_valid_reg`` never set) was not
-run: the script refused a schema for a single-line ``if`` with an ``else``
-on the next line, so the row was left out of the build. The pick replaces
-only the assigned expression, so the script now accepts such a line, and
-slang reads the whole top with all 21 top-level schemata applied, M41
-included. A Verilator build with it has not been made yet.
+``xor_stripe``, which exercises the issue path and kills it.
 
-The ms rows M37 and M38 are killed by ``tb_ms`` in 4 s and 25 s. M39 and M40 turn ``<``
-into ``<=`` at the lower saturation bound of the check-node update
-(``mnf_ms_dec``) and are equivalent, because a value of exactly -127
+M41 (``slot1_valid_reg`` never set) was not run. The script refused a
+schema for a single-line ``if`` with an ``else`` on the next line, so the
+row was left out of the build. The pick replaces only the assigned
+expression, so the script now accepts such a line, and slang reads the
+whole top with all 21 top-level schemata applied, M41 included. No
+Verilator build with it has been made yet.
+
+The ms rows M37 and M38 are killed by ``tb_ms`` in 4 s and 25 s. M39 and
+M40 turn ``<`` into ``<=`` at the lower saturation bound of the check-node
+update (``mnf_ms_dec``) and are equivalent, because a value of exactly -127
 saturates to -127 either way. Both are waived on that argument, the only
 two waivers in the table. Their eqy proofs on the whole of ``mnf_ms_dec``
 (3,864 partitions, most of them one lane of a register) have not finished.
