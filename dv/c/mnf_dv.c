@@ -303,3 +303,19 @@ int mnf_dv_chk_distance(int decoder) {
   for (int i = 0; i < CW_BYTES; i++) distance += __builtin_popcount(codeword[i] ^ received[i]);
   return distance;
 }
+
+/* Full syndrome of a final decision, for the decoder checkers. The checker
+   hands over all 144 columns and asks for the weight in one call sequence,
+   so one scratch word serves every decoder. */
+
+static unsigned char synd_word[CW_BYTES];
+
+void mnf_dv_synd_word(int column, const svBitVecVal *data) {
+  if (column < 0 || column >= LDPC_COLS) return;
+  dpi_to_bytes(data, synd_word + WORD_BYTES * column);
+}
+
+int mnf_dv_synd_weight(void) {
+  if (!ready && mnf_dv_init() != 0) abort();
+  return mnf_dv_syndrome_weight(synd_word);
+}

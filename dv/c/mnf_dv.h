@@ -22,6 +22,8 @@ int mnf_dv_bf_decode(const unsigned char *cw, int max_iter, int crc_en, unsigned
                      int *flips, int *synz, int *crcok);
 void mnf_dv_chk_word(int decoder, int word, int written, const svBitVecVal *data);
 int mnf_dv_chk_distance(int decoder);
+void mnf_dv_synd_word(int column, const svBitVecVal *data);
+int mnf_dv_synd_weight(void);
 
 #ifdef __cplusplus
 }
