@@ -208,6 +208,70 @@ mix's ratio to the program groups. At 1:64:512 the writes at 70 % take 60 %
 of each bus and the read data 29 %, which leaves 1.17 us per read for
 commands, polls and suspends.
 
+Wait bounds
+===========
+
+Every wait inside the block ends within a bound that follows from the
+registers, so a hang shows up at the wait that caused it. A checker bound to
+``mnf_top`` (``mnf_wait_chk``) times each wait on the unit streams and fires
+its assertion when the bound is passed. The bounds are deliberately loose.
+They assume the worst case of every queue in front of the wait, not a typical
+one, and they only have to be finite and known.
+
+Two quantities outside the block enter the bounds. Host memory is assumed to
+answer every AXI request within ``L`` = 4,000 cycles (10 us) and to take or
+give at least one beat every two cycles. A page moves over the bus in ``P``
+cycles, which is 4,608 in NV-DDR3 (four bytes a cycle) and 18,432 times the
+larger of ``tWP + tWH`` and ``tRP + tREH`` of the SDR set in SDR. From these
+we define the channel share ``S = 16 (P + L)``, the time in which every LUN
+of a channel can move one page and wait once for the host.
+
+============================== ======================== ====================== ==========================================
+Wait                           Starts                   Ends                   Bound in cycles
+============================== ======================== ====================== ==========================================
+LUN operation in seq           ``lop`` accepted, or the the final ``lev``      ``(1 + SUSP_MAX_COUNT x SUSP_READS) x
+                               LUN's previous final     event of the LUN       (LTIM_TIMEOUT + LTIM_POLL + S)``
+                               event if later
+BF decode job                  ``dj`` accepted, or the  ``dr_valid``           ``16 x 276 + 39 x BF_MAX_ITER + 64``
+                               decoder's previous
+                               result if later
+Min-sum decode job             ``msj`` accepted         ``msr_valid``          ``16 x 564 + 564 x MS_MAX_ITER + 400``
+DMA-out job                    ``dmo_valid`` without    ``dmo_ready``          ``D = 2 L + 60 x 144``
+                               ``dmo_ready``
+Channel unit request           ``ualloc_valid`` without ``ualloc_ready``       ``U = S + 32 x (BF bound) + D``
+                               ``ualloc_ready``
+Staging job                    ``stg`` accepted         ``std`` of its tag     ``U + 2 L + 2 x 528 + 4 x 192 + 2 x 576``
+Parity page staging            its context's            ``std`` of its tag     as a staging job
+(``SRC_XOR``)                  ``xor_ctx_pending`` bit
+                               clear after ``stg``
+Recovery read                  ``rcv`` accepted         ``rcv_end`` of the LUN three LUN operations
+============================== ======================== ====================== ==========================================
+
+The terms come from the rules above. A LUN operation waits on the array for
+at most ``LTIM_TIMEOUT`` before seq ends it with ``TIMEOUT``, and a program or
+erase can be suspended ``SUSP_MAX_COUNT`` times for ``SUSP_READS`` reads each.
+A BF job makes 276 buffer accesses, which lose at most 15 cycles each to the
+crossbar's round robin, and runs 39 cycles an iteration. A channel unit is
+held either by staged program data, which reaches the bus within ``S``, or by
+a read codeword, which waits for a decoder behind at most 32 others (the 64
+codewords that fit in the eight channels' units, over two decoders) and then
+for the DMA. A staging job needs its units, one descriptor lookup and fetch
+from the host, its 528 beats, four encodes of 132 words and a 60-cycle solve,
+and with ``XEN`` an accumulation of up to 576 cycles. A recovery read first
+waits for the LUN's running operation, and during a channel reset for the
+reset, which issues one Reset per target.
+
+For example, with the testbench's NV-DDR3 channels and ``BF_MAX_ITER`` of 20,
+a BF job must produce its result within 5,260 cycles of the previous one, and
+a staging job must end within 333,664 cycles.
+
+Note that ``LTIM_TIMEOUT`` dominates the LUN operation and recovery read
+bounds. At its reset value of 4,000,000 cycles those two fire only far past
+the cycle budget of most tests, so there they catch a hang only where a test
+lowers ``LTIM_TIMEOUT``. The other bounds do not depend on it. Waits toward
+``mnf_q`` (parts, lookups, tokens) and inside ``mnf_xor`` other than the
+parity page are not bounded here.
+
 Resets
 ======
 

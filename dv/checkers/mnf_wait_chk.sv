@@ -1,0 +1,373 @@
+// Wait bounds of the unit streams inside mnf_top
+`include "mnf_defs.vh"
+
+module mnf_wait_chk (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic [      `MNF_LTIM_W-1:0] cfg_ltim,
+    input logic [      `MNF_SCFG_W-1:0] cfg_sched,
+    input logic [       `MNF_TIM_W-1:0] cfg_tim_sdr,
+    input logic [                  7:0] cfg_bf_max_iter,
+    input logic [                  4:0] cfg_ms_max_iter,
+    input logic [                  7:0] ch_ddr,
+    input logic [                  7:0] lop_valid,
+    input logic [                  7:0] lop_ready,
+    input logic [8*`MNF_LOP_W-1:0]      lop_data,
+    input logic [                  7:0] lev_valid,
+    input logic [                  7:0] lev_ready,
+    input logic [8*`MNF_LEV_W-1:0]      lev_data,
+    input logic                         stg_valid,
+    input logic                         stg_ready,
+    input logic [       `MNF_STG_W-1:0] stg_data,
+    input logic                         std_valid,
+    input logic                         std_ready,
+    input logic [       `MNF_STD_W-1:0] std_data,
+    input logic [                  7:0] ualloc_valid,
+    input logic [                  7:0] ualloc_ready,
+    input logic                         rcv_valid,
+    input logic                         rcv_ready,
+    input logic [       `MNF_RCV_W-1:0] rcv_data,
+    input logic                         rcv_end_valid,
+    input logic [       `MNF_LUN_W-1:0] rcv_end_lun,
+    input logic                         dj0_valid,
+    input logic                         dj0_ready,
+    input logic                         dr0_valid,
+    input logic                         dr0_ready,
+    input logic                         dj1_valid,
+    input logic                         dj1_ready,
+    input logic                         dr1_valid,
+    input logic                         dr1_ready,
+    input logic                         msj_valid,
+    input logic                         msj_ready,
+    input logic                         msr_valid,
+    input logic                         msr_ready,
+    input logic                         dmo_valid,
+    input logic                         dmo_ready,
+    input logic [                  7:0] xor_ctx_pending
+);
+
+  // Host memory assumed by the bounds: an answer within 4,000 cycles
+  localparam longint HOST_LATENCY = 4000;
+  localparam longint PAGE_BYTES = 18432;
+  localparam longint DDR_PAGE_CYCLES = PAGE_BYTES / 4;
+  localparam longint AXI_IDS = 30;
+  localparam longint NEVER = -1;
+
+  typedef struct {
+    logic [8:0] tag;
+    int         channel;
+    bit         parity;
+    logic [2:0] context_index;
+    longint     start;
+  } staging_t;
+
+  longint now;
+
+  // Bounds, from the registers as they stand
+  longint page_cycles[8];
+  longint bus_share[8];
+  longint lun_op_bound[8];
+  longint unit_bound[8];
+  longint staging_bound[8];
+  longint bf_bound;
+  longint ms_bound;
+  longint dma_bound;
+
+  always_comb begin
+    longint lun_busy;
+    longint suspend_factor;
+    longint sdr_byte;
+    longint sdr_write;
+    longint sdr_read;
+    longint ms_iter;
+    lun_busy = longint'(cfg_ltim[`MNF_LTIM_TIMEOUT]) + longint'(cfg_ltim[`MNF_LTIM_POLL]);
+    suspend_factor = 1 + longint'(cfg_sched[`MNF_SCFG_SUSP_MAX]) * longint'(cfg_sched[`MNF_SCFG_SUSP_RDS]);
+    sdr_write = longint'(cfg_tim_sdr[`MNF_TIM_TWP]) + longint'(cfg_tim_sdr[`MNF_TIM_TWH]);
+    sdr_read = longint'(cfg_tim_sdr[`MNF_TIM_TRP]) + longint'(cfg_tim_sdr[`MNF_TIM_TREH]);
+    sdr_byte = sdr_write > sdr_read ? sdr_write : sdr_read;
+    ms_iter = cfg_ms_max_iter > 5'd20 ? 20 : longint'(cfg_ms_max_iter);
+    bf_bound = 16 * (144 + 132) + 39 * longint'(cfg_bf_max_iter) + 64;
+    ms_bound = 16 * (432 + 132) + 564 * ms_iter + 400;
+    dma_bound = 2 * HOST_LATENCY + 2 * AXI_IDS * 144;
+    for (int c = 0; c < 8; c++) begin
+      page_cycles[c] = ch_ddr[c] ? DDR_PAGE_CYCLES : PAGE_BYTES * sdr_byte;
+      bus_share[c] = 16 * (page_cycles[c] + HOST_LATENCY);
+      lun_op_bound[c] = suspend_factor * (lun_busy + bus_share[c]);
+      unit_bound[c] = bus_share[c] + 32 * bf_bound + dma_bound;
+      staging_bound[c] = unit_bound[c] + 2 * HOST_LATENCY + 2 * 528 + 4 * (132 + 60) + 2 * 576;
+    end
+  end
+
+  // Open waits
+  longint   lun_ops          [8][16][$];
+  longint   lun_last_final   [8][16];
+  staging_t staging          [$];
+  longint   unit_wait_start  [8];
+  longint   recovery_start   [128];
+  longint   bf_jobs          [2][$];
+  longint   bf_last_result   [2];
+  longint   ms_start;
+  longint   dma_wait_start;
+
+  // What fired, for the messages
+  logic     lun_op_late_q;
+  logic     staging_late_q;
+  logic     parity_late_q;
+  logic     unit_late_q;
+  logic     recovery_late_q;
+  logic     bf_late_q;
+  logic     ms_late_q;
+  logic     dma_late_q;
+  string    late_what;
+  longint   late_age;
+  longint   late_bound;
+
+  function automatic longint later(longint a, longint b);
+    return a > b ? a : b;
+  endfunction
+
+  task automatic start_parity_wait(int index);
+    staging[index].start = now;
+  endtask
+
+  task automatic late(string what, longint age, longint bound);
+    late_what = what;
+    late_age = age;
+    late_bound = bound;
+  endtask
+
+  always @(posedge clk) begin
+    lun_op_late_q <= 1'b0;
+    staging_late_q <= 1'b0;
+    parity_late_q <= 1'b0;
+    unit_late_q <= 1'b0;
+    recovery_late_q <= 1'b0;
+    bf_late_q <= 1'b0;
+    ms_late_q <= 1'b0;
+    dma_late_q <= 1'b0;
+
+    if (!rst_n) begin
+      now <= 0;
+      for (int c = 0; c < 8; c++) begin
+        unit_wait_start[c] <= NEVER;
+        for (int l = 0; l < 16; l++) begin
+          lun_ops[c][l].delete();
+          lun_last_final[c][l] <= 0;
+        end
+      end
+      staging.delete();
+      for (int l = 0; l < 128; l++) recovery_start[l] <= NEVER;
+      for (int d = 0; d < 2; d++) begin
+        bf_jobs[d].delete();
+        bf_last_result[d] <= 0;
+      end
+      ms_start <= NEVER;
+      dma_wait_start <= NEVER;
+    end else begin
+      now <= now + 1;
+
+      // LUN operations in seq, from acceptance to the final event. An
+      // operation queued behind another of its LUN waits from that one's end.
+      for (int c = 0; c < 8; c++) begin
+        logic [`MNF_LOP_W-1:0] op;
+        logic [`MNF_LEV_W-1:0] event_word;
+        op = lop_data[c*`MNF_LOP_W+:`MNF_LOP_W];
+        event_word = lev_data[c*`MNF_LEV_W+:`MNF_LEV_W];
+        if (lop_valid[c] && lop_ready[c] && op[`MNF_LOP_OP] != `MNF_LOPC_SUSPEND &&
+            op[`MNF_LOP_OP] != `MNF_LOPC_RESUME)
+          lun_ops[c][{op[`MNF_LOP_TGT], op[`MNF_LOP_LUNSEL]}].push_back(now);
+        if (lev_valid[c] && lev_ready[c]) begin
+          logic [3:0] lun;
+          logic [`MNF_EVT_W-1:0] code;
+          lun = event_word[`MNF_LEV_LUN];
+          code = event_word[`MNF_LEV_EVT];
+          if (code == `MNF_EVT_DONE || code == `MNF_EVT_FAIL || code == `MNF_EVT_ABORTED ||
+              code == `MNF_EVT_TIMEOUT) begin
+            if (lun_ops[c][lun].size() != 0) void'(lun_ops[c][lun].pop_front());
+            lun_last_final[c][lun] <= now;
+          end
+        end
+        for (int l = 0; l < 16; l++) begin
+          if (lun_ops[c][l].size() != 0) begin
+            longint age;
+            age = now - later(lun_ops[c][l][0], lun_last_final[c][l]);
+            if (age > lun_op_bound[c]) begin
+              lun_op_late_q <= 1'b1;
+              late($sformatf("LUN operation of channel %0d LUN %0d", c, l), age, lun_op_bound[c]);
+            end
+          end
+        end
+
+        // Unit requests of seq
+        if (ualloc_valid[c] && !ualloc_ready[c]) begin
+          if (unit_wait_start[c] == NEVER) unit_wait_start[c] <= now;
+          else if (now - unit_wait_start[c] > unit_bound[c]) begin
+            unit_late_q <= 1'b1;
+            late($sformatf("unit request of channel %0d", c), now - unit_wait_start[c], unit_bound[c]);
+          end
+        end else begin
+          unit_wait_start[c] <= NEVER;
+        end
+      end
+
+      // Staging jobs. A parity page waits from the cycle its context has
+      // every member in.
+      if (stg_valid && stg_ready) begin
+        staging_t job;
+        job.tag = stg_data[`MNF_STG_TAG];
+        job.channel = int'(stg_data[`MNF_STG_CH]);
+        job.parity = stg_data[`MNF_STG_SRC] == `MNF_SRC_XOR;
+        job.context_index = stg_data[`MNF_STG_XCTX];
+        job.start = job.parity ? NEVER : now;
+        staging.push_back(job);
+      end
+      if (std_valid && std_ready) begin
+        for (int i = 0; i < staging.size(); i++) begin
+          if (staging[i].tag == std_data[`MNF_STD_TAG]) begin
+            staging.delete(i);
+            break;
+          end
+        end
+      end
+      for (int i = 0; i < staging.size(); i++) begin
+        if (staging[i].parity && staging[i].start == NEVER) begin
+          if (!xor_ctx_pending[staging[i].context_index]) start_parity_wait(i);
+        end else if (now - staging[i].start > staging_bound[staging[i].channel]) begin
+          if (staging[i].parity) parity_late_q <= 1'b1;
+          else staging_late_q <= 1'b1;
+          late($sformatf("staging job of tag %0d on channel %0d", staging[i].tag, staging[i].channel),
+               now - staging[i].start, staging_bound[staging[i].channel]);
+        end
+      end
+
+      // Recovery reads, from rcv to rcv_end of the LUN. The LUN may first
+      // finish its running operation, and a channel reset may hold the read.
+      if (rcv_valid && rcv_ready) recovery_start[rcv_data[`MNF_RCV_LUN]] <= now;
+      if (rcv_end_valid) recovery_start[rcv_end_lun] <= NEVER;
+      for (int l = 0; l < 128; l++) begin
+        if (recovery_start[l] != NEVER && now - recovery_start[l] > 3 * lun_op_bound[l/16]) begin
+          recovery_late_q <= 1'b1;
+          late($sformatf("recovery read of LUN %0d", l), now - recovery_start[l], 3 * lun_op_bound[l/16]);
+        end
+      end
+
+      // Decode jobs
+      begin
+        logic [1:0] job_fire;
+        logic [1:0] result_valid;
+        logic [1:0] result_fire;
+        job_fire = {dj1_valid && dj1_ready, dj0_valid && dj0_ready};
+        result_valid = {dr1_valid, dr0_valid};
+        result_fire = {dr1_valid && dr1_ready, dr0_valid && dr0_ready};
+        for (int d = 0; d < 2; d++) begin
+          if (job_fire[d]) bf_jobs[d].push_back(now);
+          if (result_fire[d]) begin
+            if (bf_jobs[d].size() != 0) void'(bf_jobs[d].pop_front());
+            bf_last_result[d] <= now;
+          end
+          if (bf_jobs[d].size() != 0 && !result_valid[d]) begin
+            longint age;
+            age = now - later(bf_jobs[d][0], bf_last_result[d]);
+            if (age > bf_bound) begin
+              bf_late_q <= 1'b1;
+              late($sformatf("decode job of BF decoder %0d", d), age, bf_bound);
+            end
+          end
+        end
+      end
+      if (msj_valid && msj_ready) ms_start <= now;
+      if (msr_valid && msr_ready) ms_start <= NEVER;
+      if (ms_start != NEVER && !msr_valid && now - ms_start > ms_bound) begin
+        ms_late_q <= 1'b1;
+        late("min-sum decode job", now - ms_start, ms_bound);
+      end
+
+      // DMA-out jobs offered to buf
+      if (dmo_valid && !dmo_ready) begin
+        if (dma_wait_start == NEVER) dma_wait_start <= now;
+        else if (now - dma_wait_start > dma_bound) begin
+          dma_late_q <= 1'b1;
+          late("DMA-out job", now - dma_wait_start, dma_bound);
+        end
+      end else begin
+        dma_wait_start <= NEVER;
+      end
+    end
+  end
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  a_wait_lun_op :
+  assert property (!lun_op_late_q)
+  else $error("%s waited %0d cycles, bound %0d", late_what, late_age, late_bound);
+  a_wait_unit :
+  assert property (!unit_late_q)
+  else $error("%s waited %0d cycles, bound %0d", late_what, late_age, late_bound);
+  a_wait_staging :
+  assert property (!staging_late_q)
+  else $error("%s waited %0d cycles, bound %0d", late_what, late_age, late_bound);
+  a_wait_parity :
+  assert property (!parity_late_q)
+  else $error("parity %s waited %0d cycles with every member in, bound %0d", late_what, late_age, late_bound);
+  a_wait_recovery :
+  assert property (!recovery_late_q)
+  else $error("%s waited %0d cycles, bound %0d", late_what, late_age, late_bound);
+  a_wait_bf :
+  assert property (!bf_late_q)
+  else $error("%s waited %0d cycles, bound %0d", late_what, late_age, late_bound);
+  a_wait_ms :
+  assert property (!ms_late_q)
+  else $error("%s waited %0d cycles, bound %0d", late_what, late_age, late_bound);
+  a_wait_dma :
+  assert property (!dma_late_q)
+  else $error("%s waited %0d cycles, bound %0d", late_what, late_age, late_bound);
+
+endmodule
+
+bind mnf_top mnf_wait_chk u_mnf_wait_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .cfg_ltim       (cfg_ltim),
+    .cfg_sched      (cfg_sched),
+    .cfg_tim_sdr    (cfg_tim_sdr),
+    .cfg_bf_max_iter(cfg_bf_max_iter),
+    .cfg_ms_max_iter(cfg_ms_max_iter),
+    .ch_ddr         (ch_ddr),
+    .lop_valid      (lop_valid),
+    .lop_ready      (lop_ready),
+    .lop_data       (lop_data),
+    .lev_valid      (lev_valid),
+    .lev_ready      (lev_ready),
+    .lev_data       (lev_data),
+    .stg_valid      (stg_valid),
+    .stg_ready      (stg_ready),
+    .stg_data       (stg_data),
+    .std_valid      (std_valid),
+    .std_ready      (std_ready),
+    .std_data       (std_data),
+    .ualloc_valid   (ualloc_valid),
+    .ualloc_ready   (ualloc_ready),
+    .rcv_valid      (rcv_valid),
+    .rcv_ready      (rcv_ready),
+    .rcv_data       (rcv_data),
+    .rcv_end_valid  (rcv_end_valid),
+    .rcv_end_lun    (rcv_end_lun),
+    .dj0_valid      (dj0_valid),
+    .dj0_ready      (dj0_ready),
+    .dr0_valid      (dr0_valid),
+    .dr0_ready      (dr0_ready),
+    .dj1_valid      (dj1_valid),
+    .dj1_ready      (dj1_ready),
+    .dr1_valid      (dr1_valid),
+    .dr1_ready      (dr1_ready),
+    .msj_valid      (msj_valid),
+    .msj_ready      (msj_ready),
+    .msr_valid      (msr_valid),
+    .msr_ready      (msr_ready),
+    .dmo_valid      (dmo_valid),
+    .dmo_ready      (dmo_ready),
+    .xor_ctx_pending(xor_ctx_pending)
+);
