@@ -223,6 +223,13 @@ with the bytes of that step's decode. The completion's ``ITER`` is the
 highest count of every decode the command ran, the failed first pass and
 failed steps included, capped at 127.
 
+A test can also tell the model that the recovery reads of a LUN will end
+without data (``lost_status`` of ``rec_model``, set to TIMEOUT, ABORTED or
+LUN_FAILED). A codeword of that LUN that fails its first decode, while a
+recovery step that reads the die is on, is then expected to end its command
+with that status. It is not in the uncorrectable mask, its buffers must be
+untouched, and ``ITER`` is that of its first decode.
+
 The min-sum model (``mnf_ms_model.c``) keeps its codewords in private slots.
 ``dv/c/mnf_rec.c`` compiles its own copy of that file under other function
 names and loads the three reads into a slot, so the decoder arithmetic is the
@@ -289,15 +296,65 @@ Property                 Rule
                          completions are outstanding
 ======================== ===========================================================
 
-The syndrome check does not use the decoder's flag. The decoder writes back
-only words 0 to 131, so its parity decisions cannot be seen. Exactly one
-codeword carries the written information, its encoding, and a decoder that
-ended on a zero syndrome has reached it from the received word by flips, so
-the two differ in at most ``FLIPS`` bits. The checker takes the received word
-from the decoder's read responses and the decisions from its write requests,
-both on the buffer ports inside ``mnf_top``, and calls the C encoder when the
-result is accepted. A result with ``FLIPS`` saturated at 4,095 cannot be
-checked this way and is counted as skipped.
+The distance check does not use the decoder's flag. The decoder writes back
+only words 0 to 131, so its parity decisions cannot be seen on the buffer
+port. Exactly one codeword carries the written information, its encoding,
+and a decoder that ended on a zero syndrome has reached it from the received
+word by flips, so the two differ in at most ``FLIPS`` bits. The checker takes
+the received word from the decoder's read responses and the decisions from
+its write requests, both on the buffer ports inside ``mnf_top``, and calls
+the C encoder when the result is accepted. A result with ``FLIPS`` saturated
+at 4,095 is skipped here and is left to the full syndrome check below.
+
+Full syndrome checkers
+----------------------
+
+A decoder can pass the distance check with a final decision whose parity
+columns are wrong, so two more checkers compute the syndrome of all 144
+columns of every final decision with the matrix of ``dv/c/mnf_ldpc_tables.h``
+(``mnf_dv_synd_word`` and ``mnf_dv_synd_weight`` in ``mnf_dv.c``), never with
+the RTL's tables.
+
+``mnf_bf_synd_chk`` is bound to each ``mnf_bf``. It keeps a shadow of the
+five codeword memories from the write ports of ``mnf_bf_mem`` (one lane per
+load write, four lanes per decision write). When the write-back engine
+releases a memory (``release_valid`` of ``mnf_bf_wb``) the memory's 144
+columns are the final decision, and the checker copies them. It pairs the
+copy with the next result on ``dr`` and the 132 words the decoder wrote to
+the buffer for it.
+
+``mnf_ms_synd_chk`` is bound to ``mnf_ms``. The write-back engine of the
+min-sum decoder reads all 144 final columns (``mem_re`` and ``mem_addr`` of
+``mnf_ms_wb``, with the decisions on ``p_sign`` one cycle later), and the
+checker collects them together with the words written to the buffer. A
+result with ``ITER`` 0 takes its decisions from the channel memory
+(``hd_rdata``) instead.
+
+============================ ===================================================
+Property                     Rule
+============================ ===================================================
+``a_pass_zero_syndrome``     a result with ``PASS`` has a final decision of
+                             syndrome weight zero
+``a_synz_matches``           ``SYNZ`` is set exactly when that weight is zero
+``a_writeback_final``        the information words written to the buffer are
+                             columns 0 to 131 of that decision
+``a_release_order``,         the memory released (BF) or the columns read and
+``a_writeback_stream``       the words written (min-sum) belong to the job of
+                             the result
+============================ ===================================================
+
+Both checkers print how many results they checked at the end of a run, so a
+test whose decoders were never checked can be told from one that passed.
+
+Wait checker
+------------
+
+``mnf_wait_chk`` is bound to ``mnf_top`` and times the waits listed under
+"Wait bounds" in the specification, from the unit streams and the
+configuration nets of the top. Each wait has its own assertion
+(``a_wait_lun_op``, ``a_wait_unit``, ``a_wait_staging``, ``a_wait_parity``,
+``a_wait_recovery``, ``a_wait_bf``, ``a_wait_ms`` and ``a_wait_dma``), and
+its message names the LUN, tag or decoder, the cycles waited and the bound.
 
 Running
 =======
@@ -662,6 +719,37 @@ chan_phase_unknown     a phase request of type 0 forced for one cycle on     the
                        channel 3 (no context asks for it)                    program on that channel complete with their data
 ====================== ===================================================== =====================================================
 
+Hole tests
+----------
+
+These tests in ``tests_holes.svh`` reach outcomes that no other test
+reaches. They run in NV-DDR3, and the reference model decides every
+completion.
+
+======================= ================================================ ================================================
+Test                    Drives                                           Checks
+======================= ================================================ ================================================
+holes_rec_timeout       ``RR_CTRL`` 1 with levels -2 and +2,             the read ends TIMEOUT with an empty
+                        ``LTIM_TIMEOUT`` 40,000, a dead codeword read;   uncorrectable mask and untouched buffers, one
+                        once the host read is on the die, tR becomes     Set Features of level 0, the LUN's bit in
+                        100,000 cycles                                   CH_STATUS, cleared by a RESET
+holes_rec_aborted       as above with the usual timeout; a channel       the read ends ABORTED with untouched buffers,
+                        reset once the first ladder read is on the die   the channel retrained, a read of another target
+holes_rec_fail          as holes_rec_timeout with tBERS 10,000,000; an   the erase ends TIMEOUT, the read LUN_FAILED
+                        erase of the same LUN fetched while the read is  with untouched buffers, no ladder read on the
+                        on the die, so the recovery read finds the LUN   die, CH_STATUS cleared by a RESET
+                        failed
+holes_miscorrect        pages whose codewords 0 and 2 hold another       zero syndrome and failing CRCs in the model,
+                        codeword of the C encoder added to the written   UNCORR and untouched buffers for those
+                        one, read on all channels, ``NO_RCV`` on half    codewords, data of the others
+holes_param_page        PARAM_PAGE of one target on every channel        ONFI signature, CRC and content of all three
+                                                                         copies
+holes_susp_cache_cw     three four-plane program groups on one LUN,      data of every read from the model, at least
+                        each followed by 12 single-codeword reads of     one suspend
+                        random pages and codewords of both LUNs of the
+                        target, suspend and cache read on
+======================= ================================================ ================================================
+
 Cover points
 ============
 
@@ -692,7 +780,7 @@ Cover point                Event                                                
 ``c_token_stall``          a sched token held by back-pressure                          random_mix
 ``c_decoders_busy``        both BF decoders holding a job                               ecc_rber_2e3
 ``c_decode_fail_1``        BF decoder 1 returns a codeword that failed                  ecc_rber_2e3
-``c_decode_synz_crc_fail`` a decoder reaches a zero syndrome and the CRC check fails    rec_unc
+``c_decode_synz_crc_fail`` a decoder reaches a zero syndrome and the CRC check fails    holes_miscorrect
 ``c_reset_in_traffic``     ``rst_n`` falls while a target is selected                   global_reset
 ========================== ============================================================ ===========================
 
@@ -791,9 +879,9 @@ Known weaknesses
 
 * The ladder and soft-read steps are counted in the die trace but their
   order and their atomicity on the LUN are not checked.
-* The decoder syndrome check cannot decide a result with ``FLIPS``
-  saturated, and a decoder that wastes flips on a wrong word could stay
-  under the bound.
+* The LUN operation and recovery read bounds of ``mnf_wait_chk`` grow with
+  ``LTIM_TIMEOUT``, which most tests leave at 4,000,000 cycles, so there a
+  hang in seq still ends at the cycle watchdog first.
 * Recovery (retry ladder, soft read, rebuild), stripe parity, moves,
   channel soft reset, program and erase failures and timeouts have no
   top-level test yet. The rebuild case of design review finding 11 is
@@ -802,8 +890,9 @@ Known weaknesses
   then a rebuild) has no test, because REGEN_PARITY is not built.
 * A PROG_PARITY of an empty context and a member whose staging fails are
   not tested, and neither is a channel reset during a parity page.
-* Moves, cache read and cache program, and a recovery read
-  that times out or is aborted have no top-level test yet.
+* Cache program has no passing top-level test. A recovery read is ended
+  with TIMEOUT, ABORTED or FAIL only on a single-codeword read with the
+  ladder alone, and never during a rebuild.
 * The coalescing rule is checked only indirectly: completions are taken
   on the interrupt alone, so a lost interrupt shows as a watchdog failure,
   but an early or extra interrupt is not flagged.
@@ -838,6 +927,21 @@ decoder changed so that every decode that ends without converging reports
 ``a_dr_syndrome``: decoder 0 reported a zero syndrome for a word whose
 written-back information was 1,738 bits from the received word after 1,139
 flips. That copy is not part of the repository.
+
+The full syndrome checkers were also run on planted faults, in a copy of
+the tree outside the repository. In the first copy a wrapper around
+``mnf_bf_dec`` inverted bit 255 of column 143 on every decision write of
+group 35, which the decoder's own syndrome register never sees. ``tb_bf``
+(seed 1) stopped 1.65 us into the run on ``a_pass_zero_syndrome``: a result
+reported PASS while its final decision had syndrome weight 3, and no other
+checker or comparison of the testbench had reported anything before. In the
+second copy a wrapper around ``mnf_ms_wb`` inverted the same bit of the
+decisions that the write-back reads, so the decoder computed its syndrome
+on a wrong word. ``tb_ms`` (seed 1) stopped 2.45 us into the run on
+``a_synz_matches``: a result reported SYNZ 0 for a decision of weight 0, and
+``a_synz_is_true`` of ``mnf_ms_chk``, which compares with the decoder's own
+syndrome register, stayed quiet. A first min-sum fault that forced SYNZ to 1
+was caught by ``a_synz_is_true`` one cycle before the new checker.
 
 In ``make test-top`` with the retry ladder and soft read in the design,
 ``rec_ladder``, ``rec_soft``, ``rec_unc``, ``rec_fail_status`` and

@@ -274,6 +274,8 @@ package mnf_tb_pkg;
     bit [3:0] unc_may;
     bit data_known[4];
     bit lenient[4];
+    bit [3:0] lost_mask;
+    byte unsigned lost_status;
     cw_image expect_cw[4];
     bit scramble;
     bit check_inpar;

@@ -44,6 +44,10 @@
     int ms_max_iter = 20;
     int ms_norm = 12;
 
+    // LUNs whose next recovery read ends without data, and the status that
+    // recovery then reports (TIMEOUT, ABORTED or LUN_FAILED)
+    byte unsigned lost_status[int];
+
     // Outcomes of settled codewords, by the step that passed
     int entered;
     int fixed[STEP_REBUILD+1];
@@ -83,6 +87,11 @@
       decided = new();
       for (int i = 0; i < INFO_BYTES; i++) decided.bytes[i] = out[i];
       return pass;
+    endfunction
+
+    // Recovery reads a codeword if any step is on that reads the die
+    function bit reads_die(nfc_cmd cmd);
+      return (ctrl[0] && levels != 0) || ctrl[1] || (ctrl[2] && cmd.flags[FLAG_XOR]);
     endfunction
 
     // Steps after a failed first decode. Returns the step that passed (1 + level,
@@ -323,6 +332,11 @@
       int iter;
       int step;
       rec_model::get().ctrl = rr_ctrl;
+      if (rec_model::get().lost_status.exists(cmd.lun()) && rec_model::get().reads_die(cmd)) begin
+        cmd.lost_mask[k] = 1;
+        cmd.lost_status = rec_model::get().lost_status[cmd.lun()];
+        return;
+      end
       step = rec_model::get().recover(cmd, plan.scramble, plan.max_iter, plan.crc_en, k, 1, decided, iter);
       if (iter > 127) iter = 127;
       if (iter > plan.exp_iter) plan.exp_iter = iter;
@@ -366,6 +380,7 @@
       plans.delete(cmd.cid);
       cmd.unc_must = 0;
       cmd.unc_may = 0;
+      cmd.lost_mask = 0;
       plan.exp_iter = 0;
       exact = plan.page == null || plan.page.kind != PAGE_UNKNOWN;
       if (exact && !die_matches(cmd, plan)) begin
@@ -418,7 +433,10 @@
       may_abort = cmd.status_set[ST_ABORTED];
       cmd.status_set = 0;
       cmd.status_set[ST_ABORTED] = may_abort;
-      if (host_error) begin
+      if (cmd.lost_mask != 0) begin
+        cmd.status_set[cmd.lost_status[3:0]] = 1;
+        if (cmd.unc_must != 0 || cmd.unc_may != 0) cmd.status_set[ST_UNCORR] = 1;
+      end else if (host_error) begin
         cmd.status_set[ST_HOST_BUS] = 1;
         if (cmd.unc_must != 0 || cmd.unc_may != 0) cmd.status_set[ST_UNCORR] = 1;
       end else if (cmd.unc_must != 0) begin
@@ -729,6 +747,14 @@
       for (int k = 0; k < 4; k++) begin
         longint unsigned meta;
         meta = cmd.meta_ptr + 128 * k;
+        if (cmd.mask[k] && cmd.lost_mask[k]) begin
+          check_outcome(!unc[k], $sformatf("%s: codeword %0d uncorrectable, its recovery read ends with status %02h",
+                                           cmd.describe(), k, cmd.lost_status));
+          check(untouched_errors(cmd.sg[k], DATA_BYTES) == 0 && untouched_errors(meta, META_BYTES) == 0,
+                $sformatf("%s: codeword %0d written although its recovery read ended without data",
+                          cmd.describe(), k));
+          continue;
+        end
         if (!cmd.mask[k] || unc[k]) begin
           check(!(unc[k] && !cmd.mask[k]), $sformatf("%s: unselected codeword %0d reported uncorrectable",
                                                      cmd.describe(), k));
@@ -808,7 +834,7 @@
       plan = null;
       if (cmd.opcode == OP_READ) plan = ref_model::current.settle_read(cmd);
       // An aborted read may have landed any of its codewords, each one whole
-      if (plan != null && status == ST_ABORTED && cmd.status_set[ST_ABORTED]) begin
+      if (plan != null && status == ST_ABORTED && cmd.status_set[ST_ABORTED] && cmd.lost_mask == 0) begin
         plan.iter_known = 0;
         cmd.unc_must = 0;
         cmd.unc_may = cmd.mask;
@@ -831,7 +857,7 @@
       case (cmd.opcode)
         OP_READ: begin
           if (status != ST_INVALID) check_read(cmd, unc);
-          check((unc != 0) == (status == ST_UNCORR) || status == ST_HOST_BUS,
+          check((unc != 0) == (status == ST_UNCORR) || status == ST_HOST_BUS || cmd.lost_mask != 0,
                 $sformatf("%s: uncorrectable mask %h with status %02h", cmd.describe(), unc, status));
         end
         OP_PROGRAM: begin

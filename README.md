@@ -142,7 +142,6 @@ the rest of the machine, so it has no figure either.
 
 | Item | Reason |
 | --- | --- |
-| Lost recovery reads | a recovery read that ends with TIMEOUT, ABORTED or FAIL ends its recovery with that status; no test exercises it |
 | global_reset runs in SDR | its doorbell in the first cycle after reset reaches dies still in NV-DDR3 while the block is back in SDR, and FFh cannot bring them back (ONFI 4 keeps NV-DDR3 across FFh); `chan_global_reset_ddr` is the NV-DDR3 variant, with the dies power cycled with the block |
 | Top-level test channel_reset | the test refills the reset channel so that codewords should be in every stage at the reset, but on seed 221 only the die, recovery and staging hold work then, and after the reset the buffer checker `a_no_double_free` fires. The likely cause, not confirmed by a trace, is the gap named in the sched unit document: staged programs held in sched through the reset reach seq afterwards although buf has freed their units |
 | Channel reset during MODE_SWITCH | a channel reset that aborts a mode switch between its first and last Set Features leaves the targets in mixed modes, and the FFh then goes out in the wrong mode to some of them |
@@ -155,11 +154,10 @@ the rest of the machine, so it has no figure either.
 | Read DQ training | a sweep waits for the whole channel to go idle |
 | Read hold counters | a read's mark is compared modulo 4,096, so a read that waits while 2,048 or more overflowed writes of its LUN claim an entry would be held wrongly |
 | Suspend deadline queue | a write that starts while its LUN already has three deadlines queued, or while the 128-entry queue is full, is never suspended; changing SUSP_MIN_TIME while writes run can make later suspends late |
-| Decoder syndrome check | the top checker cannot decide a result whose FLIPS count is saturated |
-| Coverage cover points | c_reset_done (only channel_reset reaches it, and that test fails), c_raw and c_decode_synz_crc_fail are hit by no test; each is on the known-failures list as `coverage:<name>` |
+| Coverage cover points | c_reset_done is hit only by channel_reset, which fails; it is on the known-failures list as `coverage:c_reset_done` |
 | Top-level test random_mix | seeds 201 to 203 hit the cycle watchdog at 1,500,000 cycles. sched now holds a third read-group member back while seq has two operations of its LUN (a suspected cause, seen in an mp_pair trace), and program groups wait for the other LUN of the target, but the runs still hang; the cause is not traced |
 | Top-level test mp_pair | no read group reaches the die as 32h members (seed 401). sched sends the members with `LAST` clear on all but the last, but seq issues every read as 00h-30h and steps planes for programs and erases only |
-| Use case 3 runs | uc3_512 (seed 333) reported a codeword UNCORR with ITER 20 where the model predicts a pass at ITER 2, then `mnf_sched_chk` `a_final_has_op` fired; uc3_256 (seed 332) left four-plane program groups uncompleted for 2.8 M cycles |
+| Use case 3 runs | uc3_512 (seed 333) now stops at cycle 297,186 on `mnf_sched_chk` `a_final_has_op` with no UNCORR before it. On channel 6, target 4, LUN 1 a four-plane program ended on the die at cycle 261,464, a SUSPEND reached the LUN 2,476 cycles later (the die logged nothing to suspend), a read was served, and its RESUME found nothing to resume 4,649 cycles before the assertion; `holes_susp_late` drives that case. uc3_256 (seed 332) left four-plane program groups uncompleted for 2.8 M cycles |
 | Parity page read with recovery | recovery reads carry no NOCRC, so a parity codeword read with NO_CRC that fails its first decode is recovered with CRC checking on and ends uncorrectable; firmware should set NO_RCV with NO_CRC on a parity read |
 | Use case 1 after cache read | `make uc1` (seed 201) now reaches 10.02 GB/s against 10.2 GB/s, where it reached 10.51 GB/s before this revision. The firmware model turns cache read on (`SCHED_CTRL` reset value 7), so random reads queued for one LUN now run as cache read chains, and sched also holds a third read-group member and waits for the other LUN of a target before a program group; which of these costs the throughput has not been measured |
 | Use case 2, listed miss | `make uc2` (seed 301) runs to its end with no scoreboard error but reaches 3.88 GB/s against 9.37 GB/s. Only five stripe groups were posted in the 800,000 cycles, because the firmware model waited for contexts to be released. The likely cause, from reasoning and not yet traced, is that a group takes both LUNs of each of its targets while a program group starts only when the other LUN of its target is quiet, so the second LUN's members, and with them the parity page and the context release, wait for a whole tPROG |
