@@ -111,6 +111,7 @@ module mnf_wait_chk (
 
   // What fired, for the messages
   logic     lun_op_late_q;
+  logic     final_unknown_q;
   logic     staging_late_q;
   logic     parity_late_q;
   logic     unit_late_q;
@@ -138,6 +139,7 @@ module mnf_wait_chk (
 
   always @(posedge clk) begin
     lun_op_late_q <= 1'b0;
+    final_unknown_q <= 1'b0;
     staging_late_q <= 1'b0;
     parity_late_q <= 1'b0;
     unit_late_q <= 1'b0;
@@ -183,7 +185,13 @@ module mnf_wait_chk (
           code = event_word[`MNF_LEV_EVT];
           if (code == `MNF_EVT_DONE || code == `MNF_EVT_FAIL || code == `MNF_EVT_ABORTED ||
               code == `MNF_EVT_TIMEOUT) begin
-            if (lun_ops[c][lun].size() != 0) void'(lun_ops[c][lun].pop_front());
+            if (lun_ops[c][lun].size() != 0) begin
+              void'(lun_ops[c][lun].pop_front());
+            end else begin
+              final_unknown_q <= 1'b1;
+              late($sformatf("final event %0d of tag %0d on channel %0d LUN %0d", code, event_word[`MNF_LEV_TAG],
+                             c, lun), 0, 0);
+            end
             lun_last_final[c][lun] <= now;
           end
         end
@@ -303,6 +311,9 @@ module mnf_wait_chk (
   a_wait_lun_op :
   assert property (!lun_op_late_q)
   else $error("%s waited %0d cycles, bound %0d", late_what, late_age, late_bound);
+  a_final_known :
+  assert property (!final_unknown_q)
+  else $error("%s, with no LUN operation of it in seq", late_what);
   a_wait_unit :
   assert property (!unit_late_q)
   else $error("%s waited %0d cycles, bound %0d", late_what, late_age, late_bound);
