@@ -573,10 +573,22 @@ and ``susp_cache_read`` only because no 31h does while cache read is not
 built. In ``susp_cache_read`` the program was suspended twice and served
 two reads each time.
 
-Use case 3 has no figure yet. At 1:64:512 (seed 333) a read of one
-codeword completed UNCORR with ``ITER`` 20 where the decoder model passes it
-at 2, and the unit checker ``a_final_has_op`` then stopped the run at cycle
-203,700. At 1:64:256 (seed 332) program groups never completed, and the
+Use case 3 has no figure yet. At 1:64:512 (seed 333) an earlier revision
+completed a read of one codeword UNCORR with ``ITER`` 20 where the decoder
+model passes it at 2, and ``a_final_has_op`` of the sched checker then
+stopped the run at cycle 203,700. On this revision the run reaches cycle
+297,186 with every completion as the model predicts and stops on
+``a_final_has_op`` alone. The die log (``+nand_trace``) shows the case on
+channel 6, target 4, LUN 1: its four-plane program ended on the die at cycle
+261,464, while seq had not polled the LUN since cycle 258,909. A SUSPEND
+reached the LUN at 263,940 (the die logged nothing to suspend), a read of
+row 201EAh was served inside the supposed suspension, and the RESUME at
+292,537 found nothing to resume. The LUN's last bus phases before the
+assertion were a status poll at 293,770 and a 00h at 294,132.
+``holes_susp_late`` drives reads into programs so that such late suspends
+happen on purpose.
+
+At 1:64:256 (seed 332) program groups never completed, and the
 run stopped on the missing completions after it ended, before it printed
 its figures. The test now prints the figures before it waits for the
 writes, but that version has not been run. At 1:64:64 the test was not run.
@@ -748,7 +760,18 @@ holes_susp_cache_cw     three four-plane program groups on one LUN,      data of
                         each followed by 12 single-codeword reads of     one suspend
                         random pages and codewords of both LUNs of the
                         target, suspend and cache read on
+holes_susp_late         two rounds of four-plane programs on four LUNs   data of every read from the model, and at least
+                        of different channels, each LUN sent a           one SUSPEND that the die logs as nothing to
+                        single-codeword read every 2,500 to 3,500        suspend (the case did occur)
+                        cycles, ``SUSP_MAX_COUNT`` 15, ``SUSP_READS`` 1
 ======================= ================================================ ================================================
+
+``holes_rec_timeout`` (seed 701), ``holes_rec_aborted`` (702),
+``holes_rec_fail`` (703), ``holes_miscorrect`` (704) and
+``holes_param_page`` (705) pass, each run alone with ``top-one``.
+``holes_miscorrect`` hits ``c_decode_synz_crc_fail`` 16 times (and the
+decoders' ``c_miscorrect`` 16 and 8 times) and ``holes_param_page`` hits
+``c_raw`` 8 times.
 
 Cover points
 ============
@@ -951,6 +974,13 @@ also run on its own (outside the testbench) to choose the page kinds above.
 With the rebuild in the design, ``rec_rebuild``, ``rec_rebuild_busy``,
 ``rr_ladder`` and ``rr_soft`` pass, each run alone with ``make top-one``, and
 the five ``rec_`` tests above still pass, and ``rec_ctrl`` fails as before.
+
+With the full syndrome checkers and ``mnf_wait_chk`` in the build,
+``ecc_rber_1e3`` (seed 301), ``program_read`` (103), ``susp_program_read``
+(401), ``xor_stripe`` (1), ``rec_rebuild`` (407) and ``move_channels``
+(501) pass, each run alone, with no wait bound passed. The BF checkers
+checked 92, 40, 3, 36, 23 and 16 results in them, and the min-sum checker
+the 3 soft decodes of ``rec_rebuild``.
 
 Open failures
 =============
