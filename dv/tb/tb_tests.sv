@@ -107,6 +107,7 @@
   `include "tests_chan.svh"
   `include "tests_move.svh"
   `include "tests_mut.svh"
+  `include "tests_holes.svh"
 
   // Cycle budget and bus mode of each test, overridden by +max_cycles, +ddr and +scale
   function automatic void test_defaults();
@@ -126,6 +127,7 @@
     if (chan_defaults(test_name)) return;
     if (move_defaults(test_name)) return;
     if (mutant_defaults(test_name)) return;
+    if (holes_defaults(test_name)) return;
   endfunction
 
   task automatic run_test();
@@ -155,6 +157,8 @@
     move_run(test_name, found);
     if (found) return;
     mutant_run(test_name, found);
+    if (found) return;
+    holes_run(test_name, found);
     if (found) return;
     $display("TEST %s FAIL: unknown test", test_name);
     $fatal(1, "unknown test %s", test_name);
