@@ -836,8 +836,11 @@
         end
         OP_PROGRAM: begin
           check(unc == 0, $sformatf("%s: program reports uncorrectable mask %h", cmd.describe(), unc));
-          if (cmd.check_inpar && status == ST_OK)
+          if (cmd.check_inpar && (status == ST_OK || status == ST_PROG_FAIL))
             check(inpar == cmd.exp_inpar, $sformatf("%s: IN_PARITY %0d", cmd.describe(), inpar));
+          // A staging error leaves the page out of the parity
+          if (status == ST_HOST_BUS)
+            check(inpar == 1'b0, $sformatf("%s: IN_PARITY set after a host bus error", cmd.describe()));
           if (status == ST_OK || status == ST_HOST_BUS) check_nand_program(cmd);
         end
         OP_PROG_PARITY: begin
