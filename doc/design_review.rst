@@ -26,12 +26,12 @@ row whose test does not exist yet says so.
      - Short bursts and separate metadata bursts leave 30 IDs too little data in flight for the AXI latency
      - serious
      - 128-beat bursts for aligned 4 KiB entries; a codeword's metadata goes out under the same ID as its data, 4,224 bytes per ID
-     - use case 1 run with AXI latency of 40 to 2,000 cycles (``make uc1``, 10.51 GB/s before the run stopped on a die check); use case 2 run: not written yet
+     - use case 1 with AXI latency of 40 to 2,000 cycles (``make uc1``, 10.02 GB/s, a listed miss); use case 2 (``make uc2``, seed 301, 3.88 GB/s, a listed miss) runs at the AXI model's default latency of 8 to 40 cycles, not at 2,000; ``make top-one-dr2_uc2_latency:301`` runs it at 40 to 2,000 cycles and has not been run
    * - 3
      - One completion entry per write caps completions below use case 1's rate; the same for descriptor fetch
      - serious
      - completion entries ready together go out as one burst of consecutive slots; a fetch reads every posted descriptor
-     - op-level test with a completion ring that wraps in mid-burst: not written yet
+     - top-level ``dr3_cq_burst_wrap``: six completions wait behind a full ring of eight and must go out as bursts of slots 4 to 7 and 0 to 1 (``cq_wrap`` wraps the ring but does not force a burst across its end)
    * - 4
      - Reads at the 1:64:512 mix need more than the whole bus with 1.33 us of overhead each
      - serious
@@ -41,7 +41,7 @@ row whose test does not exist yet says so.
      - Two page slots per channel queue reads and programs for slots
      - serious
      - each channel's pair of slots is handed out in eight codeword units
-     - use case 3 run; allocator test with mixed reads and programs: not written yet
+     - top-level ``dr5_alloc_mixed``: 4 KiB reads and page programs on every LUN of one channel with slow AXI writes and reads; use case 3 (``make uc3``) has no figure yet
    * - 6
      - Program data staged for a busy LUN fills both slots, a read then suspends the LUN and the channel hangs
      - blocker
@@ -51,7 +51,7 @@ row whose test does not exist yet says so.
      - Parity encoded while a member is not yet staged, the context reused, both stripes wrong
      - blocker
      - per-context count of fetched but unaccumulated members; PROG_PARITY waits for zero; late members get INV_CTX
-     - top-level test, a member LUN held in a long erase during PROG_PARITY, then a rebuild: not written yet
+     - top-level ``dr7_parity_erase``: a member LUN in a 160,000-cycle erase while its PROG_PARITY is posted, the context reused at once, then every member of both stripes rebuilt
    * - 8
      - Crossed moves each hold a relocation slot and wait for the other
      - blocker
@@ -66,7 +66,7 @@ row whose test does not exist yet says so.
      - A channel reset completes a read whose codewords are still in flight; the reused tag is corrupted by late writes
      - blocker
      - per-tag live-part count, shared units drop an aborted tag's parts after their current step, the completion is written once at zero
-     - top-level channel reset test with codewords in every stage: not written yet (channel reset not built)
+     - top-level ``channel_reset``, a known failure (``a_no_double_free`` after the reset, see the README)
    * - 11
      - A held read or a read behind a barrier triggers a suspend that can never resume
      - blocker
@@ -76,12 +76,12 @@ row whose test does not exist yet says so.
      - After a channel reset firmware cannot tell which aborted programs are in the parity
      - serious
      - accumulate a page completely or not at all, after error-free staging; IN_PARITY bit in every program completion
-     - top-level test, channel reset and AXI errors during staging, then a rebuild: not written yet
+     - top-level ``dr12_reset_staging``: a stripe with AXI errors on three members and a channel reset while members stage, IN_PARITY of every program, then rebuilds; a known failure (``a_no_double_free`` after the reset)
    * - 13
      - A parity page program fails after its context was reused
      - serious
      - PARITY_FAIL status and REGEN_PARITY command
-     - top-level test: not written yet (regenerate not built)
+     - no test: REGEN_PARITY is not built, and ``interface.rst`` does not say which descriptor fields name its stripe and its new context
    * - 14
      - A read suspends a LUN whose cache register holds the next program page
      - blocker
@@ -96,7 +96,7 @@ row whose test does not exist yet says so.
      - Two moves to one block finish decoding out of order and program its pages out of order
      - serious
      - a move takes its place in the destination LUN's program list and hazard row at fetch and waits there until staged
-     - top-level test: not written yet (moves not built)
+     - top-level ``dr16_move_order``: three moves into one block, the first one's source LUN erasing, so the second decodes first; the die programs the block in fetch order
    * - 17
      - The other LUN of a target is addressed between 80h and 10h of a multi-plane program
      - serious
@@ -106,7 +106,7 @@ row whose test does not exist yet says so.
      - Reads in recovery hold the channel units that their rebuild's parity page needs, and the channel hangs
      - blocker
      - a codeword's unit is freed when its first decode fails; metadata goes out per codeword
-     - top-level test: not written yet (recovery not built)
+     - top-level ``dr18_rebuild_units``: two dead full pages of channel 4 in recovery while the parity pages of their stripes, also on channel 4, wait behind an erase; both pages are rebuilt
    * - 19
      - A read passes an earlier program of a ninth block that has no hazard entry
      - serious
@@ -116,7 +116,7 @@ row whose test does not exist yet says so.
      - Eight XOR contexts limit striped writes to about 70 % of the bus bound
      - serious
      - XOR_CTX_FREE shows a context free once its parity data is on the NAND
-     - use case 2 run: not written yet
+     - use case 2 (``make uc2``, seed 301): 3.88 GB/s against 9.37 GB/s, a listed miss in which the firmware model waited on XOR_CTX_FREE
    * - 21
      - A program of a block overtakes an earlier erase of that block
      - serious

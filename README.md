@@ -158,6 +158,7 @@ the rest of the machine, so it has no figure either.
 | Decoder syndrome check | the top checker cannot decide a result whose FLIPS count is saturated |
 | Coverage cover points | c_reset_done (only channel_reset reaches it, and that test fails), c_raw and c_decode_synz_crc_fail are hit by no test; each is on the known-failures list as `coverage:<name>` |
 | Top-level test random_mix | seeds 201 to 203 hit the cycle watchdog at 1,500,000 cycles. sched now holds a third read-group member back while seq has two operations of its LUN (a suspected cause, seen in an mp_pair trace), and program groups wait for the other LUN of the target, but the runs still hang; the cause is not traced |
+| Top-level test dr12_reset_staging | seed 712: a soft reset of channel 2 while eight stripe members of it are in staging (cycle 14,443) is followed by the buffer checker `a_no_double_free` at cycle 36,726, the check that also stops `channel_reset`, so IN_PARITY after the reset and the rebuild that follows are not reached |
 | Top-level test mp_pair | no read group reaches the die as 32h members (seed 401). sched sends the members with `LAST` clear on all but the last, but seq issues every read as 00h-30h and steps planes for programs and erases only |
 | Use case 3 runs | uc3_512 (seed 333) reported a codeword UNCORR with ITER 20 where the model predicts a pass at ITER 2, then `mnf_sched_chk` `a_final_has_op` fired; uc3_256 (seed 332) left four-plane program groups uncompleted for 2.8 M cycles |
 | Parity page read with recovery | recovery reads carry no NOCRC, so a parity codeword read with NO_CRC that fails its first decode is recovered with CRC checking on and ends uncorrectable; firmware should set NO_RCV with NO_CRC on a parity read |
