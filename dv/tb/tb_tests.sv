@@ -108,6 +108,7 @@
   `include "tests_move.svh"
   `include "tests_mut.svh"
   `include "tests_holes.svh"
+  `include "tests_review.svh"
 
   // Cycle budget and bus mode of each test, overridden by +max_cycles, +ddr and +scale
   function automatic void test_defaults();
@@ -128,6 +129,7 @@
     if (move_defaults(test_name)) return;
     if (mutant_defaults(test_name)) return;
     if (holes_defaults(test_name)) return;
+    if (review_defaults(test_name)) return;
   endfunction
 
   task automatic run_test();
@@ -159,6 +161,8 @@
     mutant_run(test_name, found);
     if (found) return;
     holes_run(test_name, found);
+    if (found) return;
+    review_run(test_name, found);
     if (found) return;
     $display("TEST %s FAIL: unknown test", test_name);
     $fatal(1, "unknown test %s", test_name);
