@@ -22,17 +22,28 @@ VERILATOR_TB_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal \
 # each run writes its own data file for make coverage
 COVERAGE_FLAGS := --coverage-line --coverage-user dv/coverage/coverage.vlt
 
-.PHONY: all lint test test-tables test-regs test-models test-units test-top elab \
+.PHONY: all lint lint-rtl lint-slang lint-checkers test test-tables test-regs test-models test-units test-top elab \
 	coverage formal mutants mutants-eqy model synth pnr clean uc1 uc2 uc3 uc4 uc5 uc6
 
 all: lint test elab
 
-# Lint: Verilator -Wall and slang on the shipped build
+# Lint: Verilator -Wall and slang on the shipped build, and Verilator -Wall
+# again with the bound checkers. The three runs are independent, so they run
+# side by side. The checker run cannot stand in for the first one, because a
+# bound checker that reads an RTL signal hides it from UNUSEDSIGNAL.
+LINT_RUNS := lint-rtl lint-slang lint-checkers
+
 lint:
+	@$(MAKE) --no-print-directory -k -j3 --output-sync=target $(LINT_RUNS)
+
+lint-rtl:
 	verilator --lint-only -Wall -f $(RTL_F) -f $(MODELS_F) --top-module mnf_top
+
+lint-slang:
 	slang -q -f $(RTL_F) -f $(MODELS_F) --top mnf_top
-	# Checkers: one file binds several modules and takes whole port lists
-	verilator --lint-only -Wall -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -f $(RTL_F) -f $(MODELS_F) \
+
+lint-checkers:
+	verilator --lint-only -Wall dv/checkers/lint.vlt -f $(RTL_F) -f $(MODELS_F) \
 		dv/checkers/*.sv --top-module mnf_top
 
 # Tests
