@@ -239,27 +239,56 @@ EQY_ROWS ?= M03 M28
 mutants-eqy:
 	python3 dv/mutants/eqy/prove.py $(EQY_ROWS)
 
-# Synthesis and pre-placement timing at the slow corner, outside CI. The
-# whole top by default; one block with SYN_TOP and SYN_F (make synth
-# SYN_TOP=mnf_bf SYN_F=rtl/bf/mnf_bf.f)
-SYN_TOP ?= mnf_top
-SYN_F ?= $(RTL_F)
-SYN_DIR := $(abspath $(BUILD))/synth$(if $(filter-out mnf_top,$(SYN_TOP)),-$(SYN_TOP))
-SYN_RESULTS := $(SYN_DIR)/results/asap7/$(SYN_TOP)/base
+# Synthesis and pre-placement timing at the slow corner, outside CI. Every
+# block is synthesized alone, one at a time, then the top with the blocks as
+# black boxes, and the top is timed linked with every block netlist. A block
+# that fails, runs past SYN_TIMEOUT seconds or past SYN_MEMORY_KB of virtual
+# memory fails the target, and the top is still timed without it.
+SYN_BLOCKS := mnf_xor mnf_rr mnf_q mnf_sched mnf_chan mnf_ms mnf_buf mnf_enc mnf_bf
+SYN_DIR := $(abspath $(BUILD))/synth
+SYN_TIMEOUT ?= 5400
+SYN_MEMORY_KB ?= 12000000
 SYN_MACROS := $(shell sed -n 's/^MACROS = //p' syn/config.mk)
-RTL_SRCS := $(addprefix $(CURDIR)/,$(shell grep -v '^+' $(SYN_F)))
-RTL_INCS := $(addprefix $(CURDIR)/,$(shell sed -n 's/^+incdir+//p' $(SYN_F)))
+SYN_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYN_WC_LIBS = $(filter-out %FAKE.lib,$(wildcard $(SYN_LIB_DIR)/asap7sc7p5t_*_RVT_SS_nldm_*.lib*)) $(foreach m,$(SYN_MACROS),$(SYN_LIB_DIR)/$(m).lib)
+syn_netlist = $(SYN_DIR)/$(1)/results/asap7/$(1)/base/1_2_yosys.v
+syn_list = $(if $(filter mnf_top,$(1)),$(RTL_F),$(wildcard rtl/*/$(1).f))
 
 synth:
-	mkdir -p $(SYN_DIR)
-	$(MAKE) -C $(SYN_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-		WORK_HOME=$(SYN_DIR) MNF_ROOT=$(CURDIR) NUM_CORES=$(JOBS) DESIGN_NAME=$(SYN_TOP) \
-		MNF_VERILOG_FILES="$(RTL_SRCS)" MNF_INCLUDE_DIRS="$(RTL_INCS)" synth
-	cd $(SYN_DIR) && MNF_ROOT=$(CURDIR) MNF_SYN_RESULTS=$(SYN_RESULTS) DESIGN_NAME=$(SYN_TOP) \
-		MNF_WC_LIBS="$$(ls $(FLOW_HOME)/platforms/asap7/lib/NLDM/*RVT_SS*.lib* \
-			$(foreach m,$(SYN_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib))" \
-		sta -no_init -exit $(CURDIR)/syn/sta.tcl | tee $(SYN_DIR)/timing.rpt
-	grep -A40 "Cell type report\|Chip area" $(SYN_DIR)/reports/asap7/$(SYN_TOP)/base/synth_stat.txt | head -60 || true
+	@mkdir -p $(SYN_DIR); rm -f $(SYN_DIR)/failed.txt
+	@for block in mnf_top $(SYN_BLOCKS); do \
+		$(MAKE) --no-print-directory syn-$$block || echo $$block >> $(SYN_DIR)/failed.txt; \
+	done
+	$(MAKE) --no-print-directory sta-mnf_top
+	@grep -h "^Elapsed" $(SYN_DIR)/*/logs/asap7/*/base/1_2_yosys.log /dev/null || true
+	@[ ! -s $(SYN_DIR)/failed.txt ] || { echo "synth: failed: $$(cat $(SYN_DIR)/failed.txt)"; exit 1; }
+
+# One block: its ORFS synthesis, then its own timing
+syn-%:
+	rm -rf $(SYN_DIR)/$*; mkdir -p $(SYN_DIR)/$*
+	ulimit -v $(SYN_MEMORY_KB); cd $(SYN_DIR)/$* && timeout $(SYN_TIMEOUT) \
+		$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+		WORK_HOME=$(SYN_DIR)/$* MNF_ROOT=$(CURDIR) NUM_CORES=$(JOBS) DESIGN_NAME=$* \
+		MNF_VERILOG_FILES="$(addprefix $(CURDIR)/,$(shell grep -v '^+' $(call syn_list,$*)))" \
+		MNF_INCLUDE_DIRS="$(addprefix $(CURDIR)/,$(shell sed -n 's/^+incdir+//p' $(call syn_list,$*)))" \
+		MNF_BLACKBOXES="$(if $(filter mnf_top,$*),$(SYN_BLOCKS))" \
+		$(call syn_netlist,$*) > $(SYN_DIR)/$*/flow.log 2>&1 \
+		|| { tail -30 $(SYN_DIR)/$*/flow.log; grep -h "^Elapsed" $(SYN_DIR)/$*/logs/*/*/*/*.log; exit 1; }
+	grep -h "^Elapsed" $(SYN_DIR)/$*/logs/asap7/$*/base/1_2_yosys.log
+	$(if $(filter mnf_top,$*),,$(MAKE) --no-print-directory sta-$*)
+
+# Timing of one netlist. The top links whichever block netlists exist, and
+# fails after its reports when one is missing, because that block is then
+# timed as an empty black box.
+syn_missing = $(strip $(if $(filter mnf_top,$(1)),$(foreach b,$(SYN_BLOCKS),$(if $(wildcard $(call syn_netlist,$(b))),,$(b)))))
+
+sta-%:
+	cd $(SYN_DIR) && MNF_ROOT=$(CURDIR) MNF_DESIGN=$* MNF_WC_LIBS="$(SYN_WC_LIBS)" \
+		MNF_NETLISTS="$(wildcard $(call syn_netlist,$*) $(if $(filter mnf_top,$*),$(foreach b,$(SYN_BLOCKS),$(call syn_netlist,$(b)))))" \
+		sta -no_init -exit $(CURDIR)/syn/sta.tcl > $(SYN_DIR)/$*.timing.rpt 2>&1 \
+		|| { tail -20 $(SYN_DIR)/$*.timing.rpt; exit 1; }
+	@grep -E "^(cells|macros?|worst slack|tns) " $(SYN_DIR)/$*.timing.rpt
+	@$(if $(call syn_missing,$*),echo "sta: no netlist for $(call syn_missing,$*)"; exit 1)
 
 # Murphi models, outside CI
 model:

@@ -1,5 +1,4 @@
-# One ORFS configuration for every block; the Makefile sets DESIGN_NAME and
-# MNF_VERILOG_FILES from the block's file list.
+# ORFS configuration shared by every block and the top
 export PLATFORM = asap7
 export DESIGN_NAME ?= mnf_top
 export DESIGN_NICKNAME = $(DESIGN_NAME)
@@ -10,7 +9,17 @@ export SDC_FILE = $(MNF_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
+
+# The top is synthesized with its blocks as black boxes, which are then
+# linked from their own netlists for timing. Yosys cannot keep hierarchy
+# around a black box, which has no cost, so the top glue is flattened.
+export SYNTH_BLACKBOXES = $(MNF_BLACKBOXES)
+ifeq ($(MNF_BLACKBOXES),)
 export SYNTH_HIERARCHICAL = 1
+else
+export SYNTH_HIERARCHICAL = 0
+export SYNTH_CANONICALIZE_TCL = $(MNF_ROOT)/syn/blackbox.tcl
+endif
 
 export CORNER = WC
 export CORNERS = WC BC
