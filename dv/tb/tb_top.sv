@@ -282,6 +282,7 @@ module tb_top;
     rst_n = 1'b1;
   endtask
 
+  `include "mnf_tb_perf.svh"
   `include "tb_tests.sv"
 
   initial begin

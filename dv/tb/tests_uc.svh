@@ -74,6 +74,7 @@
     window_reads = 0;
     uncorrectable = 0;
     issued = 0;
+    perf.start(window_start, start + run_cycles);
     while (cycle < start + run_cycles) begin
       int posted;
 
@@ -107,6 +108,7 @@
     $display("UC1 user throughput %.2f GB/s over %.2f ms, target %.1f GB/s: %s", gbps, seconds * 1.0e3,
              UC1_TARGET_GBPS, !judge ? "not judged at this scale" : (gbps >= UC1_TARGET_GBPS) ? "PASS" : "MISS");
     report_bf_cycles();
+    perf.report_bus("UC1");
     fw.wait_idle(2_000_000);
   endtask
 
@@ -180,6 +182,7 @@
     next_erase = 64;
     erases = 0;
     parity_pages = 0;
+    perf.start(window_start, start + run_cycles);
     while (cycle < start + run_cycles) begin
       int group;
       int ctx_base;
@@ -277,7 +280,9 @@
     $display("UC2 user throughput %.2f GB/s over %.2f ms, %.1f %% of the %.2f GB/s bus bound, target %.2f GB/s: %s",
              gbps, seconds * 1.0e3, 100.0 * gbps / UC2_BUS_BOUND_GBPS, UC2_BUS_BOUND_GBPS, UC2_TARGET_GBPS,
              !judge ? "not judged at this scale" : (gbps >= UC2_TARGET_GBPS) ? "PASS" : "MISS");
+    perf.report_bus("UC2");
     fw.wait_idle(2_000_000);
+    perf.report_groups("UC2");
   endtask
 
   // Use case 6: bring-up from random state. The RTL starts from random
@@ -613,6 +618,7 @@
 
     start = cycle;
     window_start = start + warm_cycles;
+    perf.start(window_start, start + run_cycles);
     groups_posted = 0;
     reads_posted = 0;
     read_credit = 0;
@@ -739,5 +745,6 @@
              !judge ? "not judged at this scale" : bus_reads == 0 ? "NOT RUN" :
              (2.5 * bus_mean <= UC3_BUS_BUDGET_US * 1.0e3) ? "PASS" : "MISS");
     $display("UC3 1:64:%0d suspends %0d, resumes %0d", reads_per_64, suspends, resumes);
+    perf.report_bus("UC3");
     fw.wait_idle(2_000_000);
   endtask

@@ -1,0 +1,406 @@
+// Bus activity and idle causes per channel, and stripe context lifetimes
+
+  // Bus classes
+  localparam int PERF_PROG = 0;
+  localparam int PERF_READ = 1;
+  localparam int PERF_CMD = 2;
+  localparam int PERF_POLL = 3;
+  localparam int PERF_IDLE = 4;
+  localparam int PERF_CLASSES = 5;
+
+  // Idle causes, nearest to the bus first. An idle cycle goes to the first
+  // cause that any LUN of the channel shows.
+  localparam int CAUSE_PHASE = 0;
+  localparam int CAUSE_UNITS = 1;
+  localparam int CAUSE_CHAIN = 2;
+  localparam int CAUSE_NEXT = 3;
+  localparam int CAUSE_XCTX = 4;
+  localparam int CAUSE_STAGE_UNITS = 5;
+  localparam int CAUSE_STAGING = 6;
+  localparam int CAUSE_SLOT = 7;
+  localparam int CAUSE_PAIR = 8;
+  localparam int CAUSE_TIMER = 9;
+  localparam int CAUSE_BUSY = 10;
+  localparam int CAUSE_HELD = 11;
+  localparam int CAUSE_FW = 12;
+  localparam int CAUSES = 13;
+
+  // Opcodes counted per channel
+  localparam int PERF_OPS = 6;
+
+  class perf_epoch;
+    longint first_token = -1;
+    longint prev_release = -1;
+    int members;
+    longint accumulated[$];
+    longint parity_staging = -1;
+    longint parity_staged = -1;
+    longint released = -1;
+  endclass
+
+  class perf_monitor;
+    longint unsigned window_begin;
+    longint unsigned window_end;
+    longint unsigned bus[8][PERF_CLASSES];
+    longint unsigned idle[8][CAUSES];
+    longint unsigned opcodes[8][PERF_OPS];
+    perf_epoch open_epoch[8];
+    perf_epoch done_epochs[8][$];
+    longint last_release[8];
+    int acc_context[int];
+    int parity_context[int];
+
+    function new();
+      window_begin = 0;
+      window_end = 0;
+      for (int x = 0; x < 8; x++) begin
+        open_epoch[x] = new();
+        last_release[x] = -1;
+      end
+    endfunction
+
+    function void start(longint unsigned first_cycle, longint unsigned end_cycle);
+      window_begin = first_cycle;
+      window_end = end_cycle;
+    endfunction
+
+    function bit in_window(longint unsigned now);
+      return now >= window_begin && now < window_end;
+    endfunction
+
+    // Context events
+
+    function void member_token(int context_index, longint now);
+      if (open_epoch[context_index].first_token < 0) begin
+        open_epoch[context_index].first_token = now;
+        open_epoch[context_index].prev_release = last_release[context_index];
+      end
+      open_epoch[context_index].members++;
+    endfunction
+
+    function void xor_job(int tag, int context_index, bit [1:0] mode);
+      if (mode == `MNF_XMODE_ACC) acc_context[tag] = context_index;
+    endfunction
+
+    function void xor_done(int tag, longint now);
+      if (!acc_context.exists(tag)) return;
+      open_epoch[acc_context[tag]].accumulated.push_back(now);
+      acc_context.delete(tag);
+    endfunction
+
+    function void parity_token(int tag, int context_index);
+      parity_context[tag] = context_index;
+    endfunction
+
+    function void staging_job(int tag, longint now);
+      if (parity_context.exists(tag)) open_epoch[parity_context[tag]].parity_staging = now;
+    endfunction
+
+    function void staging_done(int tag, longint now);
+      if (!parity_context.exists(tag)) return;
+      open_epoch[parity_context[tag]].parity_staged = now;
+      parity_context.delete(tag);
+    endfunction
+
+    function void release_context(int context_index, longint now);
+      perf_epoch epoch;
+      epoch = open_epoch[context_index];
+      epoch.released = now;
+      if (epoch.first_token >= 0) done_epochs[context_index].push_back(epoch);
+      open_epoch[context_index] = new();
+      last_release[context_index] = now;
+    endfunction
+
+    // Report
+
+    function automatic string percent(longint unsigned part, longint unsigned whole);
+      return $sformatf("%5.1f", whole == 0 ? 0.0 : 100.0 * real'(part) / real'(whole));
+    endfunction
+
+    function void report_bus(string label);
+      longint unsigned total_bus[PERF_CLASSES];
+      longint unsigned total_idle[CAUSES];
+      longint unsigned cycles;
+      cycles = window_end - window_begin;
+      $display("%s bus per channel over cycles %0d to %0d, %% of the window: program data, read data, command and address, polls, idle",
+               label, window_begin, window_end);
+      $display("%s idle causes, %% of the window: phase, read units, chain follower, next member, XOR context, staging units, staging, stager slot, pair wait, seq timers, busy die, held in sched, firmware",
+               label);
+      for (int k = 0; k < PERF_CLASSES; k++) total_bus[k] = 0;
+      for (int k = 0; k < CAUSES; k++) total_idle[k] = 0;
+      for (int c = 0; c <= 8; c++) begin
+        string line;
+        longint unsigned row_bus[PERF_CLASSES];
+        longint unsigned row_idle[CAUSES];
+        for (int k = 0; k < PERF_CLASSES; k++) row_bus[k] = c < 8 ? bus[c][k] : total_bus[k] / 8;
+        for (int k = 0; k < CAUSES; k++) row_idle[k] = c < 8 ? idle[c][k] : total_idle[k] / 8;
+        line = $sformatf("%s %s bus", label, c < 8 ? $sformatf("ch%0d", c) : "all");
+        for (int k = 0; k < PERF_CLASSES; k++) line = {line, " ", percent(row_bus[k], cycles)};
+        line = {line, " | idle"};
+        for (int k = 0; k < CAUSES; k++) line = {line, " ", percent(row_idle[k], cycles)};
+        $display("%s", line);
+        if (c < 8) begin
+          for (int k = 0; k < PERF_CLASSES; k++) total_bus[k] += bus[c][k];
+          for (int k = 0; k < CAUSES; k++) total_idle[k] += idle[c][k];
+        end
+      end
+      for (int c = 0; c < 8; c++)
+        $display("%s ch%0d opcodes in the window: %0d 30h, %0d 31h, %0d 3Fh, %0d 78h, %0d 06h, %0d 80h",
+                 label, c, opcodes[c][0], opcodes[c][1], opcodes[c][2], opcodes[c][3], opcodes[c][4],
+                 opcodes[c][5]);
+    endfunction
+
+    // A stripe group uses contexts 4k to 4k+3 at once. Its lifetime runs from
+    // the release of the group before it in these contexts to the release of
+    // its own last context, in microseconds.
+    function void report_groups(string label);
+      int uses;
+      real sums[6];
+      int counted;
+      for (int k = 0; k < 6; k++) sums[k] = 0.0;
+      counted = 0;
+      $display("%s stripe groups in us: contexts, use, members, firmware polling, member staging, wait for the last member, parity staging, parity data out, lifetime from first token",
+               label);
+      for (int half = 0; half < 2; half++) begin
+        uses = done_epochs[4 * half].size();
+        for (int x = 4 * half + 1; x < 4 * half + 4; x++)
+          if (done_epochs[x].size() < uses) uses = done_epochs[x].size();
+        for (int u = 0; u < uses; u++) begin
+          longint first_token;
+          longint prev_release;
+          longint all_but_last;
+          longint last_member;
+          longint parity_start;
+          longint parity_staged;
+          longint released;
+          int members;
+          real parts[6];
+          first_token = -1;
+          prev_release = -1;
+          all_but_last = -1;
+          last_member = -1;
+          parity_start = -1;
+          parity_staged = -1;
+          released = -1;
+          members = 0;
+          for (int x = 4 * half; x < 4 * half + 4; x++) begin
+            perf_epoch epoch;
+            int n;
+            epoch = done_epochs[x][u];
+            n = epoch.accumulated.size();
+            if (first_token < 0 || epoch.first_token < first_token) first_token = epoch.first_token;
+            if (epoch.prev_release > prev_release) prev_release = epoch.prev_release;
+            if (n >= 2 && epoch.accumulated[n-2] > all_but_last) all_but_last = epoch.accumulated[n-2];
+            if (n >= 1 && epoch.accumulated[n-1] > last_member) last_member = epoch.accumulated[n-1];
+            if (epoch.parity_staging > parity_start) parity_start = epoch.parity_staging;
+            if (epoch.parity_staged > parity_staged) parity_staged = epoch.parity_staged;
+            if (epoch.released > released) released = epoch.released;
+            members += epoch.members;
+          end
+          if (parity_start < last_member) parity_start = last_member;
+          if (all_but_last < first_token) all_but_last = first_token;
+          parts[0] = prev_release < 0 ? 0.0 : real'(first_token - prev_release) * 2.5e-3;
+          parts[1] = real'(all_but_last - first_token) * 2.5e-3;
+          parts[2] = real'(last_member - all_but_last) * 2.5e-3;
+          parts[3] = real'(parity_staged - parity_start) * 2.5e-3;
+          parts[4] = real'(released - parity_staged) * 2.5e-3;
+          parts[5] = real'(released - first_token) * 2.5e-3;
+          $display("%s group %0d-%0d use %0d: %0d members, %s, %.1f, %.1f, %.1f, %.1f, lifetime %.1f", label,
+                   4 * half, 4 * half + 3, u, members,
+                   prev_release < 0 ? "first use" : $sformatf("%.1f", parts[0]), parts[1], parts[2], parts[3],
+                   parts[4], parts[5]);
+          if (prev_release >= 0) begin
+            for (int k = 0; k < 6; k++) sums[k] += parts[k];
+            counted++;
+          end
+        end
+      end
+      if (counted != 0)
+        $display("%s stripe group mean over %0d reuses: polling %.1f, member staging %.1f, last member %.1f, parity staging %.1f, parity data out %.1f, lifetime %.1f us",
+                 label, counted, sums[0] / counted, sums[1] / counted, sums[2] / counted, sums[3] / counted,
+                 sums[4] / counted, sums[5] / counted);
+    endfunction
+  endclass
+
+  perf_monitor perf;
+
+  // Observed unit state. The monitor only reads these.
+  logic [ 4:0] perf_ctx_state [8][16];
+  logic [ 3:0] perf_if_state  [8];
+  logic [15:0] perf_phase_req [8];
+  logic [15:0] perf_unit_req  [8];
+  logic [ 3:0] perf_slot_state[16];
+  logic [ 2:0] perf_slot_chan [16];
+
+  for (genvar c = 0; c < 8; c++) begin : g_perf_chan
+    assign perf_if_state[c]  = u_dut.g_chan[c].u_chan.u_if.state_reg;
+    assign perf_phase_req[c] = u_dut.g_chan[c].u_chan.u_seq.ph_req;
+    assign perf_unit_req[c]  = u_dut.g_chan[c].u_chan.u_seq.ua_req;
+    for (genvar l = 0; l < 16; l++) begin : g_perf_lun
+      assign perf_ctx_state[c][l] = u_dut.g_chan[c].u_chan.u_seq.g_lun[l].u_ctx.state_reg;
+    end
+  end
+
+  for (genvar s = 0; s < 16; s++) begin : g_perf_slot
+    assign perf_slot_state[s] = u_dut.u_buf.u_stager.state_reg[s];
+    assign perf_slot_chan[s]  = u_dut.u_buf.u_stager.chan_reg[s];
+  end
+
+  // Context and stager state codes of mnf_seq_lun, mnf_if and mnf_buf_stager
+  localparam logic [4:0] CTX_IDLE = 5'd0;
+  localparam logic [4:0] CTX_WB = 5'd3;
+  localparam logic [4:0] CTX_BUSY = 5'd4;
+  localparam logic [4:0] CTX_POLL_GAP = 5'd7;
+  localparam logic [4:0] CTX_ALLOC = 5'd10;
+  localparam logic [4:0] CTX_GROUP = 5'd17;
+  localparam logic [4:0] CTX_REPORT = 5'd20;
+  localparam logic [4:0] CTX_CACHE_WAIT = 5'd26;
+  localparam logic [3:0] ENGINE_IDLE = 4'd0;
+  localparam logic [3:0] ENGINE_WPRE = 4'd8;
+  localparam logic [3:0] ENGINE_WPST = 4'd10;
+  localparam logic [3:0] ENGINE_WNEXT = 4'd7;
+  localparam logic [3:0] ENGINE_RNEXT = 4'd11;
+  localparam logic [3:0] SLOT_IDLE = 4'd0;
+  localparam logic [3:0] SLOT_ALLOC = 4'd1;
+  localparam logic [3:0] SLOT_XWAIT = 4'd13;
+
+  // Phase kind per channel from the last command latched
+  int perf_kind[8];
+  logic [63:0] perf_ce_prev;
+  bit perf_read_op[128];
+
+  initial begin
+    perf = new();
+    for (int c = 0; c < 8; c++) perf_kind[c] = PERF_CMD;
+    for (int l = 0; l < 128; l++) perf_read_op[l] = 1'b0;
+  end
+
+  function automatic int perf_cause(int c);
+    int lun;
+    bit stage_units;
+    bit staging;
+    bit parity_hold;
+    stage_units = 0;
+    staging = 0;
+    parity_hold = 0;
+    for (int s = 0; s < 16; s++) begin
+      if (perf_slot_chan[s] != 3'(c)) continue;
+      if (perf_slot_state[s] == SLOT_XWAIT) parity_hold = 1;
+      else if (perf_slot_state[s] == SLOT_ALLOC) stage_units = 1;
+      else if (perf_slot_state[s] != SLOT_IDLE) staging = 1;
+    end
+    if (perf_phase_req[c] != 0) return CAUSE_PHASE;
+    if (perf_unit_req[c] != 0) return CAUSE_UNITS;
+    for (int l = 0; l < 16; l++) if (perf_ctx_state[c][l] == CTX_CACHE_WAIT) return CAUSE_CHAIN;
+    for (int l = 0; l < 16; l++) begin
+      lun = 16 * c + l;
+      if (perf_ctx_state[c][l] == CTX_GROUP || u_dut.u_sched.lun_slot[lun]) return CAUSE_NEXT;
+    end
+    if (parity_hold) return CAUSE_XCTX;
+    if (stage_units) return CAUSE_STAGE_UNITS;
+    if (staging) return CAUSE_STAGING;
+    for (int l = 0; l < 16; l++) begin
+      lun = 16 * c + l;
+      if (u_dut.u_sched.lun_ne[2*lun+1] && u_dut.u_sched.lun_wprog[lun] && !u_dut.u_sched.stg_room &&
+          u_dut.u_sched.lun_ops[3*lun+:3] == 3'd0)
+        return CAUSE_SLOT;
+    end
+    for (int l = 0; l < 16; l++) begin
+      lun = 16 * c + l;
+      if (u_dut.u_sched.lun_ne[2*lun+1] && (u_dut.u_sched.lun_pair_wait[lun] || u_dut.u_sched.lun_pair_wait[lun^1]))
+        return CAUSE_PAIR;
+    end
+    for (int l = 0; l < 16; l++) begin
+      logic [4:0] state;
+      state = perf_ctx_state[c][l];
+      if (state != CTX_IDLE && state != CTX_BUSY && state != CTX_POLL_GAP && state != CTX_GROUP &&
+          state != CTX_CACHE_WAIT)
+        return CAUSE_TIMER;
+    end
+    for (int l = 0; l < 16; l++) begin
+      logic [4:0] state;
+      lun = 16 * c + l;
+      state = perf_ctx_state[c][l];
+      if ((state == CTX_BUSY || state == CTX_POLL_GAP) && (perf_read_op[lun] || u_dut.u_sched.lun_ne[2*lun+:2] != 0))
+        return CAUSE_BUSY;
+    end
+    for (int l = 0; l < 16; l++) begin
+      lun = 16 * c + l;
+      if (u_dut.u_sched.lun_ne[2*lun+:2] != 0) return CAUSE_HELD;
+    end
+    return CAUSE_FW;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && perf != null) begin
+      // Bus classes
+      for (int c = 0; c < 8; c++) begin
+        logic [3:0] engine;
+        int bus_class;
+        for (int b = 0; b < 4; b++) begin
+          if (phy_cle[4*c+b] && !phy_we_n[4*c+b]) begin
+            logic [7:0] opcode;
+            opcode = phy_dq_out[32*c+8*b+:8];
+            case (opcode)
+              8'h78, 8'h70: perf_kind[c] = PERF_POLL;
+              8'h80, 8'h85: perf_kind[c] = PERF_PROG;
+              8'h00, 8'h05, 8'h06: perf_kind[c] = PERF_READ;
+              default: if (perf_kind[c] == PERF_POLL) perf_kind[c] = PERF_CMD;
+            endcase
+            if (perf.in_window(cycle)) begin
+              case (opcode)
+                8'h30: perf.opcodes[c][0]++;
+                8'h31: perf.opcodes[c][1]++;
+                8'h3f: perf.opcodes[c][2]++;
+                8'h78: perf.opcodes[c][3]++;
+                8'h06: perf.opcodes[c][4]++;
+                8'h80: perf.opcodes[c][5]++;
+                default: ;
+              endcase
+            end
+          end
+        end
+        if (phy_ce_n[8*c+:8] != perf_ce_prev[8*c+:8]) perf_kind[c] = PERF_CMD;
+
+        if (perf.in_window(cycle)) begin
+          engine = perf_if_state[c];
+          if (engine == ENGINE_IDLE) bus_class = PERF_IDLE;
+          else if (perf_kind[c] == PERF_POLL) bus_class = PERF_POLL;
+          else if (engine >= ENGINE_WNEXT && engine <= ENGINE_WPST && perf_kind[c] == PERF_PROG) bus_class = PERF_PROG;
+          else if (engine >= ENGINE_RNEXT && perf_kind[c] == PERF_READ) bus_class = PERF_READ;
+          else bus_class = PERF_CMD;
+          perf.bus[c][bus_class]++;
+          if (bus_class == PERF_IDLE) perf.idle[c][perf_cause(c)]++;
+        end
+      end
+      perf_ce_prev <= phy_ce_n;
+
+      // LUN operations and stripe events
+      for (int c = 0; c < 8; c++) begin
+        if (u_dut.lop_valid[c] && u_dut.lop_ready[c]) begin
+          logic [`MNF_LOP_W-1:0] op;
+          op = u_dut.lop_data[c*`MNF_LOP_W+:`MNF_LOP_W];
+          if (op[`MNF_LOP_OP] == `MNF_LOPC_READ)
+            perf_read_op[16 * c + 2 * op[`MNF_LOP_TGT] + op[`MNF_LOP_LUNSEL]] = 1'b1;
+          else if (op[`MNF_LOP_OP] != `MNF_LOPC_SUSPEND && op[`MNF_LOP_OP] != `MNF_LOPC_RESUME)
+            perf_read_op[16 * c + 2 * op[`MNF_LOP_TGT] + op[`MNF_LOP_LUNSEL]] = 1'b0;
+        end
+      end
+      if (u_dut.tok_valid && u_dut.tok_ready) begin
+        logic [`MNF_TOK_W-1:0] token;
+        logic [7:0] flags;
+        token = u_dut.tok_data;
+        flags = token[`MNF_TOK_FLAGS];
+        if (token[`MNF_TOK_OPCODE] == `MNF_OP_PROGRAM && flags[`MNF_FLAG_XOR])
+          perf.member_token(int'(token[`MNF_TOK_XCTX]), longint'(cycle));
+        if (token[`MNF_TOK_OPCODE] == `MNF_OP_PROG_PARITY)
+          perf.parity_token(int'(token[`MNF_TOK_TAG]), int'(token[`MNF_TOK_XCTX]));
+      end
+      if (u_dut.stg_valid && u_dut.stg_ready) perf.staging_job(int'(u_dut.stg_data[`MNF_STG_TAG]), longint'(cycle));
+      if (u_dut.std_valid && u_dut.std_ready) perf.staging_done(int'(u_dut.std_data[`MNF_STD_TAG]), longint'(cycle));
+      if (u_dut.xj_valid && u_dut.xj_ready)
+        perf.xor_job(int'(u_dut.xj_data[`MNF_XJ_TAG]), int'(u_dut.xj_data[`MNF_XJ_CTX]), u_dut.xj_data[`MNF_XJ_MODE]);
+      if (u_dut.xjd_valid && u_dut.xjd_ready) perf.xor_done(int'(u_dut.xjd_data[`MNF_JD_TAG]), longint'(cycle));
+      for (int x = 0; x < 8; x++) if (u_dut.xor_ctx_release[x]) perf.release_context(x, longint'(cycle));
+    end
+  end
