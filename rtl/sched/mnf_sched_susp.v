@@ -9,11 +9,10 @@
 // no read can go, a RESUME. seq answers every SUSPEND and RESUME, also after
 // the operation has finished, so the state here only moves on those answers.
 //
-// The minimum time is counted exactly with one deadline queue instead of a
-// timer per LUN. A write starts when seq reports its confirm (10h, 15h or
-// D0h on the die), which queues its LUN with the cycle at which it may be
-// suspended. All starts share one minimum and come at most one per cycle,
-// so the deadlines leave the queue in order.
+// The minimum time is counted exactly. When seq reports the confirm of a
+// write (10h, 15h or D0h on the die), we store the cycle at which it may
+// first be suspended, and the LUN turns ripe when the free-running counter
+// reaches that cycle.
 module mnf_sched_susp (
     input wire clk,
     input wire rst_n,
@@ -73,16 +72,14 @@ module mnf_sched_susp (
 
   localparam LUN_W = `MNF_LUN_W;
   localparam TIME_W = 25;
-  localparam QUEUE_DEPTH = 128;
-  localparam QUEUE_W = TIME_W + LUN_W;
 
   reg [1:0] state_reg[0:NLUN-1];
   reg [3:0] count_reg[0:NLUN-1];
   reg [3:0] reads_reg[0:NLUN-1];
   reg [TAG_W-1:0] tag_reg[0:NLUN-1];
-  reg [1:0] queued_reg[0:NLUN-1];
+  reg [TIME_W-1:0] deadline_reg[0:NLUN-1];
+  reg [NLUN-1:0] armed_reg;
   reg [NLUN-1:0] ripe_reg;
-  reg [NLUN-1:0] lost_reg;
   reg [NLUN-1:0] run_reg;
   reg [NLUN-1:0] rd_busy_reg;
   reg [NLUN-1:0] aged_reg;
@@ -94,47 +91,20 @@ module mnf_sched_susp (
   wire push_resume = (push_op == `MNF_LOPC_RESUME);
   integer i;
 
-  // Deadline queue
+  // Deadlines
   //
-  // A LUN may have up to three deadlines queued, because a write that ends
-  // early leaves its deadline behind. Only the LUN's newest deadline makes
-  // it ripe. A start that finds the queue or its LUN's count full is lost
-  // and its operation is never suspended.
+  // The deadline is taken one cycle after the confirm, so a minimum of 0 or
+  // 1 is already due then and makes the LUN ripe at once. Otherwise the
+  // equality compare hits exactly once, because a deadline is less than
+  // half the counter's range ahead.
   reg [TIME_W-1:0] time_reg;
   reg arm_valid_reg;
   reg [LUN_W-1:0] arm_lun_reg;
   reg [TIME_W-1:0] arm_time_reg;
 
   wire [TIME_W-1:0] arm_deadline = arm_time_reg + {1'b0, min_time};
-  wire queue_in_ready;
-  wire arm_room = queue_in_ready && (queued_reg[arm_lun_reg] != 2'd3);
-  wire arm_push = arm_valid_reg && arm_room;
-  wire queue_valid;
-  wire [QUEUE_W-1:0] queue_head;
-  wire [LUN_W-1:0] head_lun = queue_head[TIME_W+:LUN_W];
-  wire [TIME_W-1:0] head_late = time_reg - queue_head[0+:TIME_W];
-  wire due = queue_valid && !head_late[TIME_W-1];
-  wire head_newest = (queued_reg[head_lun] == 2'd1) && !(arm_valid_reg && (arm_lun_reg == head_lun)) &&
-                     !confirm_wait_reg[head_lun];
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [7:0] queue_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  mnf_fifo #(
-      .WIDTH(QUEUE_W),
-      .DEPTH(QUEUE_DEPTH),
-      .CNT_W(8)
-  ) u_deadlines (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(arm_push),
-      .s_ready(queue_in_ready),
-      .s_data ({arm_lun_reg, arm_deadline}),
-      .m_valid(queue_valid),
-      .m_ready(due),
-      .m_data (queue_head),
-      .count  (queue_count)
-  );
+  wire arm_due = (min_time[23:1] == 23'd0);
+  wire [NLUN-1:0] hit;
 
   genvar gl;
   generate
@@ -151,6 +121,7 @@ module mnf_sched_susp (
       assign busy[gl] = !idle_state;
       assign running[gl] = run_reg[gl];
       assign run_tag[gl*TAG_W+:TAG_W] = tag_reg[gl];
+      assign hit[gl] = armed_reg[gl] && (deadline_reg[gl] == time_reg);
     end
   endgenerate
 
@@ -159,16 +130,15 @@ module mnf_sched_susp (
       time_reg <= {TIME_W{1'b0}};
       arm_valid_reg <= 1'b0;
       run_reg <= {NLUN{1'b0}};
+      armed_reg <= {NLUN{1'b0}};
       ripe_reg <= {NLUN{1'b0}};
-      lost_reg <= {NLUN{1'b0}};
       rd_busy_reg <= {NLUN{1'b0}};
       aged_reg <= {NLUN{1'b0}};
       confirm_wait_reg <= {NLUN{1'b0}};
       for (i = 0; i < NLUN; i = i + 1) begin
-        state_reg[i]  <= ST_NONE;
-        count_reg[i]  <= 4'd0;
-        reads_reg[i]  <= 4'd0;
-        queued_reg[i] <= 2'd0;
+        state_reg[i] <= ST_NONE;
+        count_reg[i] <= 4'd0;
+        reads_reg[i] <= 4'd0;
       end
     end else begin
       time_reg <= time_reg + 1'b1;
@@ -176,22 +146,24 @@ module mnf_sched_susp (
       // deadlines, from the write's confirm
       arm_valid_reg <= confirm_valid && confirm_wait_reg[confirm_lun];
       if (confirm_valid) confirm_wait_reg[confirm_lun] <= 1'b0;
-      if (arm_valid_reg) lost_reg[arm_lun_reg] <= !arm_room;
-      if (due && head_newest && run_reg[head_lun] && !lost_reg[head_lun])
-        ripe_reg[head_lun] <= 1'b1;
-      if (arm_push && !(due && head_lun == arm_lun_reg)) begin
-        queued_reg[arm_lun_reg] <= queued_reg[arm_lun_reg] + 1'b1;
+      for (i = 0; i < NLUN; i = i + 1) begin
+        if (hit[i]) begin
+          armed_reg[i] <= 1'b0;
+          if (run_reg[i]) ripe_reg[i] <= 1'b1;
+        end
       end
-      if (due && !(arm_push && head_lun == arm_lun_reg)) begin
-        queued_reg[head_lun] <= queued_reg[head_lun] - 1'b1;
+      if (arm_valid_reg && !confirm_wait_reg[arm_lun_reg]) begin
+        armed_reg[arm_lun_reg] <= !arm_due;
+        if (arm_due && run_reg[arm_lun_reg]) ripe_reg[arm_lun_reg] <= 1'b1;
       end
 
       // operations sent
       if (push && push_write && push_last) begin
-        run_reg[push_lun]   <= 1'b1;
-        ripe_reg[push_lun]  <= 1'b0;
+        run_reg[push_lun] <= 1'b1;
+        ripe_reg[push_lun] <= 1'b0;
         count_reg[push_lun] <= 4'd0;
         confirm_wait_reg[push_lun] <= 1'b1;
+        armed_reg[push_lun] <= 1'b0;
       end
       if (push && push_read && (state_reg[push_lun] == ST_ON)) begin
         rd_busy_reg[push_lun] <= 1'b1;
@@ -209,9 +181,10 @@ module mnf_sched_susp (
 
       // final events
       if (final_valid && final_write) begin
-        run_reg[final_lun]  <= 1'b0;
+        run_reg[final_lun] <= 1'b0;
         ripe_reg[final_lun] <= 1'b0;
         confirm_wait_reg[final_lun] <= 1'b0;
+        armed_reg[final_lun] <= 1'b0;
       end
       if (final_valid && !final_write) rd_busy_reg[final_lun] <= 1'b0;
 
@@ -227,6 +200,7 @@ module mnf_sched_susp (
     arm_lun_reg  <= confirm_lun;
     arm_time_reg <= time_reg;
     if (push && push_write && push_last) tag_reg[push_lun] <= push_tag;
+    if (arm_valid_reg) deadline_reg[arm_lun_reg] <= arm_deadline;
   end
 
 endmodule
