@@ -44,6 +44,7 @@ type
     whkind: kind_t;
     whrow: row_t;
     whnoent: boolean;
+    whaged: boolean;
     hz: array [hz_t] of hz_rec;
     ovf_in: cnt_t;
     ovf_out: cnt_t;
@@ -110,6 +111,7 @@ var
   busy: array [lun_t] of boolean;
   rdy_rd: array [lun_t] of boolean;
   rdy_wr: array [lun_t] of boolean;
+  aged: array [lun_t] of boolean;
 
   -- pipeline
   s1: stage_rec;
@@ -289,7 +291,11 @@ end;
 -- One clock cycle. The firmware offers a token or not; a LUN event waiting
 -- goes first, then a dispatch, then the token.
 
-procedure cycle(tok_v: boolean; tk: kind_t; tl: lun_t; tr: row_t);
+-- An aged write head goes ahead of the reads fetched after it. The age
+-- input says that the write head of the LUN in stage 2 has just reached the
+-- aging limit.
+
+procedure cycle(tok_v: boolean; tk: kind_t; tl: lun_t; tr: row_t; age: boolean);
 var st: lst_rec;
 var nl: link_rec;
 var ok: boolean;
@@ -302,6 +308,7 @@ var link_old: array [tag_t] of link_rec;
 var busy_old: array [lun_t] of boolean;
 var rdy_rd_old: array [lun_t] of boolean;
 var rdy_wr_old: array [lun_t] of boolean;
+var aged_old: array [lun_t] of boolean;
 var wb_old: wb_rec;
 begin
   -- The RAMs return the old word when a read meets a write.
@@ -310,6 +317,7 @@ begin
   busy_old := busy;
   rdy_rd_old := rdy_rd;
   rdy_wr_old := rdy_wr;
+  aged_old := aged;
   wb_old := wb;
 
   -- Stage 2: merge, update, write back
@@ -356,6 +364,7 @@ begin
           st.whkind := s2.kind;
           st.whrow := s2.row;
           st.whnoent := !ok;
+          st.whaged := false;
         else
           link[st.wt].next := s2.tag;
           link[st.wt].nkind := s2.kind;
@@ -413,6 +422,7 @@ begin
           st.whrow := nl.nrow;
           st.whnoent := nl.nnoent;
         end;
+        st.whaged := false;
       else
         assert st.rh = s2.tag "read head moved under a dispatch";
         if st.rt = s2.tag then
@@ -445,8 +455,13 @@ begin
       end;
     end;
 
+    if st.wh != NCMD & age then
+      st.whaged := true;
+    end;
+
     rdy_rd[s2.lun] := st.rh != NCMD & !held(st, st.rhrow, st.rhmark, st.rhseq);
     rdy_wr[s2.lun] := st.wh != NCMD & !st.whnoent;
+    aged[s2.lun] := st.wh != NCMD & st.whaged & (st.rh = NCMD | st.wdisp < st.rhseq);
     lst[s2.lun] := st;
     wb.v := true;
     wb.lun := s2.lun;
@@ -509,7 +524,7 @@ begin
     n0.v := true;
     n0.ev := EV_DISP;
     n0.lun := dl;
-    n0.wr := !rdy_rd_old[dl];
+    n0.wr := !rdy_rd_old[dl] | (rdy_wr_old[dl] & aged_old[dl]);
     busy[dl] := true;
     if n0.wr then
       check_write_pick(dl);
@@ -559,21 +574,23 @@ begin
   return ok;
 end;
 
-ruleset tk: kind_t; tl: lun_t; tr: row_t do
+ruleset tk: kind_t; tl: lun_t; tr: row_t; age: boolean do
   rule "cycle with a token"
     nfetched < NCMD & legal(tk, tl, tr)
   ==>
   begin
-    cycle(true, tk, tl, tr);
+    cycle(true, tk, tl, tr, age);
   end;
 end;
 
-rule "cycle"
-  s1.v | s2.v | levn > 0
-  | exists l: lun_t do !busy[l] & (rdy_rd[l] | rdy_wr[l]) end
-==>
-begin
-  cycle(false, K_READ, 0, 0);
+ruleset age: boolean do
+  rule "cycle"
+    s1.v | s2.v | levn > 0
+    | exists l: lun_t do !busy[l] & (rdy_rd[l] | rdy_wr[l]) end
+  ==>
+  begin
+    cycle(false, K_READ, 0, 0, age);
+  end;
 end;
 
 -- seq finishes the operation of a LUN and sends its final event
@@ -599,6 +616,7 @@ begin
     lst[l].wh := NCMD;
     lst[l].wt := NCMD;
     lst[l].whnoent := false;
+    lst[l].whaged := false;
     for e: hz_t do
       lst[l].hz[e].valid := false;
     end;
@@ -610,6 +628,7 @@ begin
     busy[l] := false;
     rdy_rd[l] := false;
     rdy_wr[l] := false;
+    aged[l] := false;
     inseq[l] := NCMD;
   end;
   for t: tag_t do

@@ -34,6 +34,8 @@ module mnf_sched_chk (
     input logic [                    1:0] stg_count,
     input logic                           disp_take,
     input logic [         `MNF_LUN_W-1:0] disp_lun,
+    input logic [                    1:0] disp_cls,
+    input logic                           disp_ctl,
     input logic [        `MNF_NLUN*3-1:0] lun_ops,
     input logic [          `MNF_NLUN-1:0] lun_grp,
     input logic [          `MNF_NLUN-1:0] lun_stg,
@@ -56,6 +58,10 @@ module mnf_sched_chk (
 
   default disable iff (!rst_n);
 
+  // A hazard-row claim sends nothing to seq or buf, so it may go during a
+  // channel reset
+  wire disp_claim = !disp_ctl && (disp_cls == 2'd3);
+
   // Stream handshakes: valid holds until ready and the data stays put
   genvar c;
   generate
@@ -71,7 +77,7 @@ module mnf_sched_chk (
       a_lop_fifo_room :
       assert property (lop_push && (lop_push_ch == c) |-> lop_count[c*3+:3] < 3'd4);
       a_reset_no_dispatch :
-      assert property (disp_take && (disp_lun[`MNF_LUN_W-1:4] == c) |-> !ch_reset_req[c]);
+      assert property (disp_take && !disp_claim && (disp_lun[`MNF_LUN_W-1:4] == c) |-> !ch_reset_req[c]);
       a_reset_done_held :
       assert property (ch_reset_done[c] |-> ch_reset_req[c]);
     end
@@ -224,6 +230,8 @@ bind mnf_sched mnf_sched_chk u_mnf_sched_chk (
     .stg_count     (stg_count),
     .disp_take     (disp_take),
     .disp_lun      (disp_lun),
+    .disp_cls      (disp_cls),
+    .disp_ctl      (disp_ctl),
     .lun_ops       (lun_ops),
     .lun_grp       (lun_grp),
     .lun_stg       (lun_stg),
@@ -241,18 +249,19 @@ bind mnf_sched mnf_sched_chk u_mnf_sched_chk (
     .pipe_s2_lun   (u_pipe.s2_lun_reg)
 );
 
-// Deadline queue of the suspend minimum time, and the write counts of the
-// read hold
+// Suspend minimum time, against cycle counts kept here
 module mnf_sched_susp_chk (
     input logic                  clk,
     input logic                  rst_n,
-    input logic                  due,
-    input logic [           1:0] head_queued,
-    input logic                  arm_valid,
-    input logic                  arm_push,
-    input logic                  queue_in_ready,
-    input logic [`MNF_NLUN-1:0]  ripe,
-    input logic [`MNF_NLUN-1:0]  run
+    input logic                  confirm_take,
+    input logic [`MNF_LUN_W-1:0] confirm_lun,
+    input logic [          23:0] min_time,
+    input logic                  start,
+    input logic [`MNF_LUN_W-1:0] start_lun,
+    input logic                  final_write,
+    input logic [`MNF_LUN_W-1:0] final_lun,
+    input logic [ `MNF_NLUN-1:0] ripe,
+    input logic [ `MNF_NLUN-1:0] run
 );
 
   default clocking cb @(posedge clk);
@@ -260,27 +269,69 @@ module mnf_sched_susp_chk (
 
   default disable iff (!rst_n);
 
-  // Every deadline that leaves belongs to a LUN with one queued
-  assert property (due |-> head_queued != 2'd0);
+  // A write turns ripe exactly max(SUSP_MIN_TIME, 1) + 1 cycles after its
+  // confirm is taken, if it is still running then
+  longint unsigned now;
+  longint unsigned due_cycle[`MNF_NLUN];
+  logic [`MNF_NLUN-1:0] live;
+  logic [`MNF_NLUN-1:0] may_ripe;
+  logic [`MNF_NLUN-1:0] must_ripe;
 
-  // Only a start that finds room is queued
-  assert property (arm_push |-> arm_valid && queue_in_ready);
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      now <= 0;
+      live <= '0;
+    end else begin
+      now <= now + 1;
+      if (confirm_take) begin
+        live[confirm_lun] <= 1'b1;
+        due_cycle[confirm_lun] <= now + ((min_time > 24'd1) ? 64'(min_time) : 64'd1) + 1;
+      end
+      if (start) live[start_lun] <= 1'b0;
+      if (final_write) live[final_lun] <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < `MNF_NLUN; l++) begin
+      may_ripe[l]  = live[l] && (now >= due_cycle[l]);
+      must_ripe[l] = live[l] && run[l] && (now == due_cycle[l]);
+    end
+  end
+
+  genvar l;
+  generate
+    for (l = 0; l < `MNF_NLUN; l = l + 1) begin : g_lun
+      a_ripe_not_early :
+      assert property (ripe[l] |-> may_ripe[l]);
+      a_ripe_on_time :
+      assert property (must_ripe[l] |-> ripe[l]);
+    end
+  endgenerate
 
   // Only a running write can be ripe
+  a_ripe_running :
   assert property ((ripe & ~run) == '0);
 
 endmodule
 
-module mnf_sched_pipe_chk (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        row_valid,
-    input logic        write_dispatch,
-    input logic        write_leave,
-    input logic [ 2:0] write_flight,
-    input logic        claim,
-    input logic [11:0] overflow_in,
-    input logic [11:0] overflow_out
+module mnf_sched_pipe_chk #(
+    parameter MARK_W = 11
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic              row_valid,
+    input logic              write_dispatch,
+    input logic              write_leave,
+    input logic [       2:0] write_flight,
+    input logic              claim,
+    input logic [MARK_W-1:0] overflow_in,
+    input logic [MARK_W-1:0] overflow_out,
+    input logic              read_queued,
+    input logic [MARK_W-1:0] overflow_mark,
+    input logic [MARK_W-1:0] write_mark,
+    input logic [MARK_W-1:0] oldest_write,
+    input logic [MARK_W-1:0] head_write
 );
 
   default clocking cb @(posedge clk);
@@ -289,28 +340,52 @@ module mnf_sched_pipe_chk (
   default disable iff (!rst_n);
 
   // Writes in flight never wrap, a group has at most four
+  a_flight_leave :
   assert property (write_leave |-> write_flight != 3'd0);
+  a_flight_group :
   assert property (write_dispatch |-> write_flight < 3'd4);
 
   // A claim takes an overflowed write, and no more than 512 wait
+  a_claim_overflowed :
   assert property (claim |-> overflow_in != overflow_out);
-  assert property (row_valid |-> overflow_in - overflow_out <= 12'd512);
+  a_overflow_bound :
+  assert property (row_valid |-> MARK_W'(overflow_in - overflow_out) <= MARK_W'(512));
+
+  // The marks of the read at the head stay between four behind and 514
+  // ahead of the counts they are compared with, the window in which the
+  // sign of the difference is exact
+  function automatic logic in_window(logic [MARK_W-1:0] mark, logic [MARK_W-1:0] count);
+    logic [MARK_W-1:0] lead;
+    lead = mark - count;
+    return (lead <= MARK_W'(514)) || (lead >= MARK_W'((1 << MARK_W) - 4));
+  endfunction
+
+  a_overflow_mark_window :
+  assert property (row_valid && read_queued |-> in_window(overflow_mark, overflow_out));
+  a_oldest_mark_window :
+  assert property (row_valid && read_queued |-> in_window(write_mark, oldest_write));
+  a_head_mark_window :
+  assert property (row_valid && read_queued |-> in_window(write_mark, head_write));
 
 endmodule
 
 bind mnf_sched_susp mnf_sched_susp_chk u_mnf_sched_susp_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .due           (due),
-    .head_queued   (queued_reg[head_lun]),
-    .arm_valid     (arm_valid_reg),
-    .arm_push      (arm_push),
-    .queue_in_ready(queue_in_ready),
-    .ripe          (ripe_reg),
-    .run           (run_reg)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .confirm_take(confirm_valid && confirm_wait_reg[confirm_lun]),
+    .confirm_lun (confirm_lun),
+    .min_time    (min_time),
+    .start       (push && push_write && push_last),
+    .start_lun   (push_lun),
+    .final_write (final_valid && final_write),
+    .final_lun   (final_lun),
+    .ripe        (ripe_reg),
+    .run         (run_reg)
 );
 
-bind mnf_sched_pipe mnf_sched_pipe_chk u_mnf_sched_pipe_chk (
+bind mnf_sched_pipe mnf_sched_pipe_chk #(
+    .MARK_W(MARK_W)
+) u_mnf_sched_pipe_chk (
     .clk           (clk),
     .rst_n         (rst_n),
     .row_valid     (s2_valid_reg && (s2_ev_reg != EV_NONE)),
@@ -319,5 +394,10 @@ bind mnf_sched_pipe mnf_sched_pipe_chk u_mnf_sched_pipe_chk (
     .write_flight  (cur_wflight),
     .claim         (claim_go && hz_ok),
     .overflow_in   (cur_ovf_in),
-    .overflow_out  (cur_ovf_out)
+    .overflow_out  (cur_ovf_out),
+    .read_queued   (mid[LS_RNE]),
+    .overflow_mark (mid[LS_RMARK+:MARK_W]),
+    .write_mark    (mid[LS_RSEQ+:MARK_W]),
+    .oldest_write  (oldest_write),
+    .head_write    (mid[LS_WDISP+:MARK_W])
 );

@@ -72,6 +72,7 @@ module mnf_sched (
   localparam [1:0] CLS_OTHER = 2'd2;
   localparam [1:0] CTL_RECOVERY = 2'd2;
   localparam RCV_ENTRIES = 4;
+  localparam MARK_W = `MNF_TAG_W + 2;
 
   genvar gc;
   genvar gl;
@@ -192,6 +193,16 @@ module mnf_sched (
   wire                  disp_drop;
   wire [`MNF_TAG_W-1:0] fin_tag;
   wire [`MNF_EVT_W-1:0] fin_evt;
+  wire [     LUN_W-1:0] rcv_query_lun;
+  reg                   rcv_found;
+  reg                   rcv_marked;
+  reg  [`MNF_ROW_W-1:0] rcv_row;
+  reg  [    MARK_W-1:0] rcv_overflow_mark;
+  reg  [    MARK_W-1:0] rcv_write_mark;
+  wire                  rcv_mark_valid;
+  wire [    MARK_W-1:0] rcv_mark_overflow;
+  wire [    MARK_W-1:0] rcv_mark_write;
+  wire [      NLUN-1:0] lun_rcv_held;
   wire                  pipe_tok_valid;
   wire                  pipe_tok_ready;
   wire [`MNF_STG_W-1:0] stg_pipe_data;
@@ -264,7 +275,17 @@ module mnf_sched (
       .conf_lun     (conf_lun),
       .rcv_end_valid(rcv_end_valid),
       .rcv_end_lun  (rcv_end_lun),
-      .rcv_end_evt  (rcv_end_evt)
+      .rcv_end_evt  (rcv_end_evt),
+      .rcv_query_lun(rcv_query_lun),
+      .rcv_found    (rcv_found),
+      .rcv_marked   (rcv_marked),
+      .rcv_row      (rcv_row),
+      .rcv_overflow_mark(rcv_overflow_mark),
+      .rcv_write_mark(rcv_write_mark),
+      .rcv_mark_valid(rcv_mark_valid),
+      .rcv_mark_overflow(rcv_mark_overflow),
+      .rcv_mark_write(rcv_mark_write),
+      .lun_rcv_held (lun_rcv_held)
   );
 
   // ---------------------------------------------------------------------
@@ -433,16 +454,23 @@ module mnf_sched (
 
   // ---------------------------------------------------------------------
   // Recovery reads, one entry per LUN. rr keeps at most four in flight, so
-  // four entries never turn one away for long.
+  // four entries never turn one away for long. An entry is marked with its
+  // LUN's write counts in the first event of that LUN after it arrives, and
+  // goes only once marked and not held.
 
   wire [NLUN-1:0] lun_move_read;
   wire [`MNF_RCV_W-1:0] move_read_word;
   reg [RCV_ENTRIES-1:0] rcv_busy_reg;
+  reg [RCV_ENTRIES-1:0] rcv_marked_reg;
   reg [`MNF_RCV_W-1:0] rcv_entry_reg[0:RCV_ENTRIES-1];
+  reg [MARK_W-1:0] rcv_overflow_reg[0:RCV_ENTRIES-1];
+  reg [MARK_W-1:0] rcv_write_reg[0:RCV_ENTRIES-1];
   wire [RCV_ENTRIES-1:0] rcv_free = ~rcv_busy_reg;
   wire [RCV_ENTRIES-1:0] rcv_pick = rcv_free & ~(rcv_free - 1'b1);
   wire [RCV_ENTRIES-1:0] rcv_hit;
+  wire [RCV_ENTRIES-1:0] rcv_query_hit;
   wire [NLUN-1:0] lun_rcv;
+  wire [NLUN-1:0] lun_rcv_new;
   wire rcv_take = disp_take && disp_ctl && (disp_cls == CTL_RECOVERY);
   reg [`MNF_RCV_W-1:0] rcv_out;
 
@@ -450,21 +478,38 @@ module mnf_sched (
 
   generate
     for (gc = 0; gc < RCV_ENTRIES; gc = gc + 1) begin : g_rcv_hit
-      assign rcv_hit[gc] = rcv_busy_reg[gc] && (rcv_entry_reg[gc][`MNF_RCV_LUN] == disp_lun);
+      assign rcv_hit[gc] = rcv_busy_reg[gc] && rcv_marked_reg[gc] && !lun_rcv_held[disp_lun] &&
+                           (rcv_entry_reg[gc][`MNF_RCV_LUN] == disp_lun);
+      assign rcv_query_hit[gc] = rcv_busy_reg[gc] && (rcv_entry_reg[gc][`MNF_RCV_LUN] == rcv_query_lun);
     end
     for (gl = 0; gl < NLUN; gl = gl + 1) begin : g_rcv_lun
       wire [RCV_ENTRIES-1:0] match;
+      wire [RCV_ENTRIES-1:0] fresh;
       for (gc = 0; gc < RCV_ENTRIES; gc = gc + 1) begin : g_match
-        assign match[gc] = rcv_busy_reg[gc] && (rcv_entry_reg[gc][`MNF_RCV_LUN] == gl);
+        assign match[gc] = rcv_busy_reg[gc] && rcv_marked_reg[gc] && (rcv_entry_reg[gc][`MNF_RCV_LUN] == gl);
+        assign fresh[gc] = rcv_busy_reg[gc] && !rcv_marked_reg[gc] && (rcv_entry_reg[gc][`MNF_RCV_LUN] == gl);
       end
-      assign lun_rcv[gl] = |match;
+      assign lun_rcv[gl] = (|match) && !lun_rcv_held[gl];
+      assign lun_rcv_new[gl] = |fresh;
     end
   endgenerate
 
   always @* begin
     rcv_out = {`MNF_RCV_W{1'b0}};
+    rcv_found = 1'b0;
+    rcv_marked = 1'b0;
+    rcv_row = {`MNF_ROW_W{1'b0}};
+    rcv_overflow_mark = {MARK_W{1'b0}};
+    rcv_write_mark = {MARK_W{1'b0}};
     for (i = 0; i < RCV_ENTRIES; i = i + 1) begin
       if (rcv_hit[i]) rcv_out = rcv_entry_reg[i];
+      if (rcv_query_hit[i]) begin
+        rcv_found = 1'b1;
+        rcv_marked = rcv_marked_reg[i];
+        rcv_row = rcv_entry_reg[i][`MNF_RCV_ROW];
+        rcv_overflow_mark = rcv_overflow_reg[i];
+        rcv_write_mark = rcv_write_reg[i];
+      end
     end
   end
 
@@ -473,15 +518,24 @@ module mnf_sched (
   always @(posedge clk) begin
     if (!rst_n) begin
       rcv_busy_reg <= {RCV_ENTRIES{1'b0}};
+      rcv_marked_reg <= {RCV_ENTRIES{1'b0}};
     end else begin
       rcv_busy_reg <= (rcv_busy_reg | ((rcv_valid && rcv_ready) ? rcv_pick : {RCV_ENTRIES{1'b0}})) &
                       ~(rcv_take ? rcv_hit : {RCV_ENTRIES{1'b0}});
+      for (i = 0; i < RCV_ENTRIES; i = i + 1) begin
+        if (rcv_valid && rcv_ready && rcv_pick[i]) rcv_marked_reg[i] <= 1'b0;
+        if (rcv_mark_valid && rcv_query_hit[i]) rcv_marked_reg[i] <= 1'b1;
+      end
     end
   end
 
   always @(posedge clk) begin
     for (i = 0; i < RCV_ENTRIES; i = i + 1) begin
       if (rcv_valid && rcv_ready && rcv_pick[i]) rcv_entry_reg[i] <= rcv_data;
+      if (rcv_mark_valid && rcv_query_hit[i]) begin
+        rcv_overflow_reg[i] <= rcv_mark_overflow;
+        rcv_write_reg[i] <= rcv_mark_write;
+      end
     end
   end
 
@@ -641,7 +695,7 @@ module mnf_sched (
                                (start && lun_rdy[gl*3+1] && !(lun_pair_wait[gl] && no_program_group[gl])));
       assign elig_other[gl] = base && lun_free[gl] && lun_rdy[gl*3+2] && !other_wait[gl] &&
                               (lun_bar[gl] ? (owner && scope_idle[CH] && !bar_sent_reg[CH]) : !in_scope[gl]);
-      assign elig_claim[gl] = lun_claim[gl] && !lun_sel[gl] && !init_busy;
+      assign elig_claim[gl] = (lun_claim[gl] || lun_rcv_new[gl]) && !lun_sel[gl] && !init_busy;
       assign elig_recovery[gl] = base && (lun_rcv[gl] || lun_move_read[gl]) && start;
       assign elig_suspend[gl] = base && suspend_ok[gl] && !other_wait[gl];
       assign elig_resume[gl] = base && resume_ok[gl];

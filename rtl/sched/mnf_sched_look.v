@@ -1,13 +1,24 @@
-// Hazard row lookup: read hold and room for a write of one row
+// Hazard row lookup: read hold and room for a write of one row, and the
+// compares of a read's marks against the LUN's write counts
 module mnf_sched_look #(
     parameter ENTRIES = 8,
     parameter ENTRY_W = 48,
-    parameter ROW_W   = 20
+    parameter ROW_W   = 20,
+    parameter MARK_W  = 11
 ) (
     input  wire [ENTRIES*ENTRY_W-1:0] hz,
     input  wire [          ROW_W-1:0] row,
     output reg                        held,
-    output reg                        room
+    output reg                        room,
+
+    input  wire [MARK_W-1:0] overflow_out,
+    input  wire [MARK_W-1:0] overflow_mark,
+    input  wire [MARK_W-1:0] oldest_write,
+    input  wire [MARK_W-1:0] head_write,
+    input  wire [MARK_W-1:0] write_mark,
+    output wire              claim_wait,
+    output wire              earlier_write,
+    output wire              head_before
 );
 
   // Entry fields
@@ -45,5 +56,22 @@ module mnf_sched_look #(
       if (match || !entry[HZ_VALID]) room = 1'b1;
     end
   end
+
+  // Marks
+  //
+  // Each compare takes the sign of a difference, counted in writes. A read
+  // and the writes fetched before it that are still pending hold distinct
+  // tags, and the oldest write counted may be up to three completed group
+  // members older than that, so a read is at most 514 writes ahead of a
+  // count. Only the later members of a group and one claim of a write
+  // fetched after a read go before it, so the read is at most four behind.
+  // Two bits more than the tag width keep the sign exact.
+  wire [MARK_W-1:0] claim_lead = overflow_out - overflow_mark;
+  wire [MARK_W-1:0] write_lead = oldest_write - write_mark;
+  wire [MARK_W-1:0] head_lead = head_write - write_mark;
+
+  assign claim_wait = claim_lead[MARK_W-1];
+  assign earlier_write = write_lead[MARK_W-1];
+  assign head_before = head_lead[MARK_W-1];
 
 endmodule

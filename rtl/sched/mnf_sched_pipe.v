@@ -103,7 +103,19 @@ module mnf_sched_pipe (
     output wire [`MNF_LUN_W-1:0] conf_lun,
     output wire rcv_end_valid,
     output wire [`MNF_LUN_W-1:0] rcv_end_lun,
-    output wire [`MNF_EVT_W-1:0] rcv_end_evt
+    output wire [`MNF_EVT_W-1:0] rcv_end_evt,
+
+    // recovery read of the LUN in stage 2, its marks and hold
+    output wire [`MNF_LUN_W-1:0] rcv_query_lun,
+    input wire rcv_found,
+    input wire rcv_marked,
+    input wire [`MNF_ROW_W-1:0] rcv_row,
+    input wire [`MNF_TAG_W+1:0] rcv_overflow_mark,
+    input wire [`MNF_TAG_W+1:0] rcv_write_mark,
+    output wire rcv_mark_valid,
+    output wire [`MNF_TAG_W+1:0] rcv_mark_overflow,
+    output wire [`MNF_TAG_W+1:0] rcv_mark_write,
+    output wire [`MNF_NLUN-1:0] lun_rcv_held
 );
 
   // Classes and events
@@ -134,10 +146,10 @@ module mnf_sched_pipe (
   localparam SLOTS = 16;
   localparam SLOT_W = 4;
 
-  // Write counts and read marks wrap at 4,096, far past the 512 tags one
-  // LUN can hold (see the read hold below). Write fetch times are in units
-  // of 256 cycles.
-  localparam MARK_W = 12;
+  // Write counts and read marks wrap at four times the tag count, which
+  // keeps their compares exact (see mnf_sched_look). Write fetch times are
+  // in units of 256 cycles.
+  localparam MARK_W = TAG_W + 2;
   localparam STAMP_W = 16;
   localparam FLIGHT_W = 3;
 
@@ -238,6 +250,7 @@ module mnf_sched_pipe (
   reg [NLUN-1:0] cache_reg;
   reg [NLUN-1:0] wmove_reg;
   reg [NLUN-1:0] pair_wait_reg;
+  reg [NLUN-1:0] rcv_held_reg;
 
   generate
     for (gc = 0; gc < NLUN; gc = gc + 1) begin : g_lun_out
@@ -261,6 +274,7 @@ module mnf_sched_pipe (
   assign lun_cache = cache_reg;
   assign lun_wmove = wmove_reg;
   assign lun_pair_wait = pair_wait_reg;
+  assign lun_rcv_held = rcv_held_reg;
 
   // ---------------------------------------------------------------------
   // Stage registers
@@ -901,49 +915,104 @@ module mnf_sched_pipe (
   end
 
   // Hold and room on the updated row
+  //
+  // A read waits for the writes that overflowed the hazard row before it
+  // was fetched, until each of them has claimed an entry. The hazard row
+  // cannot tell which of its writes were fetched before the read, so its
+  // hold only counts while such a write is still pending. The oldest
+  // pending write is the first one in flight, or else the head of the write
+  // list.
   wire look_held;
   wire look_room_unused;
   wire look_held_unused;
   wire look_room;
-
-  mnf_sched_look #(
-      .ENTRIES(HZ_ENTRIES),
-      .ENTRY_W(HZ_ENTRY_W),
-      .ROW_W  (ROW_W)
-  ) u_look_read (
-      .hz  (mid[LS_HZ+:HZ_W]),
-      .row (mid[LS_RROW+:ROW_W]),
-      .held(look_held),
-      .room(look_room_unused)
-  );
-
-  mnf_sched_look #(
-      .ENTRIES(HZ_ENTRIES),
-      .ENTRY_W(HZ_ENTRY_W),
-      .ROW_W  (ROW_W)
-  ) u_look_write (
-      .hz  (mid[LS_HZ+:HZ_W]),
-      .row (mid[LS_WROW+:ROW_W]),
-      .held(look_held_unused),
-      .room(look_room)
-  );
-
-  // A read waits for the writes that overflowed the hazard row before it
-  // was fetched, until each of them has claimed an entry. The mark is the
-  // overflow count at its fetch. At most 512 writes are unclaimed, so the
-  // claim count trails a mark by at most 512 and the sign bit of the
-  // difference decides.
-  //
-  // The hazard row cannot tell which of its writes were fetched before the
-  // read, so its hold only counts while a write fetched before the read is
-  // still pending. The oldest pending write is the first one of those in
-  // flight, or else the head of the write list.
-  wire [MARK_W-1:0] claim_lead = mid[LS_OVF_OUT+:MARK_W] - mid[LS_RMARK+:MARK_W];
+  wire claim_wait;
+  wire earlier_write;
+  wire head_before;
   wire [MARK_W-1:0] oldest_write = (mid[LS_WFLIGHT+:FLIGHT_W] != {FLIGHT_W{1'b0}}) ?
       mid[LS_WBASE+:MARK_W] : mid[LS_WDISP+:MARK_W];
-  wire [MARK_W-1:0] write_lead = oldest_write - mid[LS_RSEQ+:MARK_W];
-  wire earlier_write = write_lead[MARK_W-1];
-  wire read_held = (look_held && earlier_write) || claim_lead[MARK_W-1];
+
+  mnf_sched_look #(
+      .ENTRIES(HZ_ENTRIES),
+      .ENTRY_W(HZ_ENTRY_W),
+      .ROW_W  (ROW_W),
+      .MARK_W (MARK_W)
+  ) u_look_read (
+      .hz           (mid[LS_HZ+:HZ_W]),
+      .row          (mid[LS_RROW+:ROW_W]),
+      .held         (look_held),
+      .room         (look_room_unused),
+      .overflow_out (mid[LS_OVF_OUT+:MARK_W]),
+      .overflow_mark(mid[LS_RMARK+:MARK_W]),
+      .oldest_write (oldest_write),
+      .head_write   (mid[LS_WDISP+:MARK_W]),
+      .write_mark   (mid[LS_RSEQ+:MARK_W]),
+      .claim_wait   (claim_wait),
+      .earlier_write(earlier_write),
+      .head_before  (head_before)
+  );
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  mnf_sched_look #(
+      .ENTRIES(HZ_ENTRIES),
+      .ENTRY_W(HZ_ENTRY_W),
+      .ROW_W  (ROW_W),
+      .MARK_W (MARK_W)
+  ) u_look_write (
+      .hz           (mid[LS_HZ+:HZ_W]),
+      .row          (mid[LS_WROW+:ROW_W]),
+      .held         (look_held_unused),
+      .room         (look_room),
+      .overflow_out ({MARK_W{1'b0}}),
+      .overflow_mark({MARK_W{1'b0}}),
+      .oldest_write ({MARK_W{1'b0}}),
+      .head_write   ({MARK_W{1'b0}}),
+      .write_mark   ({MARK_W{1'b0}}),
+      .claim_wait   (),
+      .earlier_write(),
+      .head_before  ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  wire read_held = (look_held && earlier_write) || claim_wait;
+
+  // A recovery read takes its marks in the first event of its LUN after it
+  // arrives, a claim event that the pick asks for, and is then held like a
+  // host read fetched at that point.
+  wire rcv_take_marks = s2_valid_reg && (s2_ev_reg != EV_NONE) && rcv_found && !rcv_marked;
+  wire [MARK_W-1:0] rcv_overflow = rcv_take_marks ? mid[LS_OVF_IN+:MARK_W] : rcv_overflow_mark;
+  wire [MARK_W-1:0] rcv_write = rcv_take_marks ? mid[LS_WFETCH+:MARK_W] : rcv_write_mark;
+  wire rcv_look_held;
+  wire rcv_claim_wait;
+  wire rcv_earlier_write;
+  wire rcv_room_unused;
+  wire rcv_head_unused;
+  wire rcv_held = rcv_found && ((rcv_look_held && rcv_earlier_write) || rcv_claim_wait);
+
+  mnf_sched_look #(
+      .ENTRIES(HZ_ENTRIES),
+      .ENTRY_W(HZ_ENTRY_W),
+      .ROW_W  (ROW_W),
+      .MARK_W (MARK_W)
+  ) u_look_rcv (
+      .hz           (mid[LS_HZ+:HZ_W]),
+      .row          (rcv_row),
+      .held         (rcv_look_held),
+      .room         (rcv_room_unused),
+      .overflow_out (mid[LS_OVF_OUT+:MARK_W]),
+      .overflow_mark(rcv_overflow),
+      .oldest_write (oldest_write),
+      .head_write   (mid[LS_WDISP+:MARK_W]),
+      .write_mark   (rcv_write),
+      .claim_wait   (rcv_claim_wait),
+      .earlier_write(rcv_earlier_write),
+      .head_before  (rcv_head_unused)
+  );
+
+  assign rcv_query_lun = s2_lun_reg;
+  assign rcv_mark_valid = rcv_take_marks;
+  assign rcv_mark_overflow = mid[LS_OVF_IN+:MARK_W];
+  assign rcv_mark_write = mid[LS_WFETCH+:MARK_W];
   wire mid_ne_read = mid[LS_RNE];
   wire mid_ne_write = mid[LS_WNE];
   wire mid_ne_other = mid[LS_ONE];
@@ -968,14 +1037,21 @@ module mnf_sched_pipe (
   reg [LS_W-1:0] nxt;
 
   // A write head that has waited past the limit stays aged until it leaves.
+  // It goes ahead of the reads fetched after it, but not of the older read
+  // at the head of the read list, so that no write fetched after a read ever
+  // passes it and the read's marks stay within reach of the counts.
   wire [STAMP_W-1:0] write_wait = now - mid[LS_WSTAMP+:STAMP_W];
   wire write_aged = mid_ne_write && (mid[LS_WAGED] || (write_wait >= age_limit));
+  wire write_first = write_aged && (!mid_ne_read || head_before);
 
   always @* begin
     group_more = 1'b0;
     if (ev_disp_go && cfg_mplane && !no_group[s2_lun_reg] && !pop_last && same_block_group) begin
-      // a read behind a running read is a cache read, never a group member
-      if (s2_cls_reg == CLS_READ) group_more = same_page && !read_held && (ops_reg[s2_lun_reg] == 3'd0);
+      // A read group starts only on a LUN with nothing in seq, because a read
+      // behind a running read goes as a cache read. Members of an open group
+      // go while the first ones are still in seq.
+      if (s2_cls_reg == CLS_READ)
+        group_more = same_page && !read_held && (grp_reg[s2_lun_reg] || (ops_reg[s2_lun_reg] == 3'd0));
       else if (s2_cls_reg == CLS_WRITE && opd[OP_ERASE])
         group_more = link2[LK_NERASE] && !link2[LK_NNOENT];
       else if (s2_cls_reg == CLS_WRITE)
@@ -1210,6 +1286,7 @@ module mnf_sched_pipe (
       aged_reg <= {NLUN{1'b0}};
       wmove_reg <= {NLUN{1'b0}};
       pair_wait_reg <= {NLUN{1'b0}};
+      rcv_held_reg <= {NLUN{1'b0}};
       rcv_run_reg <= {NLUN{1'b0}};
       chain_reg <= {NLUN{1'b0}};
       cache_reg <= {NLUN{1'b0}};
@@ -1229,7 +1306,8 @@ module mnf_sched_pipe (
         bar_reg[s2_lun_reg] <= mid_ne_other && mid[LS_OBAR];
         barch_reg[s2_lun_reg] <= mid[LS_OBARCH];
         claim_reg[s2_lun_reg] <= mid_ne_write && mid[LS_WNOENT] && look_room;
-        aged_reg[s2_lun_reg] <= write_aged;
+        aged_reg[s2_lun_reg] <= write_first;
+        rcv_held_reg[s2_lun_reg] <= rcv_held;
       end
       if (ev_disp || ev_claim || ev_ctl) sel_reg[s2_lun_reg] <= 1'b0;
       // SUSPEND and RESUME get an answer, not a final event
@@ -1249,7 +1327,7 @@ module mnf_sched_pipe (
       // cache read, and CACHE_END closes the sequence
       if (lop_push && !ev_ctl_only)
         chain_reg[s2_lun_reg] <= ev_disp && (s2_cls_reg == CLS_READ) && !group_more &&
-                                 !no_group[s2_lun_reg];
+                                 !grp_reg[s2_lun_reg] && !no_group[s2_lun_reg];
       if (cache_push) cache_reg[s2_lun_reg] <= 1'b1;
       if (ev_close) cache_reg[s2_lun_reg] <= 1'b0;
 

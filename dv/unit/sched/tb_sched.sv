@@ -513,14 +513,13 @@ module tb_sched;
                      what, tag, l, r, cmd[r].t_fetch, l_tfree[l]));
   endfunction
 
-  // A write that is not aged goes ahead of a queued read of its LUN only while
+  // A write, aged or not, goes ahead of a queued read of its LUN only while
   // a write fetched before that read is pending.
   function automatic void check_read_not_behind(int tag, string what);
     int l = cmd[tag].lun;
     int c = l / 16;
     bit pending = 0;
     if (!check_order_free || cmd[tag].barrier != 0) return;
-    if (now - cmd[tag].t_fetch >= aging_limit() - 256) return;
     foreach (recent[l][i]) if (recent[l][i].t + MARGIN >= now) pending = 1;
     foreach (lunq[l][i]) begin
       int r = lunq[l][i];
@@ -1558,6 +1557,27 @@ module tb_sched;
     end_test("g7_read_group");
   endtask
 
+  // S8: a program that ages at the head of the write list, behind a long
+  // erase, does not pass the read fetched before it
+  task automatic test_s8();
+    int r;
+    int p;
+    begin_test("s8_aged_write_behind_read", 28);
+    set_sched(0, 0, 0, 1024, 1);
+    erase_min = 3000;
+    erase_max = 3000;
+    void'(send(`MNF_OP_ERASE, 23, 20'h40000));
+    wait_cycles(100);
+    r = send(`MNF_OP_READ, 23, 20'h41003);
+    p = send(`MNF_OP_PROGRAM, 23, 20'h42000);
+    drain(20000);
+    if (lop_time(r) < 0) fail("S8: the read never reached seq");
+    else if (stg_time[p] < 0) fail("S8: the program was never staged");
+    else if (stg_time[p] <= lop_time(r))
+      fail($sformatf("S8: program staged at %0d, before the read at %0d", stg_time[p], lop_time(r)));
+    end_test("s8_aged_write_behind_read");
+  endtask
+
   task automatic test_a1(bit lead_read);
     int p, r[$], lead;
     longint limit = 1024;
@@ -2028,6 +2048,7 @@ module tb_sched;
     if (want("s5")) test_s5();
     if (want("s6")) test_s6();
     if (want("s7")) test_s7();
+    if (want("s8")) test_s8();
     if (want("n1")) test_n1();
     if (want("g1")) test_g1();
     if (want("g2")) test_g2();
