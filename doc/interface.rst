@@ -341,6 +341,9 @@ Offset   Name              Access Reset     Fields
 0x0204   SUSP_MAX_COUNT    RW     4         [3:0] suspends per operation
 0x0208   SUSP_READS        RW     4         [3:0] reads per suspend
 0x020C   AGING_LIMIT       RW     400000    [31:0] cycles a write may wait
+                                            before it goes ahead of the
+                                            reads of its LUN fetched after
+                                            it
 0x0210   SCHED_CTRL        RW     7         [0] CACHE_READ, [1] CACHE_PROG,
                                             [2] MULTI_PLANE
 0x0214   SUSPEND_OPCODE    RW     0x61      [7:0]
@@ -799,7 +802,11 @@ sched keeps up to four of them, one per LUN, and dispatches each as the
 highest class of its LUN. It goes out as soon as the LUN has no operation in
 seq, no staging and no open group, and is not covered by a barrier, ahead of
 any read, write or other command of that LUN. A LUN with a suspended program
-or erase takes it only after the resume. sched accepts a ``rcv`` in the cycle
+or erase takes it only after the resume. Like a host read, it waits for every
+program of its page and erase of its block on that LUN whose token sched
+took before the ``rcv`` transfer, and for none taken after it. A token taken
+within the few cycles before sched's next event on that LUN may count either
+way. sched accepts a ``rcv`` in the cycle
 after reset ends whenever it holds fewer than four, and rr never has more than
 four outstanding, one per recovery context.
 

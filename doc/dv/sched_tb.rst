@@ -161,8 +161,8 @@ cycles, no channel reset since its fetch, and no write of the LUN that may be
 without a hazard entry. A write is taken as possibly without an entry when,
 at its fetch, the LUN's uncompleted writes (with those completed in the last
 32 cycles) span eight blocks or more, or an earlier such write is still
-queued. Writes that have waited ``AGING_LIMIT`` minus 256 cycles are exempt,
-and so are barriers. Both checks are off while ``SUSPEND_EN`` is set. The
+queued. Writes that have waited ``AGING_LIMIT`` minus 256 cycles are exempt
+from the reads-first check, and so are barriers. Both checks are off while ``SUSPEND_EN`` is set. The
 32-cycle margin covers the pipeline and the claim event and makes the checks
 weaker, never stricter, than the rules.
 
@@ -180,10 +180,11 @@ takes the reading below.
   The model fails a read only in the first case, and test N1 checks that a
   read is not held by writes fetched after it, because reads go first and a
   read's wait must stay bounded.
-* A program or erase that is not aged goes ahead of a queued read of its
-  LUN, fetched before it, only while a write fetched before that read is
-  pending or finished less than 32 cycles ago. This is checked at every
-  staging job and erase, so the random tests check the read-hold rule too.
+* A program or erase, aged or not, goes ahead of a queued read of its LUN,
+  fetched before it, only while a write fetched before that read is pending
+  or finished less than 32 cycles ago. This is checked at every staging job
+  and erase, so the random tests check the read-hold rule and the aging rule
+  too.
 * "The program goes" in A1 and A2 means its staging job. The bound is
   ``AGING_LIMIT`` plus the read then running plus 32 cycles. Because A1 as
   written sends the program to an idle LUN, where it goes at once, A1 is also
@@ -203,7 +204,7 @@ starts with eight cycles of reset from the state the previous test left.
 ============================== ================================================
 Test                           Stimulus
 ============================== ================================================
-s1 to s7, n1, g1 to g5, a1,    the directed tests of the unit description, as
+s1 to s8, n1, g1 to g7, a1,    the directed tests of the unit description, as
 r1, r2, u1 to u5, a2, b1       listed there, and a1 also as
                                ``a1_aging_busy_lun``
 p3                             sched's side of counterexample P3, with the
@@ -239,14 +240,17 @@ here checks them.
 Results
 =======
 
-Measured with ``make unit-tb_sched``, Verilator 5.052, seed 1. All 31 tests
-pass, including ``reset_ports_quiet``.
+Measured with the ``make unit-tb_sched`` build, Verilator 5.052, seed 1. All
+35 tests pass, including ``g7_read_group``, ``s8_aged_write_behind_read`` and
+``reset_ports_quiet``, in 469,176 cycles.
 
 S6 and S7 fail on the design before the pending-write condition of the read
 hold (the read goes about 330 cycles after the later program is staged), and
 u3 fails on the design that counted ``SUSP_MIN_TIME`` in 256-cycle units.
 With the new rule check, rand1 also fails on that earlier design with three
-writes that went ahead of a read with no earlier write pending.
+writes that went ahead of a read with no earlier write pending. g7 failed on
+the design in which a read group member needed an empty LUN, so the second
+member closed the group.
 
 Not checked
 -----------

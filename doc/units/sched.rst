@@ -124,7 +124,7 @@ reset the LUN table is cleared in 128 cycles, during which no event is taken.
 Per-LUN state
 =============
 
-LUN table row (128 rows of 595 bits). The field names are the ``LS_``
+LUN table row (128 rows of 589 bits). The field names are the ``LS_``
 localparams of ``mnf_sched_pipe``, and the link fields are its ``LK_``
 localparams.
 
@@ -138,14 +138,14 @@ write head row      20    row of the write at the head
 write head erase    1     head of the write list is an erase
 write head no entry 1     head of the write list has no hazard entry yet
 other head barrier  2     head of the other list is a barrier, channel scope
-overflow in         12    writes fetched without a hazard entry, counted
-                          modulo 4,096
-overflow out        12    of those, the writes that have claimed an entry
-read head marks     24    overflow in and writes fetched, both taken when the
+overflow in         11    writes fetched without a hazard entry, counted
+                          modulo 2,048
+overflow out        11    of those, the writes that have claimed an entry
+read head marks     22    overflow in and writes fetched, both taken when the
                           read at the head was fetched
-writes fetched      12    every write token, modulo 4,096
-writes dispatched   12    every write sent to seq or buf
-write base          12    number of the first write in flight
+writes fetched      11    every write token, modulo 2,048
+writes dispatched   11    every write sent to seq or buf
+write base          11    number of the first write in flight
 writes in flight    3     dispatched and not yet finished or dropped
 group planes        4     planes already sent in the open group
 group count         2     members already sent in the open group
@@ -184,8 +184,9 @@ empty, write head is a program, write head aged, other head is a barrier and
 its scope, claim wanted, pair wait, last operation sent was a plain host read (chain),
 and cache read sequence open. The suspend module keeps, per LUN, the suspend
 state, the suspend count of the running operation, its tag, a write running
-flag, the minimum-time flags (waiting for the confirm, ripe, lost, deadlines
-queued), the reads taken while suspended and a read in flight.
+flag, the minimum-time state (waiting for the confirm, deadline armed, the
+deadline itself, ripe), the reads taken while suspended and a read in
+flight.
 
 Sixteen staging slots hold the tag, LUN and row of each program sent to buf,
 because ``std`` carries only the tag. After ``std`` a group member keeps its
@@ -205,13 +206,17 @@ pipeline takes at most one dispatch per cycle, so no channel gets more than
 one LUN operation per cycle.
 
 A write at the head of its list that has waited longer than ``AGING_LIMIT``
-goes ahead of the reads of its LUN. The wait is counted from the write's
+goes ahead of the reads of its LUN that were fetched after it. A read fetched
+before it still goes first, so a write fetched after a read never passes
+that read (see `Wait bound`_ and the marks under `Ordering`_). The wait is
+counted from the write's
 fetch in units of 256 cycles, so a write is aged after between
 ``AGING_LIMIT`` minus 256 and ``AGING_LIMIT`` cycles. The aged flag is
 refreshed by every event on the LUN, which includes each read dispatch and
 its final event. For example, with ``AGING_LIMIT`` 1,024 (four units), a
 program fetched at cycle 8,126 (unit 31) is aged from cycle 8,960 (unit 35)
-on, and goes as soon as its LUN finishes the read it is running.
+on, and goes as soon as its LUN finishes the read it is running and any
+read queued before the program was fetched.
 
 A read or erase is sent to seq at once. A program is sent to buf as a
 staging job only when its LUN is free and a staging slot and queue entry are
@@ -226,15 +231,24 @@ Multi-plane groups
 When a read is dispatched and the next read of the same LUN has the same page,
 the same row bits 19:10, a plane that the group has not used and is not
 held, the read goes with ``LAST`` clear and the LUN stays open for its read
-list only. A read member goes only while its LUN has fewer than two
-operations outstanding. seq holds two operations per LUN and keeps a read
+list only. A read group starts only on a LUN with nothing in seq, because a
+read behind a running read goes as a cache read instead, and once started
+its members follow while the first ones are still in seq. A read member goes
+only while its LUN has fewer than two operations outstanding. seq holds two operations per LUN and keeps a read
 until its data is out, so a third member in the channel queue would block
 the operations of every other LUN of the channel behind it. Erases group the same way on row bits 19:10 alone. A group has at
 most four members, and ``LAST`` is set on the final one. Once a group is open
 its next member is sent even if a later program now holds its block, because
 the die is waiting for the rest of the group. For example, reads of rows
 0x55422, 0x55522, 0x55622 and 0x55722 queued behind an erase of the same LUN
-go out back to back with ``LAST`` 0, 0, 0, 1.
+wait for the erase's final event and then go out with ``LAST`` 0, 0, 0, 1,
+the third one after the first one's final event.
+
+Reads that queue behind a running program or erase therefore wait for it and
+then form a group, because a multi-plane read costs the die one tR for all
+planes. If the write is suspended instead, the reads taken during the
+suspension go one at a time as plain page reads, because a suspended die
+takes only 00h-30h page reads (`Suspend and resume`_).
 
 Programs group on the same rule, but each member is staged on its own and
 only after the previous member's ``std`` is back, so that a group never holds
@@ -353,30 +367,24 @@ sched starts the time when it takes the event, a few cycles later. The page
 transfer of a program therefore does not count, and the SUSPEND reaches the
 die no earlier than ``SUSP_MIN_TIME`` cycles after the confirm.
 
-``SUSP_MIN_TIME`` is counted exactly in cycles. We did not want a 25-bit timer
-and comparator for each of the 128 LUNs, so the unit keeps one deadline
-queue of 128 entries instead. When the ``BUSY`` event of a running write is
-taken, its LUN is queued with the cycle at which the operation may first be
-suspended (confirm plus ``SUSP_MIN_TIME``, from a 25-bit cycle counter). A
-write that has gone to seq but whose confirm has not been reported is never
-ripe, even if an older deadline of its LUN comes due meanwhile. All
-writes share the register and start at most one per cycle, so deadlines
-leave the queue in order, and the head is compared with the counter every
-cycle. When the head's deadline is reached it is popped, and the LUN turns
-ripe if that was its newest deadline and the write is still running. A LUN
-may have three deadlines queued, because a write that ends before its
-deadline leaves it behind. The cost is one comparator, a 128 x 32 array and
-four bits per LUN.
+``SUSP_MIN_TIME`` is counted exactly in cycles. When the ``BUSY`` event of a
+running write is taken, its LUN stores the cycle at which the operation may
+first be suspended (confirm plus ``SUSP_MIN_TIME``, from a 25-bit cycle
+counter) and arms it. Each LUN compares its deadline with the counter for
+equality, and the LUN turns ripe in the cycle after the match if the write is
+still running. The deadline is less than half the counter's range ahead, so
+the match comes exactly once. A minimum of 0 or 1 has already passed when the
+deadline is stored, so the LUN turns ripe at once. A new write of the LUN
+disarms the old deadline, and a write that has gone to seq but whose confirm
+has not been reported is never ripe. Every running program or erase can
+therefore be suspended, however many writes start at the same time. The cost
+is a 25-bit register and an equality compare per LUN.
 
 A SUSPEND goes out no earlier than ``SUSP_MIN_TIME`` cycles after sched took
 the ``BUSY`` event. When a read has waited since before then and the unit has
-no other events, it goes no later than ``SUSP_MIN_TIME`` plus 8 cycles.
-Two limits follow from the queue. A write that starts while its LUN already
-has three deadlines queued, or while the queue is full, is never suspended,
-which needs more than 128 writes to start within ``SUSP_MIN_TIME``. A change
-of ``SUSP_MIN_TIME`` applies to writes that start afterwards, and while
-queued writes are still waiting under a larger old value, later ones wait
-behind them, so the register should be changed with no write running.
+no other events, it goes no later than ``SUSP_MIN_TIME`` plus 8 cycles. A
+change of ``SUSP_MIN_TIME`` applies to the writes whose ``BUSY`` event is
+taken afterwards.
 
 For example, with ``SUSP_MIN_TIME`` 512, ``SUSP_MAX_COUNT`` 2 and
 ``SUSP_READS`` 2, a program with a 3,000-cycle tPROG and six reads of the same
@@ -423,17 +431,40 @@ of one block go to the die in fetch order.
 
 The rule is that a read waits only for the programs and erases of its LUN
 that were fetched before it. Two marks are taken when a read is fetched, and
-both are compared modulo 4,096:
+each is compared with a count of the LUN by the sign of their difference:
 
 * The overflow mark is the overflow-in count. The read is held while the
   overflow-out count is behind its mark, that is until every write that
-  overflowed before it has claimed an entry and shows in the hazard row. At
-  most 512 writes wait unclaimed, so the sign bit of the difference decides.
+  overflowed before it has claimed an entry and shows in the hazard row.
 * The writes-fetched mark. The oldest pending write of the LUN is the write
   base while writes are in flight, and otherwise the next write of the list
   (writes dispatched). The hazard row holds the read only while the oldest
   pending write is behind this mark, because the row cannot tell which of
-  its writes came after the read.
+  its writes came after the read. The same mark tells the pick whether an
+  aged write at the head of the write list came before the read at the head
+  of the read list.
+
+The counts and marks are 11 bits wide, two bits more than a tag, and the
+compare is exact for every count that can occur. A read and the writes
+fetched before it that are still pending hold distinct tags, so a read is
+at most 511 writes ahead of a count, or 514 for the write base, which may
+still point at up to three completed members of a group. A write fetched
+after a read goes before it only as one of the last three members of a group
+that an earlier write started, or by claiming an entry at the head of the
+write list, so a read is at most four writes behind. The window from four
+behind to 514 ahead fits in 2,048 values. The bound checker watches the
+window in every simulation (``a_overflow_mark_window`` and the two after it).
+
+``formal/sched_mark.sby`` proves the compares of ``mnf_sched_look`` at four
+tags, with 4-bit counts that wrap as in the LUN table. Beside the counts the
+wrapper keeps, for every queued read, the exact differences between its marks
+and the counts, and asserts that each compare gives the sign of its
+difference and that the differences stay in the window. The wrapper lets a
+LUN fetch, claim, dispatch and complete writes and reads in any order the
+rules above allow, with groups of up to four writes, and the proof is
+unbounded (``abc pdr``, about 2 minutes of processor time). With 3-bit counts
+it fails, and its cover task reaches a read two writes behind, three ahead,
+and a compare across the wrap.
 
 For example, a read R of row 0x03001 fetched behind an erase of block 0x030,
 with a program of row 0x03000 fetched after R, is held by the erase. When the
@@ -465,10 +496,10 @@ read, and T_disp is the dispatch latency, 3 cycles in an idle unit and more
 when other events compete, since one event enters the pipeline per cycle
 for the whole unit. No write fetched after R can go first, because the
 writes of W are ahead of it in the write list and R is free to go once the
-last of them finishes. The one exception is aging. A write that has waited
-``AGING_LIMIT`` cycles goes ahead of reads, so when the bound is longer than
-``AGING_LIMIT`` each later write that ages while R waits adds its own t_W and
-T_stage. With suspend on, reads can run inside t_W and the bound still holds.
+last of them finishes, and an aged write goes ahead only of the reads fetched
+after it. The one exception is a multi-plane group that a write of W starts,
+whose later members go with it and add nothing to the time on the die. With
+suspend on, reads can run inside t_W and the bound still holds.
 
 Firmware must not program a page twice without erasing its block in between.
 If it does, the first completion moves the lowest page past the page and a
@@ -490,14 +521,26 @@ the tag of the read being recovered, frees the LUN again. That event reads
 the tag's operation word, which still holds the original READ, so it
 touches no list and no hazard row.
 
+A recovery read obeys the read-after-program and read-after-erase holds as
+if it were a host read fetched when it arrived. A new entry asks the pick for
+a claim event on its LUN, and that event, or any earlier event of the LUN in
+stage 2, copies the LUN's overflow-in and writes-fetched counts into the
+entry as its two marks. From then on every event of the LUN checks the
+entry's row against the hazard row and its marks against the counts, like
+the read at the head of the read list, and keeps a held flag per LUN. The
+entry goes only once it has its marks and is not held. For example, a
+rebuild that reads the parity page of a stripe while that page's PROG_PARITY
+waits in the write list behind an erase of another block waits for the
+program's final event, although recovery is the first class of its LUN.
+The source read of a move takes the same path but is not held.
+
 Not built yet
 =============
 
 The following are not built: cache program (rule 5, so ``CACHE_PROG`` has
-no effect and no 15h is sent), MOVE and
-REGEN_PARITY tokens (dropped, and the checker fails on them), the
-read-after-program hold for recovery reads, and aborting commands that are
-still queued at a channel reset.
+no effect and no 15h is sent), REGEN_PARITY tokens (dropped, and the checker
+fails on them), and aborting commands that are still queued at a channel
+reset.
 
 Trace
 =====
@@ -546,13 +589,15 @@ that a LUN never has two operations in seq, that no read passes an earlier
 program of its page or erase of its block, that no write passes an earlier
 write of its block, that a write goes ahead of a queued read only while a
 write fetched before that read is pending (its final event not yet taken),
-and that no state is stuck. Its write counts do not wrap, because it
-restarts from reset after every three or four commands, so the modulo
-compares of the RTL are not covered by it. It leaves out staging,
-groups, barriers, claims competing with dispatches on other channels and the
-round-robin order (the lowest ready LUN goes first). The staging slots,
-program groups, aging and the suspend rules (minimum time, counts) were added
-to the RTL after the model was run and are not in it. Some rules need four
+and that no state is stuck. Aging is in it as an input that can mark the
+write head of the LUN in stage 2 aged in any cycle, and an aged head goes
+ahead of the reads fetched after it. Its write counts do not wrap, because it
+restarts from reset after every three or four commands, so the compares of
+the marks are proved on their own (see `Ordering`_). It leaves out staging,
+groups, barriers, claims competing with dispatches on other channels,
+recovery reads and the round-robin order (the lowest ready LUN goes first).
+The staging slots, program groups and the suspend rules (minimum time,
+counts) were added to the RTL after the model was run and are not in it. Some rules need four
 commands on one LUN to show, so the model is also run with ``NLUN`` 1 and
 ``NCMD`` 4 by editing the two constants.
 
@@ -589,9 +634,9 @@ threads, on a shared machine whose load changed the time between runs:
 ==================================== ========= ===========
 Model                                States    Time
 ==================================== ========= ===========
-LUN protocol                         740,459   6 to 12 s
-pipeline, two LUNs, three commands   1,338,531 13 to 17 s
-pipeline, one LUN, four commands     2,034,501 23 s
+LUN protocol                         740,459   6 to 15 s
+pipeline, two LUNs, three commands   2,000,027 50 s
+pipeline, one LUN, four commands     3,647,378 77 s
 units                                2,524     1 s
 ==================================== ========= ===========
 
@@ -646,14 +691,21 @@ S7: as S6 plus a program of a the overflow hold counts only the writes that
 block without an entry; the   overflowed before the read, up to their claim
 read waits for the later
 program's claim
+S8: a program aged at the     an aged write goes ahead only of the reads
+head goes ahead of a read     fetched after it
+fetched before it, so the
+read waits for a write
+fetched after it
 ============================= ================================================
 
 S1's erase case (program, erase, program of one page), S5 and S7 only show
 with four commands on one LUN. Removing the whole-block bit or the no-entry
 hold from the model makes that run fail, and removing either forward makes
 the two-LUN run fail. S6 came from the two-LUN run with the pending-write
-condition taken out of the hold, and S7 from the one-LUN run with the
-overflow hold counting every unclaimed write, as the RTL did before.
+condition taken out of the hold, S7 from the one-LUN run with the
+overflow hold counting every unclaimed write, as the RTL did before, and S8
+from the two-LUN run with an aged write going ahead of every read, as the
+RTL did before.
 
 Directed tests
 --------------
@@ -713,6 +765,9 @@ S6   LUN 9: ERASE row 0x03000, READ row 0x03001, PROGRAM    read after the
                                                              staged
 S7   as S6 on LUN 10, then PROGRAMs of eight more blocks     read before every
                                                              program is staged
+S8   ``AGING_LIMIT`` 1,024: ERASE on LUN 23 taking 3,000     the read goes
+     cycles, 100 cycles later READ row 0x41003 and PROGRAM   before the program
+     row 0x42000                                             is staged
 N1   PROGRAMs of 40 new blocks on LUN 8, 100 cycles apart,   read before the
      and a READ after the ninth                              tenth program is
                                                              staged
@@ -795,7 +850,7 @@ U2   as U1, but seq sends the program's final event before   ``RESUME`` still
                                                              write
 U3   ``SUSP_MIN_TIME`` 700: PROGRAM A on LUN 13 with tPROG    SUSPEND 700 to 708
      100, after it PROGRAM B with tPROG 3,000 and 40 cycles  cycles after B's
-     later a READ, so A's deadline is still queued           ``BUSY`` event
+     later a READ, so A's deadline has not come yet          ``BUSY`` event
 U4   ``SUSP_MIN_TIME`` 0: PROGRAM row 0x42005 on LUN 14 and  no SUSPEND, each
      ERASE of block 0x430 on LUN 15, then a READ of that     read after its
      page and of row 0x43007                                 write's final

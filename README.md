@@ -153,8 +153,6 @@ the rest of the machine, so it has no figure either.
 | Member count | a member that completes without staging (LUN_FAILED, or a channel reset that aborts it before sched stages it) is never cancelled, so its context's PROG_PARITY would wait forever |
 | Parity page aborted by a channel reset | the reset frees its units and so releases the context; firmware must regenerate the parity, and REGEN_PARITY is not built |
 | Read DQ training | a sweep waits for the whole channel to go idle |
-| Read hold counters | a read's mark is compared modulo 4,096, so a read that waits while 2,048 or more overflowed writes of its LUN claim an entry would be held wrongly |
-| Suspend deadline queue | a write that starts while its LUN already has three deadlines queued, or while the 128-entry queue is full, is never suspended; changing SUSP_MIN_TIME while writes run can make later suspends late |
 | Decoder syndrome check | the top checker cannot decide a result whose FLIPS count is saturated |
 | Coverage cover points | c_reset_done (only channel_reset reaches it, and that test fails), c_raw and c_decode_synz_crc_fail are hit by no test; each is on the known-failures list as `coverage:<name>` |
 | Top-level test random_mix | seeds 201 to 203 hit the cycle watchdog at 1,500,000 cycles. sched now holds a third read-group member back while seq has two operations of its LUN (a suspected cause, seen in an mp_pair trace), and program groups wait for the other LUN of the target, but the runs still hang; the cause is not traced |
