@@ -109,6 +109,7 @@
   `include "tests_mut.svh"
   `include "tests_holes.svh"
   `include "tests_review.svh"
+  `include "tests_sched.svh"
 
   // Cycle budget and bus mode of each test, overridden by +max_cycles, +ddr and +scale
   function automatic void test_defaults();
@@ -130,6 +131,7 @@
     if (mutant_defaults(test_name)) return;
     if (holes_defaults(test_name)) return;
     if (review_defaults(test_name)) return;
+    if (sched_defaults(test_name)) return;
   endfunction
 
   task automatic run_test();
@@ -163,6 +165,8 @@
     holes_run(test_name, found);
     if (found) return;
     review_run(test_name, found);
+    if (found) return;
+    sched_run(test_name, found);
     if (found) return;
     $display("TEST %s FAIL: unknown test", test_name);
     $fatal(1, "unknown test %s", test_name);
