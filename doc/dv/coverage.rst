@@ -259,9 +259,13 @@ A run with sat on every partition was stopped after 33 minutes, with sat
 stuck for 17 minutes on ``cur_old_reg`` and ``done_index_reg``, whose
 partitions hold every lane (1.3 million variables in the induction step).
 A run with abc on every partition was stopped after 40 minutes, with 29
-partitions proved and none failed. ``dv/mutants/eqy/M39.eqy`` and
-``M40.eqy`` now send only the 26 whole-register partitions to abc and the
-rest to sat, but that split has not been run.
+partitions proved. ``dv/mutants/eqy/M39.eqy`` and ``M40.eqy`` now send
+only the 26 whole-register partitions to abc and the rest to sat. A run of
+M39 with that split was stopped after 34 minutes, with 187 partitions
+proved (10 of them whole-register ones, at up to five minutes each) and the
+lanes of ``r3_q_reg``, which hold the mutated comparison, not yet reached.
+No partition failed in any run. At that pace the lane partitions alone
+would take several hours on the shared machine.
 
 The other survivors are proved equivalent:
 

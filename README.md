@@ -171,4 +171,4 @@ the rest of the machine, so it has no figure either.
 | Allocator free in the free_all cycle | the formal proof of `mnf_buf_alloc` needs the assumption that no unit of a channel is freed in the cycle of that channel's `free_all`; without it a unit can be granted twice. mnf_buf raises `free_all` only on a drained channel, and `a_free_all_quiet` watches for it in simulation |
 | Timing of mnf_ms at 400 MHz | no cell count or slack: three runs of `make synth SYN_TOP=mnf_ms` were stopped by the kernel for lack of memory on the shared machine, the last one 7 minutes in, during the optimization after the techmap |
 | Timing of the whole top at 400 MHz | no figure after three runs (see above); the best figures are the block figures above, and the crossbar's request-to-ready path, with no register, has the least margin of the three blocks |
-| Mutants | 38 live rows: M05 and M30 left the table because their lines are gone, and M32 because it does not build. The rows of bf, enc, sched, chan, q, buf, xor and ms run in CI. M06 (rr) is killed by axi_write_stall, M22 (buf) by rec_ladder, M36 (xor) by xor_ctx_release and M29 (xor) by xor_stripe, which it survived as a program_read row. M41 (rr) has not been run, because the script gave it no schema until this revision, so rr is not in CI. M39 and M40 (ms) are waived as equivalent, the table's only two waivers, because their eqy proofs on mnf_ms_dec have not finished (runs stopped after 33 and 40 minutes). The top-level schemata build took 63 minutes with two jobs on the loaded machine, so `make mutants` alone is over CI's half-hour aim, and a full `make mutants` has not been timed. The bf, enc, sched, q and chan rows were not run again in this revision |
+| Mutants | 38 live rows: M05 and M30 left the table because their lines are gone, and M32 because it does not build. The rows of bf, enc, sched, chan, q, buf, xor and ms run in CI. M06 (rr) is killed by axi_write_stall, M22 (buf) by rec_ladder, M36 (xor) by xor_ctx_release and M29 (xor) by xor_stripe, which it survived as a program_read row. M41 (rr) has not been run, because the script gave it no schema until this revision, so rr is not in CI. M39 and M40 (ms) are waived as equivalent, the table's only two waivers, because their eqy proofs on mnf_ms_dec have not finished (three runs of M39 stopped after 33, 40 and 34 minutes, none with a failed partition). The top-level schemata build took 63 minutes with two jobs on the loaded machine, so `make mutants` alone is over CI's half-hour aim, and a full `make mutants` has not been timed. The bf, enc, sched, q and chan rows were not run again in this revision |
