@@ -13,9 +13,8 @@ read_sdc $::env(MNF_ROOT)/syn/constraint.sdc
 set_false_path -from [get_ports rst_n]
 
 # Leaf cells and macros
-set cells [get_cells -hierarchical -filter "is_hierarchical == 0" *]
 set macros [get_cells -hierarchical -filter "ref_name =~ fake*" *]
-puts "cells [llength $cells]"
+puts "cells [sta::network_leaf_instance_count]"
 puts "macros [llength $macros]"
 set refs {}
 foreach macro $macros {
