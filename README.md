@@ -77,7 +77,7 @@ make lint test elab formal coverage mutants
 
 | Target | What it runs |
 | --- | --- |
-| `make lint` | Verilator -Wall and slang on the shipped build, and the bound checkers |
+| `make lint` | Verilator -Wall and slang on the shipped build, and Verilator -Wall with the bound checkers, the three side by side |
 | `make test` | LDPC table check, register header check, NAND model self-test, unit testbenches of mnf_bf, mnf_enc, mnf_ms and mnf_sched, and the top-level tests of `dv/tests/cases/top_tests.list` |
 | `make elab` | Yosys elaboration, failing on latches, combinational loops, and undriven or multiply driven nets |
 | `make coverage` | line and branch coverage of `rtl/` and the cover points, merged from the runs of `make test` and judged against 90 % (`doc/dv/coverage.rst`) |
@@ -90,7 +90,7 @@ make lint test elab formal coverage mutants
 | `make uc5` | use case 5, 256 moves over all LUNs at RBER 1e-3 with every destination read back (outside CI) |
 | `make uc6` | use case 6, bring-up from random state and traffic on seeds 601 to 603 (outside CI) |
 | `make random-long` | a longer run of the random mixed test (outside CI) |
-| `make synth` | ORFS synthesis and slow-corner timing before placement, of the top or of one block with `SYN_TOP` and `SYN_F` (outside CI) |
+| `make synth` | ORFS synthesis of every block alone and of the top with the blocks as black boxes, then slow-corner timing before placement of each block and of the linked top (outside CI); `make syn-<block>` and `make sta-mnf_top` run one step |
 
 Every top-level test brings the channels up in SDR, trains them, switches
 them to NV-DDR3 and runs there, except `apb_regs`, `sdr_program_read` and
@@ -117,26 +117,50 @@ They are listed in `dv/tests/cases/known_failures.list`, reported as
 | Line and branch coverage of `rtl/` from the unit testbenches and the passing top-level tests | at least 90 % each | 97.3 % of lines, 95.2 % of branches; 52 of 56 cover points hit | `make coverage` |
 | Testbench speed, four top-level runs side by side | 2 ms run under 30 minutes | about 5,800 cycles a second; the 2 ms `uc1` run took 4 minutes | `make uc1` |
 
-Synthesis before placement at the slow corner and 400 MHz, one block at a
-time (`make synth SYN_TOP=<block> SYN_F=<file list>`):
+### Synthesis
 
-| Block | Cells | Worst slack |
-| --- | --- | --- |
-| mnf_bf | 479,084, with 20 fakeram7_64x256 | +1,097 ps |
-| mnf_enc | 218,642 | +1,296 ps |
-| mnf_buf_xbar | 201,017, with 64 fakeram7_256x256 | +406 ps |
+`make synth` synthesizes every block alone with the ORFS Yosys step, one
+block at a time, and then the top with the blocks as black boxes. OpenSTA
+links the top netlist with every block netlist and times the whole hierarchy
+at the slow corner and 400 MHz, including the paths that cross block
+boundaries. Only data pins are timed, because the reset tree is not
+buffered before placement. The eight channels share one mnf_chan netlist
+built with `CHANNEL` 0, since the parameter only changes constant register
+and LUN offsets. A block timed alone sees the SDC's port delays (30 % of the
+period on every input and output), and its register-to-register slack,
+which does not depend on them, is given as well. There is no wire load and
+no buffering of high-fanout nets beyond what ABC inserts, which makes every
+slack here optimistic. The cell counts
+include the macros, and the reports are in `build/synth/<block>.timing.rpt`.
 
-These figures have no wire load and no buffering of high-fanout nets, so
-they are optimistic. `make synth` of the whole top has no figure after three
-runs. The first was refused for BF constant tables above the flow's memory
-limit, which are now decoded logic. The second was ended by the machine
-running out of memory after 1 h 26 min in Yosys's coarse optimization. The
-third passed the memory check and the fine mapping and was stopped after
-2 h 28 min, at the start of ABC mapping of the first BF decoder, because
-Yosys held 6.9 GB while test builds shared the machine. mnf_ms was synthesized
-alone three times, and the kernel stopped Yosys for lack of memory each time,
-the last time after 7 minutes with Yosys at 1.9 GB while other builds held
-the rest of the machine, so it has no figure either.
+| Block | In the top | Cells | Macros | Worst slack alone | Register to register | Yosys time, peak memory |
+| --- | --- | --- | --- | --- | --- | --- |
+| mnf_xor | 1 | 43,492 | none | +731 ps | +1,566 ps | 2 min, 0.2 GB |
+| mnf_rr | 1 | 40,766 | none | -13 ps | +325 ps | 4 min, 0.2 GB |
+| mnf_q | 1 | 42,004 | 24 fakeregfile_128x64, 4 fakeram7_256x256 | +562 ps | +1,332 ps | 4 min, 0.2 GB |
+| mnf_sched | 1 | 149,400 | 22 fakeregfile_128x64 | -834 ps | -301 ps | 24 min, 0.6 GB |
+| mnf_chan | 8 | 120,705 | none | +617 ps | +935 ps | 12 min, 0.6 GB |
+| mnf_ms | 1 | 432,275 | 164 fakeregfile_128x64, 20 fakeram7_256x256 | -82 ps | -82 ps | 34 min, 2.3 GB |
+| mnf_buf | 1 | 423,994 | 64 fakeram7_256x256 | +355 ps | +975 ps | 15 min, 1.2 GB |
+| mnf_enc | 1 | 218,642 | none | +1,296 ps | +1,296 ps | 16 min, 0.9 GB |
+| mnf_bf | 2 | no figure | | | | not run, see known issues |
+
+Each row was measured by `make syn-<block>`, which `make synth` runs for
+every block. The machine was shared with test builds and Yosys had between
+39 % and 75 % of a core, which explains the long times. The worst path of
+mnf_rr alone starts at its `dr0_valid` input and depends on the assumed port
+delay, while the misses of mnf_sched and mnf_ms lie inside the blocks (see
+known issues).
+
+The linked top holds 2,316,223 cells and 298 macros (88 fakeram7_256x256 and
+210 fakeregfile_128x64) without mnf_bf, and its worst slack is -301 ps, with
+a total negative slack of -551 ns (`make sta-mnf_top`, the last step of
+`make synth`). Both mnf_bf instances are empty black boxes in it. Paths into,
+out of and inside the decoders are therefore not timed, and this is not yet
+the whole-top figure. The 20 worst
+endpoints are all inside mnf_sched, on the path from the LUN register of
+slot 2 in `u_pipe/u_slots` to the suspend state table in `u_susp`, at -301 ps
+to -297 ps. OpenSTA needed 9 GB and 6 minutes for the linked top.
 
 ## Known issues
 
@@ -169,6 +193,6 @@ the rest of the machine, so it has no figure either.
 | Recovery reads and the read hold | a recovery read is not held by the read-after-program rule, so a rebuild that reaches the parity page's LUN while its PROG_PARITY is still queued in sched reads the erased page and the codeword ends uncorrectable; `rec_rebuild_busy` covers only a parity program already on the die |
 | Soft read with reset registers | with RR_CTRL at its reset value (7) and no ladder levels, a failing codeword goes to a soft read with a zero LLR table, costing three reads and a min-sum decode before it is reported uncorrectable |
 | Allocator free in the free_all cycle | the formal proof of `mnf_buf_alloc` needs the assumption that no unit of a channel is freed in the cycle of that channel's `free_all`; without it a unit can be granted twice. mnf_buf raises `free_all` only on a drained channel, and `a_free_all_quiet` watches for it in simulation |
-| Timing of mnf_ms at 400 MHz | no cell count or slack: three runs of `make synth SYN_TOP=mnf_ms` were stopped by the kernel for lack of memory on the shared machine, the last one 7 minutes in, during the optimization after the techmap |
-| Timing of the whole top at 400 MHz | no figure after three runs (see above); the best figures are the block figures above, and the crossbar's request-to-ready path, with no register, has the least margin of the three blocks |
+| Timing of mnf_ms at 400 MHz | -82 ps alone (`make syn-mnf_ms`). The read enable of the P memory in `u_p_ram` drives the `ren_in` pins of 32 fakeregfile_128x64 macros from one NOR2x1 with 1.0 ns of slew, after `u_dec` `p_raddr[3]` has already driven 70 loads. It may close once placement buffers the net. If not, the enable can be registered once per macro column |
+| Timing of the whole top at 400 MHz | -301 ps without mnf_bf (`make synth`). The path runs from `lun_reg` of a slot in `u_pipe/u_slots` through the 128-bit slot decode `lun_slot`, the channel pick and grant, the dispatch LUN mux `disp_lun` and `u_pipe` into `state_reg` of `u_susp`, about 50 cells. Registering the dispatch LUN or the slot decode before the suspend table would cut it. mnf_bf was not synthesized in the last run for lack of time on the shared machine, so the decoders are not in the figure, and mnf_rr alone misses by 13 ps on a path from its `dr0_valid` input that the top would time only with mnf_bf |
 | Mutants | the rows of bf, enc, sched, chan and q run in CI, M20 against chan_phase_unknown, and M10 and M11 (q) are proved equivalent with eqy. M03 (bf) and M28 (enc), waived before as equivalent, have eqy proofs (`make mutants-eqy`, outside CI, about 14 minutes for M03). M06 (rr) survives read_preload, axi_errors and both ECC tests and M22 (buf) survives program_read, axi_errors, ecc_rber_1e3 and chan_global_reset_ddr, so buf and rr are not in CI. The ms rows M37 and M38 are killed by tb_ms, and M39 and M40, which turn `<` into `<=` at the lower saturation bound, survive; their eqy proofs did not finish in 20 minutes, so ms is not in CI. The xor rows were not judged: xor_stripe failed with no mutant when they were run, and M36 survived xor_stripe by hand (a context released two cycles after its COPY, which no test watches). M05 and M30 name lines that no longer exist and M32 does not build |
