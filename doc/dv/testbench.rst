@@ -771,7 +771,12 @@ holes_susp_late         two rounds of four-plane programs on four LUNs   data of
 ``holes_param_page`` (705) pass, each run alone with ``top-one``.
 ``holes_miscorrect`` hits ``c_decode_synz_crc_fail`` 16 times (and the
 decoders' ``c_miscorrect`` 16 and 8 times) and ``holes_param_page`` hits
-``c_raw`` 8 times.
+``c_raw`` 8 times. ``holes_susp_cache_cw`` (706) passes with six suspends
+on the programming LUN, but no cache read reached that LUN, so it does not
+test a cache read pending at a suspend. ``holes_susp_late`` (707) completes
+every command as the model predicts, but no SUSPEND reached a LUN after its
+program had ended, so it fails its own check and is on the known-failures
+list. The die logged eight RESUMEs with nothing to resume in that run.
 
 Cover points
 ============
@@ -978,9 +983,12 @@ the five ``rec_`` tests above still pass, and ``rec_ctrl`` fails as before.
 With the full syndrome checkers and ``mnf_wait_chk`` in the build,
 ``ecc_rber_1e3`` (seed 301), ``program_read`` (103), ``susp_program_read``
 (401), ``xor_stripe`` (1), ``rec_rebuild`` (407) and ``move_channels``
-(501) pass, each run alone, with no wait bound passed. The BF checkers
-checked 92, 40, 3, 36, 23 and 16 results in them, and the min-sum checker
-the 3 soft decodes of ``rec_rebuild``.
+(501) pass, each run alone, with no wait bound passed, and so do
+``ecc_rber_2e3`` (311), ``axi_errors`` (106) and ``rec_soft`` (402). The BF
+checkers checked 92, 40, 3, 36, 23 and 16 results in the first six, and the
+min-sum checker 3 soft decodes in ``rec_rebuild`` and 29 in ``rec_soft``.
+These runs were made on a build without ``a_final_known``, which was added
+afterwards.
 
 Open failures
 =============
