@@ -988,7 +988,9 @@ With the full syndrome checkers and ``mnf_wait_chk`` in the build,
 checkers checked 92, 40, 3, 36, 23 and 16 results in the first six, and the
 min-sum checker 3 soft decodes in ``rec_rebuild`` and 29 in ``rec_soft``.
 These runs were made on a build without ``a_final_known``, which was added
-afterwards.
+afterwards. ``program_read``, ``move_channels`` and ``holes_rec_timeout``
+were run again with it and pass. In ``uc3_512`` (seed 333) it does not get
+to report, because ``a_final_has_op`` stops the run first in the same cycle.
 
 Open failures
 =============
