@@ -835,3 +835,110 @@ Writing the models fixed these choices, which the RTL follows:
   hazard row only while one of its earlier writes is pending.
 * ``std`` carries only a tag, so sched keeps its own table of outstanding
   staging jobs.
+
+Throughput breakdown
+====================
+
+The use-case runs print where each channel's bus time goes. The monitor in
+``dv/tb/mnf_tb_perf.svh`` only reads signals. It classes every cycle of the
+measured window by the state of the channel's bus engine (``mnf_if``) and by
+the last opcode latched on the pins:
+
+============================ =================================================
+Class                        Cycles
+============================ =================================================
+program data                 data input bursts after 80h, with their DQS
+                             preamble and postamble
+read data                    data output bursts after 00h or 06h-E0h
+command and address          command and address cycles, chip select, tADL and
+                             the other waits that the engine holds
+polls                        78h or 70h with its row cycles, and the status
+                             byte when no other target had a phase between
+idle                         the engine has no item
+============================ =================================================
+
+An idle cycle is charged to one cause. We look at the channel's LUNs and take
+the first cause in this list that any of them shows, so that the cause
+nearest to the bus wins:
+
+================== ============================================================
+Cause              What the monitor sees
+================== ============================================================
+phase              a seq context requests a phase (arbitration, engine queue)
+read units         a seq context waits for a channel unit (``ua_req``)
+chain follower     a chained read waits for the next cache read or CACHE_END
+next member        a seq context holds an open group for its next plane, or a
+                   staged member waits in its sched slot (``lun_slot``)
+XOR context        a PROG_PARITY of the channel is held in the stager until
+                   its context has no pending member
+staging units      a staging job of the channel waits for four units
+staging            a staging job of the channel is past allocation (lookup,
+                   AXI fetch, encode, XOR, part)
+stager slot        a free LUN has a program at its head and sched has no
+                   room for another staging job
+pair wait          a LUN with a queued write, or the other LUN of its target,
+                   has its pair-wait flag set
+seq timers         a seq context waits on tWB, tWHR, tRR, tCCS or reports
+busy die           a LUN in array time or between polls has a read running or
+                   more work queued behind it
+held in sched      a free LUN has queued commands that sched does not send
+firmware           nothing is queued for the channel
+================== ============================================================
+
+The firmware cause covers dies that are in tPROG with nothing queued behind
+them, because the bus then has nothing to carry until the firmware model
+posts more work.
+
+Use case 1
+----------
+
+``make uc1`` gives these figures over its last 600,000 cycles, at seed 201
+and, with the same binary, at seed 202. The cache read column is ``make
+uc1`` at seed 201 on a copy of the tree whose firmware model writes
+``SCHED_CTRL`` 6 (``CACHE_READ`` off). The opcodes are counted on the pins
+per read completed in the window.
+
+================================ =========== =========== ================
+Figure                           Seed 201    Seed 202    Seed 201, cache
+                                                         read off
+================================ =========== =========== ================
+user throughput                  10.02 GB/s  10.17 GB/s  10.51 GB/s
+reads completed in the window    917         931         962
+bus engine busy                  98.8 %      98.8 %      99.0 %
+polls                            0.6 %       0.6 %       0.6 %
+idle, a phase was requested      1.1 %       1.2 %       1.0 %
+idle, any other cause            0.0 %       0.0 %       0.0 %
+bus time per read beside data    1.41 us     1.21 us     0.83 us
+30h per read                     0           0           1.00
+31h per read                     1.02        1.01        0
+78h per read                     1.04        1.01        0.98
+06h-E0h per read                 3.32        3.39        2.35
+================================ =========== =========== ================
+
+The bus time beside the data is the engine's busy time divided by the reads,
+less the 11.52 us of a page. The 10.2 GB/s target allows 1.33 us.
+
+The bus never waits for units, dies, sched or the firmware model, so the
+0.49 GB/s that seed 201 lost with cache read chains are spent on the bus
+itself. With chains on, every read goes out as a random cache read (00h,
+address, 31h), and the chains never close in the window because every LUN
+always has reads queued. Each read then needs about one more column change
+(06h-E0h) than a plain read, and its bus time beside the data grows by
+0.58 us. The polls do not change. Why the cache read needs the extra column
+change is not traced. The channel document gives a likely reason: the
+context sends 31h and polls again before the output, and if the other LUN
+of the target has had a phase in between, the first output must reselect
+its LUN with 06h-E0h.
+
+The third read-group member hold and the pair wait were not turned off in a
+copy for lack of time. Neither can act in this test as we read the RTL. The
+pair-wait flag is set only when a program is dispatched, and use case 1 has
+none. A read group needs two queued reads of one page in different planes of
+the same block group, and the random rows of use case 1 almost never give
+that.
+
+The monitor keeps one phase kind per channel and resets it when the chip
+select moves. A data output that follows another target's phase is then
+counted as command time, which in use case 1 is nearly every output, so the
+table gives the engine's busy time and the polls, and the data share follows
+from the throughput instead. A kind per target would separate them.
