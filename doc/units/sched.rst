@@ -942,3 +942,44 @@ select moves. A data output that follows another target's phase is then
 counted as command time, which in use case 1 is nearly every output, so the
 table gives the engine's busy time and the polls, and the data share follows
 from the throughput instead. A kind per target would separate them.
+
+Use case 2
+----------
+
+``make uc2`` (seed 301) on this revision stopped on the cycle watchdog at
+4,000,000 cycles before its run loop ended, and printed nothing else. The
+monitor prints its breakdown and the stripe group lifetimes only after the
+loop, so there is no use case 2 breakdown yet. The loop can only outlast its
+800,000 cycles inside the wait for a free context set, so we take it that
+some context was never released, but no trace shows which one or why. The
+3.88 GB/s of the measured results come from an earlier revision.
+
+The group report gives, for every reuse of a context set, the firmware
+model's polling (from the previous release to the first member's token), the
+member staging (to the accumulation of all but the last member), the wait
+for the last member, the parity page's staging (from the later of its
+staging job and the last accumulation to its ``std``) and its data output
+(to the release). A four-plane group puts 16 pages on each channel, which is
+184 us of bus time, and with two groups in flight each group must release
+its contexts within about 370 us to keep the bus busy.
+
+Design changes
+--------------
+
+Ranked by what the figures show, with the measured gain where there is one:
+
+1. Use case 1: cache read chains cost 0.58 us of bus time per read at seed
+   201, 0.49 GB/s. Leaving random reads out of chains, or having seq bring a
+   chained read out with no more column changes than a plain read, should
+   give the 10.51 GB/s of the run with cache read off. Only the first was
+   measured.
+2. Use case 1: even plain reads need 2.35 column changes each. The bus time
+   beside the data is 0.83 us then, against the 0.73 us that
+   ``ddr_read_bus_time`` measures on an idle channel. Output of every
+   codeword in one burst would save part of it. The gain is not measured.
+3. Use case 2: the changes the unit documents point to are a program member
+   that goes to seq once its own data is staged instead of waiting for the
+   next member's ``std``, staging that takes units codeword by codeword, and
+   a PROG_PARITY that holds no stager slot and no LUN while its context has
+   pending members. Without a use case 2 breakdown their order and gains are
+   reasoning only.

@@ -109,7 +109,7 @@ They are listed in `dv/tests/cases/known_failures.list`, reported as
 | Bus time of a page read beside its data, NV-DDR3, idle channel | at most 0.9 us | 727.5 ns (291 cycles) | `make test-top` (`ddr_read_bus_time`) |
 | Encoder cycles per page, jobs back to back | | 529 | `make test-units` (`tb_enc`) |
 | Min-sum decoder cycles for 20 iterations, acceptance to result | at most 11,600 (29 us) | 11,534 (28.8 us) | `make test-units` (`tb_ms`) |
-| Use case 2 write throughput | at least 9.37 GB/s (85 % of 11.02 GB/s) | 3.88 GB/s, 35.2 % of the bus bound, run to its end with no scoreboard error (seed 301); a listed miss after two attempts | `make uc2` |
+| Use case 2 write throughput | at least 9.37 GB/s (85 % of 11.02 GB/s) | 3.88 GB/s, 35.2 % of the bus bound, run to its end with no scoreboard error (seed 301) on an earlier revision; on the current one seed 301 stops on the watchdog at 4,000,000 cycles before its run ends, so it has no figure; a listed miss | `make uc2` |
 | Use case 3 read latency and write throughput | 150 us, 70 % | no figure: the 1:64:256 and 1:64:512 mixes stopped on design faults (see known issues), 1:64:64 not run | `make uc3` |
 | Use case 5, 256 moves over all LUNs at RBER 1e-3 | destination decodes to the source, no AXI data beats | every destination read back as the model predicts, 0 data beats, 0.70 GB/s relocated with the two relocation slots (measured on the revision before failed moves were completed by rr) | `make uc5` |
 | Soft decoder frame error rate | at most twice NumPy min-sum | 1.07, 1.13 and 1.06 times NumPy at RBER 1.1e-2, 1.2e-2 and 1.3e-2 | `make uc4` |
