@@ -102,14 +102,14 @@ They are listed in `dv/tests/cases/known_failures.list`, reported as
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Use case 1 user throughput over the last 1.5 ms of a 2 ms run | at least 10.2 GB/s | 10.02 GB/s, missed (10.51 GB/s before cache read chains and the new read-group and pair-wait rules) | `make uc1` |
+| Use case 1 user throughput over the last 1.5 ms of a 2 ms run | at least 10.2 GB/s | 10.02 GB/s at seed 201 and 10.17 GB/s at seed 202, missed; 10.51 GB/s at seed 201 with cache read off, which costs about 0.6 us of bus time per read (see the sched unit document, Throughput breakdown) | `make uc1` |
 | Decoder busy cycles per codeword in use case 1 (RBER 1e-3, includes time a result waits to be taken) | | 276.7 and 275.2 for the two BF decoders | `make uc1` |
 | BF decoder cycles per codeword at RBER 2e-3, jobs back to back | at most 288 | 167.2 | `make test-units` (`tb_bf`) |
 | BF decoder cycles per codeword at RBER 1e-3 | | 154.4 | `make test-units` (`tb_bf`) |
 | Bus time of a page read beside its data, NV-DDR3, idle channel | at most 0.9 us | 727.5 ns (291 cycles) | `make test-top` (`ddr_read_bus_time`) |
 | Encoder cycles per page, jobs back to back | | 529 | `make test-units` (`tb_enc`) |
 | Min-sum decoder cycles for 20 iterations, acceptance to result | at most 11,600 (29 us) | 11,534 (28.8 us) | `make test-units` (`tb_ms`) |
-| Use case 2 write throughput | at least 9.37 GB/s (85 % of 11.02 GB/s) | 3.88 GB/s, 35.2 % of the bus bound, run to its end with no scoreboard error (seed 301); a listed miss after two attempts | `make uc2` |
+| Use case 2 write throughput | at least 9.37 GB/s (85 % of 11.02 GB/s) | 3.88 GB/s, 35.2 % of the bus bound, run to its end with no scoreboard error (seed 301) on an earlier revision; on the current one seed 301 stops on the watchdog at 4,000,000 cycles before its run ends, so it has no figure; a listed miss | `make uc2` |
 | Use case 3 read latency and write throughput | 150 us, 70 % | no figure: the 1:64:256 and 1:64:512 mixes stopped on design faults (see known issues), 1:64:64 not run | `make uc3` |
 | Use case 5, 256 moves over all LUNs at RBER 1e-3 | destination decodes to the source, no AXI data beats | every destination read back as the model predicts, 0 data beats, 0.70 GB/s relocated with the two relocation slots (measured on the revision before failed moves were completed by rr) | `make uc5` |
 | Soft decoder frame error rate | at most twice NumPy min-sum | 1.07, 1.13 and 1.06 times NumPy at RBER 1.1e-2, 1.2e-2 and 1.3e-2 | `make uc4` |
