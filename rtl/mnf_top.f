@@ -26,6 +26,7 @@ rtl/buf/mnf_buf_dmo.v
 rtl/buf/mnf_buf_gearbox.v
 rtl/buf/mnf_buf_lkp.v
 rtl/buf/mnf_buf_nand.v
+rtl/buf/mnf_buf_reset.v
 rtl/buf/mnf_buf_stager.v
 rtl/buf/mnf_buf_xbar.v
 rtl/enc/mnf_enc.v

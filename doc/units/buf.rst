@@ -12,7 +12,7 @@ happens behind them.
 ========================= ====================================================
 File                      Content
 ========================= ====================================================
-``mnf_buf.v``             top, part merge, channel reset sequencing
+``mnf_buf.v``             top, part merge
 ``mnf_buf_xbar.v``        bank groups, macros and crossbar
 ``mnf_buf_nand.v``        one NAND port shared by four gearboxes
 ``mnf_buf_gearbox.v``     beat packing and read-ahead of one channel
@@ -22,6 +22,7 @@ File                      Content
 ``mnf_buf_axi_rd.v``      AR issue, read ID trackers, R routing
 ``mnf_buf_axi_wr.v``      AW issue, W ordering, B routing
 ``mnf_buf_lkp.v``         descriptor lookups shared by stager and DMA out
+``mnf_buf_reset.v``       unit ownership and channel reset sequencing
 ========================= ====================================================
 
 Buffer and crossbar
@@ -125,8 +126,8 @@ With eight units held and both waiting, the next eight frees therefore give
 four units to seq and four to the stager.
 
 Units come back on ``ufree``, on the last accepted ``W`` beat of a DMA-out
-codeword, on a ``dmo`` job with ``DROP``, after a staging error, and all at
-once at the end of a channel reset. Frees by address are matched against the
+codeword, on a ``dmo`` job with ``DROP``, after a staging error, and at the
+end of a channel reset. Frees by address are matched against the
 64 unit bases one cycle after the event. An address that is not a unit base
 (a recovery slot, for example) frees nothing.
 
@@ -283,23 +284,37 @@ Errors on q's IDs are passed to q unchanged in ``fdat_resp`` and
 Channel soft reset
 ==================
 
-The buffer's request is ``ch_reset_req`` gated by seq's ``ch_reset_done`` of
-the same channel in ``mnf_top``, so it rises only after seq has finished the
-NAND phase in progress and aborted the rest. A flush any earlier would drop
-the data of that phase (program data read from the units or read data on its
-way in), and the phase would never end.
+The buffer's request is ``ch_reset_req`` gated by the ``ch_reset_done`` of
+seq and of rr for the same channel in ``mnf_top``. So it rises only after seq
+has finished the NAND phase in progress and aborted the rest, and after rr
+has sent on every codeword of the channel that it held. A flush any earlier
+would drop the data of that phase (program data read from the units or read
+data on its way in), and the phase would never end. A unit freed while a
+decoder still held it would be freed again by its ``dmo``.
 
-When the request of a channel rises, its gearboxes are flushed (beats
-in them are dropped and read data still in flight is discarded) and the
-allocator stops granting its units. A staging job of the channel that is
-still waiting for units ends with ``std`` ``ERR`` and no part. Staging jobs
-past allocation run to their end, and DMA-out codewords in the channel's
-units are counted until their last W beat. When the gearboxes are idle and
-nothing of the channel is left, every unit of the channel is freed and
-``ch_reset_done`` goes high until the request falls.
+``mnf_buf_reset`` follows every channel unit from its grant to its free.
+It also marks the four units of a staged program from its ``std`` until seq
+takes the program's LUN operation, which it sees on the ``lop`` streams.
+When the request of a channel rises, these steps follow:
 
-Note that a unit held by rr or a decoder is freed here even if rr later
-sends a ``dmo`` with ``DROP`` for it. The checker reports such a second free.
+1. The gearboxes are flushed (beats in them are dropped and read data still
+   in flight is discarded) and the allocator stops granting the channel's
+   units.
+2. A staging job of the channel that is still waiting for units (or, for a
+   PROG_PARITY, for its members) ends. It sends CANCEL to ``mnf_xor`` if it
+   is a stripe member, then the ABORTED part (count 1, no ``INPAR``) and
+   ``std`` with ``ERR``. Staging jobs past allocation run to their end, and
+   DMA-out codewords in the channel's units are counted until their last W
+   beat.
+3. When the gearboxes are idle and nothing of the channel is left, we wait
+   four cycles for the last frees to reach the allocator.
+4. Every unit that is still held is freed in one mask free, except the units
+   of staged programs that seq has not yet taken. Those programs wait in
+   sched and go to seq after the reset with their data intact.
+5. ``ch_reset_done`` goes high until the request falls.
+
+The mask free uses the stager's free port when the stager leaves it idle,
+lowest channel first, so the allocator's ``free_all`` input is tied low.
 
 Checks
 ======

@@ -163,7 +163,8 @@
           $display("[%0d] unit %h freed by a dropped DMA job", cycle, u_dut.u_buf.drop_free_addr);
         if (u_dut.u_buf.wbeat_free_valid && in_region(u_dut.u_buf.wbeat_free_addr, stage_channel))
           $display("[%0d] unit %h freed by its last DMA beat", cycle, u_dut.u_buf.wbeat_free_addr);
-        if (u_dut.u_buf.free_all[stage_channel]) $display("[%0d] all units of the channel freed", cycle);
+        if (u_dut.u_buf.reset_free_valid && u_dut.u_buf.reset_free_chan == 3'(stage_channel))
+          $display("[%0d] held units %02h of the channel freed", cycle, u_dut.u_buf.reset_free_mask);
         if (u_dut.dmo_valid && u_dut.dmo_ready && in_region(u_dut.dmo_data[22:9], stage_channel))
           $display("[%0d] DMA job tag %0d unit %h%s", cycle, u_dut.dmo_data[8:0], u_dut.dmo_data[22:9],
                    u_dut.dmo_data[38] ? " dropped" : "");
@@ -444,7 +445,10 @@
     nfc_cmd on_channel[$];
     nfc_cmd during[$];
     nfc_cmd programs[$];
+    nfc_cmd members[$];
     nfc_cmd reads[$];
+    nfc_cmd parities[$];
+    bit [31:0] free_mask;
     reset_ch = $urandom % 8;
     mnf_nand_pkg::set_rber(1.0e-3);
     bring_up();
@@ -468,9 +472,11 @@
         reads.push_back(cmd);
       end
 
-    // Recovery and stripe members on the channel under reset
-    for (int t = 0; t < 8; t++) begin
-      rec_read_page(reset_ch, t, 0, 20'h03100 | t, REC_DRIFT, planned);
+    // Recovery and stripe members on the channel under reset. A recovery
+    // read holds one codeword, so the pending table never fills and host
+    // codewords keep reaching the decoders.
+    for (int t = 0; t < 2; t++) begin
+      rec_read_page(reset_ch, t, 0, 20'h03100 | t, REC_DRIFT, planned, 4'h1 << t);
       reads.push_back(rec_last);
     end
     for (int i = 0; i < 16; i++) begin
@@ -482,34 +488,39 @@
       fw.fill_program_buffers(cmd);
       fw.post(cmd);
       programs.push_back(cmd);
+      members.push_back(cmd);
     end
     ring_all();
 
-    // More reads and members on the channel until every stage holds work
-    // at once, or 200,000 cycles have gone
+    // Keep reads, members and now and then a recovery flowing on the
+    // channel until every stage holds work in the same cycle
     waited = 0;
     fw.wait_cycles(4_000);
-    while (stages_held() < STAGES && waited < 200_000) begin
-      if (waited % 2_000 == 0 && on_channel_count(reset_ch) < 40) begin
+    while (stages_held() < STAGES && waited < 400_000) begin
+      if (waited % 400 == 0 && on_channel_count(reset_ch) < 48) begin
         nfc_cmd cmd;
         int tgt;
         tgt = $urandom % 8;
-        cmd = make_read(reset_ch, tgt, 0, 20'h03000 | tgt, 4'($urandom % 15 + 1));
+        cmd = make_read(reset_ch, tgt, 0, 20'h03000 | tgt, 4'hf);
         fw.post(cmd);
         reads.push_back(cmd);
-        if (waited % 8_000 == 0) begin
-          rec_read_page(reset_ch, tgt, 0, 20'h03200 + 16 * tgt + refills % 16, REC_DRIFT, planned);
+        if (refills % 16 == 0 && stage_recovery.num() == 0) begin
+          rec_read_page(reset_ch, tgt, 0, 20'h03200 + 16 * tgt + refills / 16 % 16, REC_DRIFT, planned,
+                        4'h1 << (refills / 16 % 4));
           reads.push_back(rec_last);
         end
         fw.doorbell(0);
-        cmd = fw.new_cmd(OP_PROGRAM, reset_ch, tgt, 1, 20'h06800 + (tgt << 8) + refills, 4'hf);
-        cmd.flags[FLAG_XOR] = 1'b1;
-        cmd.xctx = refills % 4;
-        fw.attach_buffers(cmd);
-        fw.fill_program_buffers(cmd);
-        fw.post(cmd);
-        programs.push_back(cmd);
-        fw.doorbell(1);
+        if (refills % 2 == 0) begin
+          cmd = fw.new_cmd(OP_PROGRAM, reset_ch, tgt, 1, 20'h06800 + (tgt << 8) + refills / 2, 4'hf);
+          cmd.flags[FLAG_XOR] = 1'b1;
+          cmd.xctx = refills / 2 % 4;
+          fw.attach_buffers(cmd);
+          fw.fill_program_buffers(cmd);
+          fw.post(cmd);
+          programs.push_back(cmd);
+          members.push_back(cmd);
+          fw.doorbell(1);
+        end
         refills++;
       end
       @(posedge clk);
@@ -609,6 +620,39 @@
     for (int t = 0; t < 8; t++) fw.post(make_read(reset_ch, t, 1, 20'h05000 + (t << 8), 4'hf));
     fw.doorbell(0);
     fw.wait_idle(2_000_000);
+
+    // Parity of the four contexts. A member that the reset aborted before
+    // its accumulation is taken back out of the model's context, and a
+    // member cancelled that way must not hold its PROG_PARITY back.
+    foreach (members[i]) begin
+      nfc_cmd cmd;
+      cmd = members[i];
+      if (cmd.got_status != ST_OK && !cmd.got_inpar) model.accumulate(cmd.xctx, cmd.expect_cw);
+    end
+    for (int x = 0; x < 4; x++) begin
+      nfc_cmd cmd;
+      cmd = fw.new_cmd(OP_PROG_PARITY, (reset_ch + 1) % 8, 7, 0, 20'h07000 + x, 4'hf);
+      cmd.ring = 1;
+      cmd.xctx = x;
+      fw.post(cmd);
+      parities.push_back(cmd);
+    end
+    fw.doorbell(1);
+    fw.wait_idle(1_000_000);
+    for (int x = 0; x < 4; x++) model.release_ctx(x);
+    fw.read_reg(R_XOR_CTX_FREE, free_mask);
+    sb.check(free_mask[7:0] == model.xor_free_mask(),
+             $sformatf("XOR_CTX_FREE %02h after the parity pages, expected %02h", free_mask[7:0],
+                       model.xor_free_mask()));
+    foreach (parities[i]) begin
+      nfc_cmd cmd;
+      cmd = make_read(parities[i].ch, parities[i].tgt, parities[i].lunsel, parities[i].row, 4'hf);
+      cmd.flags[FLAG_NO_CRC] = 1'b1;
+      cmd.flags[FLAG_NO_RCV] = 1'b1;
+      fw.post(cmd);
+    end
+    fw.doorbell(0);
+    fw.wait_idle(1_000_000);
 
     // Late writes into the buffers of reads that had already completed
     foreach (reads[i]) begin

@@ -12,4 +12,5 @@ rtl/buf/mnf_buf_axi_rd.v
 rtl/buf/mnf_buf_axi_wr.v
 rtl/buf/mnf_buf_stager.v
 rtl/buf/mnf_buf_dmo.v
+rtl/buf/mnf_buf_reset.v
 rtl/buf/mnf_buf.v

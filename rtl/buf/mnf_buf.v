@@ -4,7 +4,8 @@
 // the unit allocator, the program stager, DMA out and the AXI4 manager. It
 // also runs the buffer's share of a channel soft reset. The channel's
 // gearboxes are flushed, its staging jobs and DMA-out codewords are let
-// finish, and then every unit of the channel is freed.
+// finish, and then every unit of the channel is freed except those of staged
+// programs that have not yet reached seq.
 `include "mnf_defs.vh"
 
 module mnf_buf (
@@ -187,7 +188,11 @@ module mnf_buf (
     output wire [         `MNF_BADDR_W-1:0] slot_free_addr,
     // Channel soft reset
     input  wire [             `MNF_NCH-1:0] ch_reset_req,
-    output wire [             `MNF_NCH-1:0] ch_reset_done
+    output wire [             `MNF_NCH-1:0] ch_reset_done,
+    // LUN operations taken by seq, watched for staged programs
+    input  wire [             `MNF_NCH-1:0] lop_valid,
+    input  wire [             `MNF_NCH-1:0] lop_ready,
+    input  wire [  `MNF_NCH*`MNF_LOP_W-1:0] lop_data
 );
 
   localparam NCH = `MNF_NCH;
@@ -338,7 +343,6 @@ module mnf_buf (
 
   // Channel reset state
   wire [NCH-1:0] flush;
-  wire [NCH-1:0] free_all;
   wire [NCH-1:0] gearbox_idle;
   wire [NCH-1:0] stage_chan_busy;
 
@@ -412,6 +416,9 @@ module mnf_buf (
   wire                         stage_free_valid;
   wire [        `MNF_CH_W-1:0] stage_free_chan;
   wire [    `MNF_UNITS_CH-1:0] stage_free_mask;
+  wire                         reset_free_valid;
+  wire [        `MNF_CH_W-1:0] reset_free_chan;
+  wire [    `MNF_UNITS_CH-1:0] reset_free_mask;
   wire                         wbeat_free_valid;
   wire [           ADDR_W-1:0] wbeat_free_addr;
   wire                         drop_free_valid;
@@ -428,13 +435,13 @@ module mnf_buf (
       .stage_req       (stage_req),
       .stage_grant     (stage_grant),
       .stage_unit      (stage_unit),
-      .stage_free_valid(stage_free_valid),
-      .stage_free_chan (stage_free_chan),
-      .stage_free_mask (stage_free_mask),
+      .stage_free_valid(stage_free_valid || reset_free_valid),
+      .stage_free_chan (stage_free_valid ? stage_free_chan : reset_free_chan),
+      .stage_free_mask (stage_free_valid ? stage_free_mask : reset_free_mask),
       .addr_free_valid ({drop_free_valid, wbeat_free_valid}),
       .addr_free_addr  ({drop_free_addr, wbeat_free_addr}),
       .hold            (flush),
-      .free_all        (free_all),
+      .free_all        ({NCH{1'b0}}),
       .unit_freed      (unit_freed)
   );
 
@@ -759,10 +766,7 @@ module mnf_buf (
       .m_data (prt_data)
   );
 
-  // DMA-out codewords in flight per channel
-  localparam [ADDR_W-1:0] CHAN_WORDS = `MNF_REG_CHAN_SIZE;
-  localparam LIVE_W = 6;
-
+  // DMA-out codewords in flight, counted per channel for the reset
   reg              dmo_in_valid_reg;
   reg [ADDR_W-1:0] dmo_in_addr_reg;
   reg              wfree_valid_reg;
@@ -788,63 +792,34 @@ module mnf_buf (
                            (wfree_addr_reg <= `MNF_REG_RBLD_BASE);
   assign slot_free_addr = wfree_addr_reg;
 
-  genvar c;
-  generate
-    for (c = 0; c < NCH; c = c + 1) begin : g_reset
-      localparam [ADDR_W-1:0] LOW = c * CHAN_WORDS;
-      localparam [ADDR_W-1:0] HIGH = (c + 1) * CHAN_WORDS;
-      localparam [1:0] R_IDLE = 2'd0;
-      localparam [1:0] R_DRAIN = 2'd1;
-      localparam [1:0] R_DONE = 2'd2;
-
-      reg  [LIVE_W-1:0] live_reg;
-      reg  [       1:0] state_reg;
-      wire              in_add_range;
-      wire              in_sub_range;
-
-      if (c == 0) begin : g_first
-        assign in_add_range = dmo_in_addr_reg < HIGH;
-        assign in_sub_range = wfree_addr_reg < HIGH;
-      end else begin : g_other
-        assign in_add_range = (dmo_in_addr_reg >= LOW) && (dmo_in_addr_reg < HIGH);
-        assign in_sub_range = (wfree_addr_reg >= LOW) && (wfree_addr_reg < HIGH);
-      end
-
-      wire live_add = dmo_in_valid_reg && in_add_range;
-      wire live_sub = wfree_valid_reg && in_sub_range;
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          live_reg <= {LIVE_W{1'b0}};
-        end else if (live_add && !live_sub) begin
-          live_reg <= live_reg + 1'b1;
-        end else if (!live_add && live_sub) begin
-          live_reg <= live_reg - 1'b1;
-        end
-      end
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          state_reg <= R_IDLE;
-        end else begin
-          case (state_reg)
-            R_IDLE:  if (ch_reset_req[c]) state_reg <= R_DRAIN;
-            R_DRAIN: begin
-              if (gearbox_idle[c] && !stage_chan_busy[c] && (live_reg == {LIVE_W{1'b0}})) begin
-                state_reg <= R_DONE;
-              end
-            end
-            R_DONE:  if (!ch_reset_req[c]) state_reg <= R_IDLE;
-            default: state_reg <= R_IDLE;
-          endcase
-        end
-      end
-
-      assign flush[c] = state_reg == R_DRAIN;
-      assign free_all[c] = (state_reg == R_DRAIN) && gearbox_idle[c] && !stage_chan_busy[c] &&
-          (live_reg == {LIVE_W{1'b0}});
-      assign ch_reset_done[c] = (state_reg == R_DONE) && ch_reset_req[c];
-    end
-  endgenerate
+  mnf_buf_reset u_reset (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .ch_reset_req     (ch_reset_req),
+      .ch_reset_done    (ch_reset_done),
+      .flush            (flush),
+      .gearbox_idle     (gearbox_idle),
+      .stage_chan_busy  (stage_chan_busy),
+      .dmo_in_valid     (dmo_in_valid_reg),
+      .dmo_in_addr      (dmo_in_addr_reg),
+      .wfree_valid      (wfree_valid_reg),
+      .wfree_addr       (wfree_addr_reg),
+      .ualloc_valid     (ualloc_valid & run_mask),
+      .ualloc_ready     (ualloc_ready),
+      .ualloc_addr      (ualloc_addr),
+      .stage_grant      (stage_grant),
+      .stage_unit       (stage_unit),
+      .unit_freed       (unit_freed),
+      .std_valid        (std_valid),
+      .std_ready        (std_ready),
+      .std_data         (std_data),
+      .lop_valid        (lop_valid),
+      .lop_ready        (lop_ready),
+      .lop_data         (lop_data),
+      .stager_free_valid(stage_free_valid),
+      .reset_free_valid (reset_free_valid),
+      .reset_free_chan  (reset_free_chan),
+      .reset_free_mask  (reset_free_mask)
+  );
 
 endmodule

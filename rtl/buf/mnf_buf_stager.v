@@ -485,11 +485,12 @@ module mnf_buf_stager #(
     for (s = 0; s < SLOTS; s = s + 1) begin
       if (part_grant[s]) part_index = s[SLOT_W-1:0];
     end
-    prt_pick                  = {`MNF_PRT_W{1'b0}};
-    prt_pick[`MNF_PRT_TAG]    = tag_reg[part_index];
-    prt_pick[`MNF_PRT_STATUS] = err_reg[part_index] ? `MNF_ST_HOST_BUS : `MNF_ST_OK;
-    prt_pick[`MNF_PRT_INPAR]  = !err_reg[part_index];
-    prt_pick[`MNF_PRT_COUNT]  = err_reg[part_index] ? 3'd1 : 3'd0;
+    prt_pick = {`MNF_PRT_W{1'b0}};
+    prt_pick[`MNF_PRT_TAG] = tag_reg[part_index];
+    prt_pick[`MNF_PRT_STATUS] = abort_reg[part_index] ? `MNF_ST_ABORTED :
+        err_reg[part_index] ? `MNF_ST_HOST_BUS : `MNF_ST_OK;
+    prt_pick[`MNF_PRT_INPAR] = !err_reg[part_index];
+    prt_pick[`MNF_PRT_COUNT] = err_reg[part_index] ? 3'd1 : 3'd0;
   end
 
   mnf_skid #(
@@ -586,14 +587,14 @@ module mnf_buf_stager #(
           end
           ST_XWAIT: begin
             if (ch_reset_req[chan_reg[s]]) begin
-              state_reg[s] <= ST_DONE;
+              state_reg[s] <= ST_PART;
             end else if (!xor_ctx_pending[ctx_reg[s]]) begin
               state_reg[s] <= ST_ALLOC;
             end
           end
           ST_ALLOC: begin
             if (ch_reset_req[chan_reg[s]]) begin
-              state_reg[s] <= stripe_member[s] ? ST_XOR : ST_DONE;
+              state_reg[s] <= stripe_member[s] ? ST_XOR : ST_PART;
             end else if (alloc_hit[s]) begin
               state_reg[s] <= (src_reg[s] == `MNF_SRC_XOR) ? ST_XOR : ST_LOOKUP;
             end
@@ -623,7 +624,7 @@ module mnf_buf_stager #(
           end
           ST_XOR_WAIT: begin
             if (xjd_hit[s]) begin
-              state_reg[s] <= (src_reg[s] == `MNF_SRC_XOR) ? ST_ENC : abort_reg[s] ? ST_DONE : ST_PART;
+              state_reg[s] <= (src_reg[s] == `MNF_SRC_XOR) ? ST_ENC : ST_PART;
             end
           end
           ST_FREE: begin

@@ -516,10 +516,11 @@ module mnf_top (
   endgenerate
 
   // Page buffer and AXI manager
-  // The buffer starts its share of a channel reset only once seq has
-  // finished its own. A flush any earlier drops the data of the NAND phase
-  // that seq lets finish, and that phase then never ends.
-  assign buf_reset_req = ch_reset_req & ch_reset_done_seq;
+  // The buffer starts its share of a channel reset only once seq and rr
+  // have finished theirs. A flush any earlier drops the data of the NAND
+  // phase that seq lets finish, and units freed while rr still holds
+  // codewords in them would be freed a second time by their DMA-out jobs.
+  assign buf_reset_req = ch_reset_req & ch_reset_done_seq & ch_reset_done_rr;
 
   mnf_buf u_buf (
       .clk             (clk),
@@ -693,7 +694,10 @@ module mnf_top (
       .slot_free_valid (slot_free_valid),
       .slot_free_addr  (slot_free_addr),
       .ch_reset_req    (buf_reset_req),
-      .ch_reset_done   (ch_reset_done_buf)
+      .ch_reset_done   (ch_reset_done_buf),
+      .lop_valid       (lop_valid),
+      .lop_ready       (lop_ready),
+      .lop_data        (lop_data)
   );
 
   // Encoder
