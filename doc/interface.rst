@@ -457,9 +457,9 @@ Dword   Bits     Field
                  XOR)
 3       6        destination LUN select (move)
 4       19:0     destination row address (move)
-4       31:0     stripe dies 0 to 31 (READ with XOR)
+4       31:0     stripe dies 0 to 31 (READ with XOR, REGEN_PARITY)
 5       31:0     feature data P1 to P4, P1 in bits 7:0; stripe dies
-                 32 to 63 (READ with XOR)
+                 32 to 63 (READ with XOR, REGEN_PARITY)
 6, 7    63:0     metadata pointer, 32-byte aligned
 8 to 15 4 x 64   scatter entries 0 to 3, 32-byte aligned
 ======= ======== ===================================================
@@ -497,6 +497,35 @@ or data activity, when the opcode is unknown, a READ has an empty mask, a
 PROGRAM's mask is not 0xF, or a pointer is not 32-byte aligned. A scatter
 entry that is not 4 KiB aligned is legal and is moved in two bursts split at
 the 4 KiB boundary.
+
+REGEN_PARITY rebuilds the parity of a stripe whose parity page failed to
+program. Channel and target name the die of the failed parity page, and the
+LUN select and row address the stripe's page. Dwords 4 and 5 hold the
+stripe's dies as for a READ with XOR, and the XOR context field names the
+context to fill, which must read free in ``XOR_CTX_FREE``. The block reads
+codeword ``k`` of the page on every die of the mask except the command's own
+die, decodes it with the sector CRC check, and XORs its information words
+into codeword ``k`` of the context, for ``k`` from 0 to 3. The context reads
+busy from the start of this walk. When the walk completes, the context is
+open as if every member had been accumulated, and the command completes.
+Firmware then posts a PROG_PARITY naming the context, after the
+REGEN_PARITY's completion, to write the new parity page wherever it
+chooses. For example, a stripe on dies 3, 8, 13, 18 and 23 whose parity page
+on die 60 failed is regenerated with channel 7, target 4, dword 4 =
+0x00842108 and dword 5 = 0, which costs 20 member reads.
+
+============== ================================================================
+Status         REGEN_PARITY outcome
+============== ================================================================
+OK             the context holds the stripe's parity
+INV_CTX        the context did not read free when the walk started
+INVALID        the mask names no die other than the command's own
+UNCORR         a member codeword failed its decode, the context is free again
+RBLD_ABORT     a member read was aborted by a channel reset, the context is
+               free again
+TIMEOUT,       a member read ended so, the context is free again
+LUN_FAILED
+============== ================================================================
 
 The flags change how a READ is decoded. With ``NO_CRC`` its codewords are
 decoded without the sector CRC check, so a codeword passes on a zero
@@ -538,7 +567,8 @@ Value  Status         Meaning
 0x06   ABORTED        channel soft reset
 0x07   INVALID        illegal descriptor
 0x08   INV_CTX        program named a closing XOR context
-0x09   PARITY_FAIL    parity page program failed
+0x09   PARITY_FAIL    parity page program failed (not produced yet, such a
+                      page completes PROG_FAIL)
 0x0A   RBLD_ABORT     a rebuild lost a member read to a reset
 0x0B   LUN_FAILED     LUN marked failed, nothing issued
 ====== ============== ==============================================
@@ -605,6 +635,11 @@ PROG_PARITY of a context          waits until every member fetched before it
                                   free once the parity page's data has gone
                                   to the NAND, before the PROG_PARITY
                                   completes
+REGEN_PARITY and a command        not supported: a program or PROG_PARITY
+  naming its context before it    naming the context must be posted after
+  completes                       the REGEN_PARITY completes
+REGEN_PARITY and a program of a   not supported: the member pages must have
+  member page                     completed before the REGEN_PARITY is posted
 page programmed twice without an   not supported; a read may return either
   erase of its block               data
 two LUNs of one target            no other LUN of the target is addressed
@@ -647,9 +682,13 @@ Features. ``CH_CTRL.RESET`` reads 1
 until all of this is done, and ``IRQ_STATUS.CH_RESET`` is set when it is. The
 other seven channels keep running throughout. While the reset runs the
 channel's LUN operations are not accepted, and commands for it that are
-fetched meanwhile wait in their queues. During the reset seq takes every LUN
-operation offered to the channel and answers it with ``ABORTED`` and its
-part, so a program whose data was already staged completes exactly once.
+fetched meanwhile wait in their queues. A LUN operation that sched has sent
+but seq has not yet taken waits as well and is issued after the reset. A
+program whose data is staged in channel units but not yet taken by seq keeps
+those units through the reset and is programmed after it, so it completes
+normally. A program whose staging is still waiting for units completes
+ABORTED without IN_PARITY, and a program that seq aborts completes ABORTED
+with IN_PARITY as accumulated.
 
 Units and internal streams
 ==========================
@@ -685,6 +724,9 @@ Stream           From          To             Payload (``mnf_defs.vh`` prefix)
 ``msr``          ms            rr             decode result (``MNF_DR_``)
 ``mvd``          rr            sched          relocation slot decoded, no ready
 ``mvx``          sched         rr             failed move dropped, no ready
+``rgn``          sched         rr             REGEN_PARITY command
+``xrg``          rr            xor            context taken and filled by a
+                                              REGEN_PARITY, no ready
 ================ ============= ============== =================================
 
 Command token
@@ -870,11 +912,14 @@ program. When the count reaches zero q queues the completion entry.
 Source                        Parts
 ============================= ==================================================
 buf                           one per read codeword after its B responses;
-                              HOST_BUS for a staging error; INPAR (count 0)
+                              HOST_BUS for a staging error; ABORTED for a
+                              program whose staging a channel reset ends
+                              before it has units; INPAR (count 0)
 rr                            one per codeword that ends uncorrectable,
                               after its last recovery step, or whose
                               recovery read ends without data (RBLD_ABORT
-                              when a stripe member read was aborted)
+                              when a stripe member read was aborted); the
+                              one part of a REGEN_PARITY
 seq                           program, erase, reset, features, ID and mode
                               switch results; every remaining part of a read
                               that ends with TIMEOUT or ABORTED
@@ -1042,7 +1087,9 @@ finished and holds it while the request stays high.
 ``mnf_sched``
   ``tok`` in; ``lop`` out (x8, ``MNF_LOP_W``); ``lev`` in (x8,
   ``MNF_LEV_W``); ``stg`` out; ``std`` in; ``rcv`` in (``MNF_RCV_W``),
-  ``rcv_end`` out;
+  ``rcv_end`` out; ``rgn_valid`` out, ``rgn_ready`` in, ``rgn_tag``,
+  ``rgn_lun`` and ``rgn_row`` out, the tag, LUN and row of a REGEN_PARITY
+  token, which sched passes on instead of queueing;
   ``cfg_ctrl``, ``cfg_sched`` in; ``ch_reset_req`` in, ``ch_reset_done`` (8)
   out.
 
@@ -1068,8 +1115,10 @@ finished and holds it while the request stays high.
   ``xor_src``, ``xor_wr``, ``rr``, ``ms`` (signals as under Buffer ports);
   ``xor_ctx_pending`` (8) in, ``unit_freed`` (64) out; ``slot_free_valid`` and
   ``slot_free_addr`` (14) out; ``ch_reset_req`` in
-  (driven with ``ch_reset_req & ch_reset_done_seq``), ``ch_reset_done`` (8)
-  out.
+  (driven with ``ch_reset_req & ch_reset_done_seq & ch_reset_done_rr``),
+  ``ch_reset_done`` (8) out; ``lop_valid``, ``lop_ready`` and ``lop_data``
+  (x8) in, the LUN operation streams between sched and the channels, which
+  buf only watches.
 
 ``mnf_enc``
   ``ej`` in, ``ejd`` out; ``enc_rd`` and ``enc_wr`` buffer ports.
@@ -1078,7 +1127,8 @@ finished and holds it while the request stays high.
   ``xj`` in, ``xjd`` out; ``xor_rd``, ``xor_src`` and ``xor_wr`` buffer
   ports; ``xmb_valid``, ``xmb_ctx`` (3) and ``unit_freed`` (64) in;
   ``xor_ctx_free``, ``xor_ctx_pending`` and ``xor_ctx_release`` (8 each)
-  out.
+  out; ``xrg_take_valid``, ``xrg_take_ctx`` (3), ``xrg_end_valid``,
+  ``xrg_end_fill`` and ``xrg_end_ctx`` (3) in.
 
 ``mnf_bf`` (x2)
   ``dj`` in, ``dr`` out; ``rd`` and ``wr`` buffer ports (``rd_req_valid``,
@@ -1092,7 +1142,8 @@ finished and holds it while the request stays high.
   ``rr_req_*``, in side: ``rr_rsp_*``); ``rlk`` out, ``rlr`` in;
   ``rcv`` out, ``rcv_end`` in; ``msj`` out, ``msr`` in; ``slot_free_valid`` and
   ``slot_free_addr`` in; ``cfg_ctrl``, ``cfg_rr`` in; ``ch_reset_req`` in,
-  ``ch_reset_done`` (8) out.
+  ``ch_reset_done`` (8) out; ``rgn`` in; ``xor_ctx_free`` (8) in; ``xrg``
+  out.
 
 ``mnf_ms``
   ``dj`` in (from ``msj``), ``dr`` out (to ``msr``); the ``ms`` buffer port

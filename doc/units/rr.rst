@@ -244,6 +244,42 @@ everything, costs the first decode, the ladder and soft steps, and then five
 member reads (dies 3, 13, 18, 23 and 60), each with two LUN Set Features,
 five BF decodes and five accumulate passes of about 400 cycles.
 
+Parity regeneration
+===================
+
+A REGEN_PARITY token reaches the unit from sched on ``rgn`` with its tag,
+LUN and row, and waits in a one-entry register. It takes the next free
+context ahead of the pending table, as long as no other context works on its
+LUN, and then queues for the rebuild region like a codeword whose last soft
+step has failed. So regenerations and rebuilds run one at a time.
+
+The walk is the rebuild walk with three changes. The lookup on ``rlk`` also
+gives the XOR context, and the walk starts only if ``xor_ctx_free`` shows it
+free. The context is then taken with ``xrg_take_valid``, which makes
+``mnf_xor`` read it busy. The accumulator is the context's share of
+codeword ``k`` (``MNF_REG_XOR_BASE + 528 * ctx + 132 * k``), and the walk
+runs once for each codeword from 0 to 3 over the same dies. The command's own
+die, the one whose parity page failed, is never read. There is no CRC check
+at the end, because the context holds the members' sector CRCs XORed
+together, as a parity page does.
+
+Every member is decoded with its CRC check on. The outcome leaves through
+the lost-read path as one part with ``COUNT`` 1 and no ``UNC`` bit:
+
+====================================== ==========================================
+Case                                   Part status, context
+====================================== ==========================================
+all 4 walks done                       OK, ``xrg_end_fill`` opens the context
+context not free at the lookup         INV_CTX, nothing taken
+no die in the mask but its own         INVALID, nothing taken
+member fails its decode                UNCORR, the context is given back empty
+member read ends without landing       RBLD_ABORT, TIMEOUT or LUN_FAILED, the
+                                       context is given back empty
+====================================== ==========================================
+
+For example, a stripe of five data pages costs 20 member reads, each with
+two LUN Set Features, 20 BF decodes and 20 accumulate passes.
+
 Lost recovery reads
 ===================
 
@@ -277,7 +313,8 @@ Known gaps
   the soft read are not run on members.
 * Member reads go one at a time, so a rebuild of a 32-die stripe takes about
   31 page reads in a row.
-* REGEN_PARITY is not built. sched drops its token.
+* A regeneration does not check that the member pages it reads have
+  completed their programs. Firmware posts it after they have.
 
 Tests
 =====
@@ -291,6 +328,12 @@ for a rebuild, on the other pages of the stripe.
 =========================== ===================================================
 Test                        What it shows
 =========================== ===================================================
+``xor_regen``               the parity page of a five-page stripe fails to
+                            program, REGEN_PARITY fills another context, a
+                            PROG_PARITY writes it to another die, and a dead
+                            member page is rebuilt through it; a
+                            REGEN_PARITY naming an open context completes
+                            INV_CTX
 ``rr_ladder``               pages at drift +6 fail at the default, fail again
                             at level 0 (-6) and pass at level 1 (+6)
 ``rr_soft``                 noisy pages fail every hard read and pass the soft

@@ -57,6 +57,13 @@ Port                     Width Direction Meaning
                                          not yet accumulated or cancelled
 ``xor_ctx_release``      8     out       one-cycle pulse, the context's parity
                                          page has left its units
+``xrg_take_valid``       1     in        from rr, a REGEN_PARITY takes
+                                         context ``xrg_take_ctx``
+``xrg_take_ctx``         3     in
+``xrg_end_valid``        1     in        from rr, the regeneration of context
+                                         ``xrg_end_ctx`` has ended
+``xrg_end_fill``         1     in        it ended with the context filled
+``xrg_end_ctx``          3     in
 ======================== ===== ========= =======================================
 
 Modes
@@ -116,14 +123,28 @@ When a COPY is accepted, its four codeword addresses are matched against the
 ``unit_freed`` pulse of the page's channel clears its unit, and when all four
 are clear the context is emptied and ``xor_ctx_release`` pulses. A unit is
 freed when seq has sent its codeword to the NAND, so XOR_CTX_FREE shows the
-context free before the parity page's tPROG ends. The channel reset frees
-every unit of its channel at once, which also releases a context whose
-parity page was aborted. Firmware sees the ABORTED completion and can
-regenerate the parity.
+context free before the parity page's tPROG ends. A channel reset frees the
+units of a parity page that seq aborted, which also releases its context.
+Firmware sees the ABORTED completion and regenerates the parity with
+REGEN_PARITY. A parity page that is staged but not yet taken by seq keeps
+its units through the reset and is programmed after it.
 
 The release needs no job. No ACC of the context can be in flight at that
 point, because the count was zero when the parity page was staged and every
 later member was completed with INV_CTX.
+
+Regeneration
+============
+
+REGEN_PARITY refills a context from the stripe's pages when its parity
+page has failed to program. rr does the reading and the XOR on its own
+buffer port (see the recovery unit), and this unit only keeps the context's
+state. ``xrg_take_valid`` marks the context busy, so ``xor_ctx_free`` reads
+0 while rr writes it, and ``xrg_end_valid`` clears the mark. With
+``xrg_end_fill`` the context opens, exactly as if its members had been
+accumulated, and a later PROG_PARITY copies it out. Without it the context
+is free again and its words are left as they are, which does no harm
+because the next ACC into an empty context copies.
 
 Reading a parity page
 =====================
@@ -220,6 +241,22 @@ Tests
 The top-level tests ``xor_stripe`` and ``xor_reuse`` are in
 ``dv/tb/tests_xor.svh`` and are described in the testbench document. Both
 run in NV-DDR3 and read their parity pages with ``NO_CRC``.
+
+The tests of cancelled members and of regeneration are in
+``dv/tb/tests_data.svh``.
+
+===================== ==========================================================
+Test                  What it shows
+===================== ==========================================================
+``xor_member_failed`` a member of a LUN marked failed is staged, accumulated
+                      and completes LUN_FAILED with IN_PARITY, and the
+                      context's PROG_PARITY goes
+``xor_member_reset``  a member whose staging waits for units at a channel
+                      reset is cancelled and completes ABORTED without
+                      IN_PARITY, and the context's PROG_PARITY goes
+``xor_parity_fail``   a parity page whose program fails completes PARITY_FAIL
+``xor_regen``         see the recovery unit
+===================== ==========================================================
 
 ============== ================= ==============
 Test           Result (seed 1)   Cycles

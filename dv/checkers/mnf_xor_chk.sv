@@ -44,7 +44,12 @@ module mnf_xor_chk (
     input logic                    xjd_push,
     input logic                    xjd_fifo_ready,
     input logic [             2:0] jobs,
-    input logic [             2:0] active
+    input logic [             2:0] active,
+    input logic                    xrg_take_valid,
+    input logic [             2:0] xrg_take_ctx,
+    input logic                    xrg_end_valid,
+    input logic                    xrg_end_fill,
+    input logic [             2:0] xrg_end_ctx
 );
 
   localparam int WQ_DEPTH = 12;
@@ -54,6 +59,27 @@ module mnf_xor_chk (
   endclocking
 
   default disable iff (!rst_n);
+
+  // Regeneration: rr takes only a free context, it reads busy until the end,
+  // only a taken context ends, and a filled one stays open
+  logic [7:0] regen_taken;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) regen_taken <= '0;
+    else begin
+      if (xrg_take_valid) regen_taken[xrg_take_ctx] <= 1'b1;
+      if (xrg_end_valid) regen_taken[xrg_end_ctx] <= 1'b0;
+    end
+  end
+
+  a_regen_take_free :
+  assert property (xrg_take_valid |-> xor_ctx_free[xrg_take_ctx] && !regen_taken[xrg_take_ctx]);
+  a_regen_busy :
+  assert property ((regen_taken & xor_ctx_free) == 8'h00);
+  a_regen_end_taken :
+  assert property (xrg_end_valid |-> regen_taken[xrg_end_ctx]);
+  a_regen_fill_opens :
+  assert property (xrg_end_valid && xrg_end_fill |=> !xor_ctx_free[$past(xrg_end_ctx)]);
 
   // Reset
   a_no_accept_in_reset :
@@ -192,6 +218,8 @@ module mnf_xor_chk (
   cover property (xor_rd_req_valid && !xor_rd_req_ready);
   c_src_stall :
   cover property (xor_src_req_valid && !xor_src_req_ready);
+  c_regen_fill :
+  cover property (xrg_end_valid && xrg_end_fill);
   c_release :
   cover property (|xor_ctx_release);
   c_overlap :
@@ -242,5 +270,10 @@ bind mnf_xor mnf_xor_chk u_mnf_xor_chk (
     .xjd_push        (xjd_push),
     .xjd_fifo_ready  (xjd_fifo_ready),
     .jobs            (jobs_reg),
-    .active          (active_reg)
+    .active          (active_reg),
+    .xrg_take_valid  (xrg_take_valid),
+    .xrg_take_ctx    (xrg_take_ctx),
+    .xrg_end_valid   (xrg_end_valid),
+    .xrg_end_fill    (xrg_end_fill),
+    .xrg_end_ctx     (xrg_end_ctx)
 );

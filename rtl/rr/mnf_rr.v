@@ -93,6 +93,19 @@ module mnf_rr (
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [`MNF_RRCFG_W-1:0] cfg_rr,
 
+    // REGEN_PARITY from sched, and the XOR context it fills
+    input  wire                    rgn_valid,
+    output wire                    rgn_ready,
+    input  wire [  `MNF_TAG_W-1:0] rgn_tag,
+    input  wire [  `MNF_LUN_W-1:0] rgn_lun,
+    input  wire [  `MNF_ROW_W-1:0] rgn_row,
+    input  wire [             7:0] xor_ctx_free,
+    output wire                    xrg_take_valid,
+    output wire [             2:0] xrg_take_ctx,
+    output wire                    xrg_end_valid,
+    output wire                    xrg_end_fill,
+    output wire [             2:0] xrg_end_ctx,
+
     // Channel soft reset
     input  wire [`MNF_NCH-1:0] ch_reset_req,
     output wire [`MNF_NCH-1:0] ch_reset_done
@@ -538,6 +551,17 @@ module mnf_rr (
       .fail_row       (result_row),
       .fail_cwidx     (result_cwidx),
       .fail_iter      (result_iter7),
+      .rgn_valid      (rgn_valid),
+      .rgn_ready      (rgn_ready),
+      .rgn_tag        (rgn_tag),
+      .rgn_lun        (rgn_lun),
+      .rgn_row        (rgn_row),
+      .xor_ctx_free   (xor_ctx_free),
+      .xrg_take_valid (xrg_take_valid),
+      .xrg_take_ctx   (xrg_take_ctx),
+      .xrg_end_valid  (xrg_end_valid),
+      .xrg_end_fill   (xrg_end_fill),
+      .xrg_end_ctx    (xrg_end_ctx),
       .find_lun       (rq_cwl[`MNF_CWL_LUN]),
       .find_hit       (find_hit),
       .find_context   (find_context),

@@ -3,8 +3,9 @@
 // Rebuild accumulator of mnf_rr
 //
 // An accumulate pass XORs the 132 corrected information words of one stripe
-// member from its recovery slot into the accumulator at MNF_REG_RBLD_BASE, or
-// copies them for the first member. A check pass reads the accumulator back
+// member from its recovery slot into the accumulator, or copies them for the
+// first member. The accumulator is the rebuild region, or for REGEN_PARITY the
+// codeword's share of an XOR context. A check pass reads the accumulator back
 // and compares the eight sector CRCs with the ones it carries. Both passes run
 // on the rr buffer port and answer with done once their last write is granted.
 module mnf_rr_rbld (
@@ -15,6 +16,7 @@ module mnf_rr_rbld (
     input  wire                    start_check,
     input  wire                    first,
     input  wire [`MNF_BADDR_W-1:0] src_addr,
+    input  wire [`MNF_BADDR_W-1:0] acc_addr,
     output wire                    done,
     output wire                    crc_ok,
 
@@ -34,7 +36,6 @@ module mnf_rr_rbld (
   localparam SECTORS = 8;
   localparam IDX_W = 8;
   localparam CREDITS = 6;
-  localparam [ADDR_W-1:0] ACC_BASE = `MNF_REG_RBLD_BASE;
   localparam [31:0] CRC_INIT = 32'hffffffff;
 
   localparam [1:0] S_IDLE = 2'd0;
@@ -45,6 +46,7 @@ module mnf_rr_rbld (
   reg [1:0] state_reg;
   reg first_reg;
   reg [ADDR_W-1:0] src_reg;
+  reg [ADDR_W-1:0] acc_reg;
   reg [IDX_W-1:0] issue_reg;
   reg issue_acc_reg;
   reg [IDX_W-1:0] written_reg;
@@ -83,8 +85,8 @@ module mnf_rr_rbld (
 
   assign rr_req_valid = rst_n && (req_write || req_read);
   assign rr_req_we = req_write;
-  assign rr_req_addr  = req_write ? ACC_BASE + {{(ADDR_W - IDX_W) {1'b0}}, wq_index_reg[wq_head_reg]} :
-                        read_acc ? ACC_BASE + {{(ADDR_W - IDX_W) {1'b0}}, issue_reg} :
+  assign rr_req_addr  = req_write ? acc_reg + {{(ADDR_W - IDX_W) {1'b0}}, wq_index_reg[wq_head_reg]} :
+                        read_acc ? acc_reg + {{(ADDR_W - IDX_W) {1'b0}}, issue_reg} :
                         src_reg + {{(ADDR_W - IDX_W) {1'b0}}, issue_reg};
   assign rr_req_wdata = wq_data_reg[wq_head_reg];
 
@@ -122,6 +124,7 @@ module mnf_rr_rbld (
             state_reg      <= start_acc ? S_ACC : S_CHECK;
             first_reg      <= first;
             src_reg        <= src_addr;
+            acc_reg        <= acc_addr;
             issue_reg      <= {IDX_W{1'b0}};
             issue_acc_reg  <= 1'b0;
             written_reg    <= {IDX_W{1'b0}};

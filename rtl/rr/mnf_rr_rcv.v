@@ -10,6 +10,8 @@
 // read the same codeword of every other page of the stripe into its slot and
 // XOR them together. A passing step leaves the context holding its slot (or
 // region) until buf reports that the codeword has gone to the host.
+// REGEN_PARITY runs the same member walk four times, once per codeword, with
+// an XOR context as the accumulator and no CRC check at the end.
 module mnf_rr_rcv (
     input wire clk,
     input wire rst_n,
@@ -22,6 +24,22 @@ module mnf_rr_rcv (
     input  wire [   `MNF_ROW_W-1:0] fail_row,
     input  wire [              1:0] fail_cwidx,
     input  wire [              6:0] fail_iter,
+
+    // REGEN_PARITY commands
+    input  wire                     rgn_valid,
+    output wire                     rgn_ready,
+    input  wire [   `MNF_TAG_W-1:0] rgn_tag,
+    input  wire [   `MNF_LUN_W-1:0] rgn_lun,
+    input  wire [   `MNF_ROW_W-1:0] rgn_row,
+
+    // XOR context of a regeneration: taken when the walk starts, then
+    // filled or given back
+    input  wire [              7:0] xor_ctx_free,
+    output wire                     xrg_take_valid,
+    output wire [              2:0] xrg_take_ctx,
+    output wire                     xrg_end_valid,
+    output wire                     xrg_end_fill,
+    output wire [              2:0] xrg_end_ctx,
 
     // Landed recovery codewords, looked up by LUN
     input  wire [   `MNF_LUN_W-1:0] find_lun,
@@ -161,6 +179,8 @@ module mnf_rr_rcv (
   reg  [ CONTEXTS-1:0] soft_reg;
   reg  [ CONTEXTS-1:0] rbld_reg;
   reg  [ CONTEXTS-1:0] parity_read_reg;
+  reg  [ CONTEXTS-1:0] regen_reg;
+  reg  [ CONTEXTS-1:0] claimed_reg;
   reg  [          7:0] lost_status_reg  [0:CONTEXTS-1];
   reg  [          1:0] flight_reg       [0:CONTEXTS-1];
   reg                  owner_valid_reg;
@@ -174,6 +194,14 @@ module mnf_rr_rcv (
   reg  [    DIE_W-1:0] rb_parity_reg;
   reg                  rb_first_reg;
   reg                  rb_pass_reg;
+  reg  [     DIES-1:0] rb_stripe_reg;
+  reg  [          2:0] rb_xctx_reg;
+
+  // REGEN_PARITY waiting for a context
+  reg                  rg_valid_reg;
+  reg  [    TAG_W-1:0] rg_tag_reg;
+  reg  [    LUN_W-1:0] rg_lun_reg;
+  reg  [    ROW_W-1:0] rg_row_reg;
 
   wire [ CONTEXTS-1:0] context_free;
   wire [ CONTEXTS-1:0] context_req;
@@ -239,7 +267,10 @@ module mnf_rr_rcv (
   wire [PENDING-1:0] pend_ready;
   wire [PENDING-1:0] pend_pick = pend_ready & ~(pend_ready - 1'b1);
   wire [CONTEXTS-1:0] context_pick = context_free & ~(context_free - 1'b1);
-  wire allocate = |pend_pick && |context_free;
+  wire [CONTEXTS-1:0] rg_busy_lun;
+  // A regeneration goes ahead of pending codewords
+  wire rg_allocate = rg_valid_reg && !(|rg_busy_lun) && (|context_free);
+  wire allocate = |pend_pick && |context_free && !rg_allocate;
   reg [PEND_W-1:0] pick_entry;
   reg [1:0] pick_context;
 
@@ -253,6 +284,15 @@ module mnf_rr_rcv (
       assign pend_ready[g] = pend_valid_reg[g] && !(|busy_lun);
     end
   endgenerate
+
+  generate
+    for (g = 0; g < CONTEXTS; g = g + 1) begin : g_rg_busy
+      assign rg_busy_lun[g] = !context_free[g] && (lun_reg[g] == rg_lun_reg);
+    end
+  endgenerate
+
+  assign rgn_ready = rst_n && !rg_valid_reg;
+  wire rgn_take = rgn_valid && rgn_ready;
 
   always @* begin
     pick_entry   = {PEND_W{1'b0}};
@@ -403,7 +443,14 @@ module mnf_rr_rcv (
   wire own_lunsel = lun_reg[rb_owner_reg][0];
   wire [DIES-1:0] own_bit = {{(DIES - 1) {1'b0}}, 1'b1} << own_die;
   wire [DIES-1:0] stripe_dies = rlr_data[DSC_DIES_LO+:DIES] & ~own_bit;
-  wire stripe_named = rlr_data[DSC_XOR] && (stripe_dies != {DIES{1'b0}});
+  wire rb_regen = regen_reg[rb_owner_reg];
+  wire stripe_named = (rlr_data[DSC_XOR] || rb_regen) && (stripe_dies != {DIES{1'b0}});
+
+  // A regeneration needs a stripe and a context that reads free
+  wire [2:0] answer_xctx = rlr_data[`MNF_DSC_XCTX];
+  wire rg_answer = rb_answer && rb_regen;
+  wire rg_start = rg_answer && stripe_named && xor_ctx_free[answer_xctx];
+  wire [7:0] rg_refuse_status = !stripe_named ? `MNF_ST_INVALID : `MNF_ST_INV_CTX;
 
   // Next member, lowest die first
   wire [DIES-1:0] die_pick = rb_dies_reg & ~(rb_dies_reg - 1'b1);
@@ -416,19 +463,27 @@ module mnf_rr_rcv (
   wire rb_next = rb_valid_reg && (rb_state == C_RB_NEXT) && (flight_reg[rb_owner_reg] == 2'd0);
   wire rb_member = rb_next && (rb_dies_reg != {DIES{1'b0}});
   wire rb_check = rb_next && (rb_dies_reg == {DIES{1'b0}});
+  wire rg_walked = rb_check && rb_regen;
+  wire rg_next_cw = rg_walked && (cwidx_reg[rb_owner_reg] != 2'd3);
+  wire rg_filled = rg_walked && (cwidx_reg[rb_owner_reg] == 2'd3);
+  wire rg_member_fail = step_valid && step_rbld && !step_pass && regen_reg[step_index];
 
   // Accumulator passes
   wire acc_start = step_valid && step_rbld && step_pass;
   wire acc_done;
   wire acc_crc_ok;
+  wire [1:0] rb_cwidx = cwidx_reg[rb_owner_reg];
+  wire [ADDR_W-1:0] regen_acc = `MNF_REG_XOR_BASE + {2'd0, rb_xctx_reg, 9'd0} + {7'd0, rb_xctx_reg, 4'd0} +
+                                {5'd0, rb_cwidx, 7'd0} + {10'd0, rb_cwidx, 2'd0};
 
   mnf_rr_rbld u_acc (
       .clk         (clk),
       .rst_n       (rst_n),
       .start_acc   (acc_start),
-      .start_check (rb_check),
+      .start_check (rb_check && !rb_regen),
       .first       (rb_first_reg),
       .src_addr    (slot_base(step_index)),
+      .acc_addr    (rb_regen ? regen_acc : `MNF_REG_RBLD_BASE),
       .done        (acc_done),
       .crc_ok      (acc_crc_ok),
       .rr_req_valid(rr_req_valid),
@@ -452,6 +507,13 @@ module mnf_rr_rcv (
                   (slot_free_addr == `MNF_REG_RBLD_BASE);
   wire rb_release = rb_freed || (rbld_fire && !rb_pass_reg) ||
                     (drop_fire && rb_valid_reg && (rb_owner_reg == drop_index));
+
+  // XOR context of a regeneration
+  assign xrg_take_valid = rg_start;
+  assign xrg_take_ctx   = answer_xctx;
+  assign xrg_end_valid  = drop_fire && regen_reg[drop_index] && claimed_reg[drop_index];
+  assign xrg_end_fill   = drop_status == `MNF_ST_OK;
+  assign xrg_end_ctx    = rb_xctx_reg;
 
   // Pending table update
   always @(posedge clk) begin
@@ -492,12 +554,27 @@ module mnf_rr_rcv (
       rb_look_sent_reg <= 1'b0;
       rb_first_reg     <= 1'b0;
       rb_pass_reg      <= 1'b0;
+      regen_reg        <= {CONTEXTS{1'b0}};
+      claimed_reg      <= {CONTEXTS{1'b0}};
+      rg_valid_reg     <= 1'b0;
     end else begin
+      if (rgn_take) rg_valid_reg <= 1'b1;
+      if (rg_allocate) begin
+        rg_valid_reg <= 1'b0;
+        state_reg[pick_context] <= C_RB_WAIT;
+        soft_reg[pick_context] <= 1'b0;
+        rbld_reg[pick_context] <= 1'b0;
+        parity_read_reg[pick_context] <= 1'b0;
+        regen_reg[pick_context] <= 1'b1;
+        claimed_reg[pick_context] <= 1'b0;
+      end
+
       if (allocate) begin
         state_reg[pick_context] <= ladder_on ? C_REQ : soft_on ? C_SOFT_WAIT : C_RB_WAIT;
         soft_reg[pick_context]  <= 1'b0;
         rbld_reg[pick_context]  <= 1'b0;
         parity_read_reg[pick_context] <= 1'b0;
+        regen_reg[pick_context] <= 1'b0;
       end
 
       if (rcv_fire) state_reg[req_context] <= C_LAND;
@@ -507,7 +584,8 @@ module mnf_rr_rcv (
       end
 
       if (step_valid) begin
-        if (step_rbld) state_reg[step_index] <= step_pass ? C_RB_ACC : C_RB_RESULT;
+        if (rg_member_fail) state_reg[step_index] <= C_LOST;
+        else if (step_rbld) state_reg[step_index] <= step_pass ? C_RB_ACC : C_RB_RESULT;
         else if (step_pass) state_reg[step_index] <= C_DMA;
         else if (ladder_more) state_reg[step_index] <= C_REQ;
         else if (go_soft) state_reg[step_index] <= C_SOFT_WAIT;
@@ -535,13 +613,20 @@ module mnf_rr_rcv (
         state_reg[rb_index] <= C_RB_LOOK;
       end
       if (rlk_fire) rb_look_sent_reg <= 1'b1;
-      if (rb_answer) state_reg[rb_owner_reg] <= stripe_named ? C_RB_NEXT : C_RB_RESULT;
+      if (rb_answer && !rb_regen) state_reg[rb_owner_reg] <= stripe_named ? C_RB_NEXT : C_RB_RESULT;
+      if (rg_answer) state_reg[rb_owner_reg] <= rg_start ? C_RB_NEXT : C_LOST;
+      if (rg_start) begin
+        claimed_reg[rb_owner_reg] <= 1'b1;
+        rb_first_reg <= 1'b1;
+      end
       if (rb_member) begin
         rbld_reg[rb_owner_reg] <= 1'b1;
         parity_read_reg[rb_owner_reg] <= (die_index == rb_parity_reg);
         state_reg[rb_owner_reg] <= C_REQ;
       end
-      if (rb_check) state_reg[rb_owner_reg] <= C_RB_CHECK;
+      if (rb_check && !rb_regen) state_reg[rb_owner_reg] <= C_RB_CHECK;
+      if (rg_next_cw) rb_first_reg <= 1'b1;
+      if (rg_filled) state_reg[rb_owner_reg] <= C_LOST;
       if (acc_done && (rb_state == C_RB_ACC)) begin
         rb_first_reg <= 1'b0;
         state_reg[rb_owner_reg] <= C_RB_NEXT;
@@ -573,6 +658,20 @@ module mnf_rr_rcv (
   end
 
   always @(posedge clk) begin
+    if (rgn_take) begin
+      rg_tag_reg <= rgn_tag;
+      rg_lun_reg <= rgn_lun;
+      rg_row_reg <= rgn_row;
+    end
+    if (rg_allocate) begin
+      tag_reg[pick_context]      <= rg_tag_reg;
+      lun_reg[pick_context]      <= rg_lun_reg;
+      read_lun_reg[pick_context] <= rg_lun_reg;
+      row_reg[pick_context]      <= rg_row_reg;
+      cwidx_reg[pick_context]    <= 2'd0;
+      iter_reg[pick_context]     <= 7'd0;
+      level_reg[pick_context]    <= 4'd0;
+    end
     if (allocate) begin
       tag_reg[pick_context]      <= pend_tag_reg[pick_entry];
       lun_reg[pick_context]      <= pend_lun_reg[pick_entry];
@@ -592,9 +691,20 @@ module mnf_rr_rcv (
     for (i = 0; i < CONTEXTS; i = i + 1) begin
       if (lost_match[i]) lost_status_reg[i] <= lost_status;
     end
+    if (rg_answer && !rg_start) lost_status_reg[rb_owner_reg] <= rg_refuse_status;
+    if (rg_member_fail) lost_status_reg[step_index] <= `MNF_ST_UNCORR;
+    if (rg_filled) lost_status_reg[rb_owner_reg] <= `MNF_ST_OK;
     if (rb_answer) begin
       rb_dies_reg   <= stripe_dies;
-      rb_parity_reg <= {rlr_data[DSC_PARITY_CH+:3], rlr_data[DSC_PARITY_TGT+:3]};
+      rb_stripe_reg <= stripe_dies;
+      rb_xctx_reg   <= answer_xctx;
+      // The regenerated die itself is never walked, so no member is read as
+      // the parity page
+      rb_parity_reg <= rb_regen ? own_die : {rlr_data[DSC_PARITY_CH+:3], rlr_data[DSC_PARITY_TGT+:3]};
+    end
+    if (rg_next_cw) begin
+      rb_dies_reg <= rb_stripe_reg;
+      cwidx_reg[rb_owner_reg] <= rb_cwidx + 2'd1;
     end
     if (rb_member) begin
       rb_dies_reg <= rb_dies_reg & ~die_pick;

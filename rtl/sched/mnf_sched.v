@@ -51,6 +51,13 @@ module mnf_sched (
     output wire [`MNF_TAG_W-1:0] mvx_tag,
     output wire [           7:0] mvx_status,
 
+    // REGEN_PARITY, handed to rr, which walks the stripe itself
+    output wire                  rgn_valid,
+    input  wire                  rgn_ready,
+    output wire [`MNF_TAG_W-1:0] rgn_tag,
+    output wire [`MNF_LUN_W-1:0] rgn_lun,
+    output wire [`MNF_ROW_W-1:0] rgn_row,
+
     /* verilator lint_off UNUSEDSIGNAL */
     // cache program and the opcode fields are used elsewhere
     input wire [           31:0] cfg_ctrl,
@@ -500,8 +507,14 @@ module mnf_sched (
   wire [`MNF_TAG_W-1:0] move_drop_tag;
   wire [7:0] move_drop_status;
 
-  assign pipe_tok_valid = tok_s_valid && (!tok_move || move_push_ready);
-  assign tok_s_ready = pipe_tok_ready;
+  wire tok_regen = (tok_s_data[`MNF_TOK_OPCODE] == `MNF_OP_REGEN_PAR);
+
+  assign pipe_tok_valid = tok_s_valid && !tok_regen && (!tok_move || move_push_ready);
+  assign tok_s_ready = tok_regen ? rgn_ready : pipe_tok_ready;
+  assign rgn_valid = tok_s_valid && tok_regen;
+  assign rgn_tag = tok_s_data[`MNF_TOK_TAG];
+  assign rgn_lun = {tok_s_data[`MNF_TOK_CH], tok_s_data[`MNF_TOK_TGT], tok_s_data[`MNF_TOK_LUNSEL]};
+  assign rgn_row = tok_s_data[`MNF_TOK_ROW];
 
   mnf_sched_move u_move (
       .clk          (clk),

@@ -406,6 +406,16 @@ module mnf_top (
   wire mvx_slot;
   wire [`MNF_TAG_W-1:0] mvx_tag;
   wire [7:0] mvx_status;
+  wire rgn_valid;
+  wire rgn_ready;
+  wire [`MNF_TAG_W-1:0] rgn_tag;
+  wire [`MNF_LUN_W-1:0] rgn_lun;
+  wire [`MNF_ROW_W-1:0] rgn_row;
+  wire xrg_take_valid;
+  wire [2:0] xrg_take_ctx;
+  wire xrg_end_valid;
+  wire xrg_end_fill;
+  wire [2:0] xrg_end_ctx;
 
   mnf_sched u_sched (
       .clk          (clk),
@@ -438,6 +448,11 @@ module mnf_top (
       .mvx_slot     (mvx_slot),
       .mvx_tag      (mvx_tag),
       .mvx_status   (mvx_status),
+      .rgn_valid    (rgn_valid),
+      .rgn_ready    (rgn_ready),
+      .rgn_tag      (rgn_tag),
+      .rgn_lun      (rgn_lun),
+      .rgn_row      (rgn_row),
       .cfg_ctrl     (cfg_ctrl),
       .cfg_sched    (cfg_sched),
       .ch_reset_req (ch_reset_req),
@@ -750,7 +765,12 @@ module mnf_top (
       .unit_freed      (unit_freed),
       .xor_ctx_free    (xor_ctx_free),
       .xor_ctx_pending (xor_ctx_pending),
-      .xor_ctx_release (xor_ctx_release)
+      .xor_ctx_release (xor_ctx_release),
+      .xrg_take_valid  (xrg_take_valid),
+      .xrg_take_ctx    (xrg_take_ctx),
+      .xrg_end_valid   (xrg_end_valid),
+      .xrg_end_fill    (xrg_end_fill),
+      .xrg_end_ctx     (xrg_end_ctx)
   );
 
   // Bit-flipping decoders
@@ -842,6 +862,17 @@ module mnf_top (
       .mvx_slot       (mvx_slot),
       .mvx_tag        (mvx_tag),
       .mvx_status     (mvx_status),
+      .rgn_valid      (rgn_valid),
+      .rgn_ready      (rgn_ready),
+      .rgn_tag        (rgn_tag),
+      .rgn_lun        (rgn_lun),
+      .rgn_row        (rgn_row),
+      .xor_ctx_free   (xor_ctx_free),
+      .xrg_take_valid (xrg_take_valid),
+      .xrg_take_ctx   (xrg_take_ctx),
+      .xrg_end_valid  (xrg_end_valid),
+      .xrg_end_fill   (xrg_end_fill),
+      .xrg_end_ctx    (xrg_end_ctx),
       .rr_req_valid   (rr_req_valid),
       .rr_req_ready   (rr_req_ready),
       .rr_req_we      (rr_req_we),

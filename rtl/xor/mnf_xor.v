@@ -9,7 +9,9 @@
 // mode runs at one word per cycle. A COPY job writes the context out to the
 // parity page's units, and the context is released once the channel has freed
 // those units. Each context also counts the members q has fetched for it and
-// that are not yet accumulated or cancelled.
+// that are not yet accumulated or cancelled. REGEN_PARITY fills a context
+// from rr's port, and the context then opens as if its members had been
+// accumulated.
 module mnf_xor (
     input  wire                                  clk,
     input  wire                                  rst_n,
@@ -41,7 +43,13 @@ module mnf_xor (
     input  wire [`MNF_NCH*`MNF_UNITS_CH-1:0] unit_freed,
     output wire [                           7:0] xor_ctx_free,
     output wire [                           7:0] xor_ctx_pending,
-    output wire [                           7:0] xor_ctx_release
+    output wire [                           7:0] xor_ctx_release,
+    // A context taken by REGEN_PARITY in rr, then filled or given back
+    input  wire                                  xrg_take_valid,
+    input  wire [                           2:0] xrg_take_ctx,
+    input  wire                                  xrg_end_valid,
+    input  wire                                  xrg_end_fill,
+    input  wire [                           2:0] xrg_end_ctx
 );
 
   localparam ADDR_W = `MNF_BADDR_W;
@@ -263,16 +271,26 @@ module mnf_xor (
   wire [CONTEXTS-1:0] acc_mask = (xj_take && job_acc) ? job_ctx_mask : {CONTEXTS{1'b0}};
   wire [CONTEXTS-1:0] drop_mask = (xj_take && job_drop) ? job_ctx_mask : {CONTEXTS{1'b0}};
 
+  // Regeneration in rr
+  reg  [CONTEXTS-1:0] regen_reg;
+  wire [CONTEXTS-1:0] regen_take = xrg_take_valid ? ({{(CONTEXTS - 1) {1'b0}}, 1'b1} << xrg_take_ctx) :
+                                                    {CONTEXTS{1'b0}};
+  wire [CONTEXTS-1:0] regen_end = xrg_end_valid ? ({{(CONTEXTS - 1) {1'b0}}, 1'b1} << xrg_end_ctx) :
+                                                  {CONTEXTS{1'b0}};
+  wire [CONTEXTS-1:0] regen_fill = xrg_end_fill ? regen_end : {CONTEXTS{1'b0}};
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      open_reg <= {CONTEXTS{1'b0}};
+      open_reg  <= {CONTEXTS{1'b0}};
+      regen_reg <= {CONTEXTS{1'b0}};
     end else begin
-      open_reg <= (open_reg & ~drop_mask & ~release_now) | acc_mask;
+      open_reg  <= (open_reg & ~drop_mask & ~release_now) | acc_mask | regen_fill;
+      regen_reg <= (regen_reg | regen_take) & ~regen_end;
     end
   end
 
   // A context with fetched members is not free even before its first ACC
-  assign xor_ctx_free = ~(open_reg | pending);
+  assign xor_ctx_free = ~(open_reg | pending | regen_reg);
 
   // Read issue, one word per cycle
   wire attr_ready;
