@@ -615,6 +615,38 @@
           cmd.status_set[ST_OK] = 1;
         end
 
+        // The named context takes the XOR of the stripe's pages at the row
+        // and LUN select, on every die of the mask except the command's own.
+        // A context that does not read free is refused, and so is a stripe
+        // with no other die. A member page the model does not know leaves
+        // the context undefined.
+        OP_REGEN_PARITY: begin
+          int x;
+          bit [63:0] dies;
+          bit known;
+          x = cmd.xctx & 7;
+          dies = {cmd.fdata, 32'(cmd.drow)};
+          dies[cmd.ch * 8 + cmd.tgt] = 1'b0;
+          if (xor_open[x] || xor_closing[x]) begin
+            cmd.status_set[ST_INV_CTX] = 1;
+            return;
+          end
+          if (dies == 64'd0) begin
+            cmd.status_set[ST_INVALID] = 1;
+            return;
+          end
+          known = 1;
+          for (int d = 0; d < 64; d++) begin
+            if (!dies[d]) continue;
+            page = lookup((d / 8) * 16 + (d % 8) * 2 + cmd.lunsel, cmd.row);
+            if (page == null || page.kind != PAGE_DATA) known = 0;
+            else accumulate(x, page.cw);
+          end
+          if (!known) $display("model: REGEN_PARITY cid %0d reads a page the model does not know", cmd.cid);
+          xor_open[x] = 1;
+          cmd.status_set[ST_OK] = 1;
+        end
+
         default: begin
           cmd.status_set[ST_INVALID] = 1;
         end
