@@ -57,8 +57,9 @@ SystemVerilog.
   sector CRCs.
 - Eight XOR stripe parity contexts in the buffer, accumulated at one word a
   cycle, with per-context member counts, PROG_PARITY straight from the
-  context into channel units, and release of the context once the parity
-  page's data is on the NAND.
+  context into channel units, release of the context once the parity
+  page's data is on the NAND, and REGEN_PARITY, which refills a context from
+  the stripe's pages after a parity page has failed to program.
 
 The specification is in `doc/`: `interface.rst` for everything seen at the
 ports and registers, `specification.rst` for the architecture and the derived
@@ -146,12 +147,12 @@ the rest of the machine, so it has no figure either.
 | global_reset runs in SDR | its doorbell in the first cycle after reset reaches dies still in NV-DDR3 while the block is back in SDR, and FFh cannot bring them back (ONFI 4 keeps NV-DDR3 across FFh); `chan_global_reset_ddr` is the NV-DDR3 variant, with the dies power cycled with the block |
 | Top-level test channel_reset | the test refills the reset channel so that codewords should be in every stage at the reset, but on seed 221 only the die, recovery and staging hold work then, and after the reset the buffer checker `a_no_double_free` fires. The likely cause, not confirmed by a trace, is the gap named in the sched unit document: staged programs held in sched through the reset reach seq afterwards although buf has freed their units |
 | Channel reset during MODE_SWITCH | a channel reset that aborts a mode switch between its first and last Set Features leaves the targets in mixed modes, and the FFh then goes out in the wrong mode to some of them |
-| REGEN_PARITY | not built; sched drops REGEN_PARITY tokens, so such a command never completes |
+| REGEN_PARITY | a regeneration does not wait for programs of its member pages, so firmware posts it after they have completed, and posts a program or PROG_PARITY naming its context only after it has completed |
 | MOVE gaps | a source codeword that fails its first decode ends the move UNCORR without recovery; the source read does not wait for earlier programs of its page; a failed source read is not tested; copy-back is not built |
 | Cache program | not built: sched never sets CACHE on a program, so no 15h reaches the die; top-level tests cache_program, susp_dr6_cache_program and susp_dr14_cache_suspend fail on it |
-| PROG_PARITY wait | a parity page that waits for members holds its LUN and a stager slot until they are accumulated, so reads of that LUN wait with it |
-| Member count | a member that completes without staging (LUN_FAILED, or a channel reset that aborts it before sched stages it) is never cancelled, so its context's PROG_PARITY would wait forever |
-| Parity page aborted by a channel reset | the reset frees its units and so releases the context; firmware must regenerate the parity, and REGEN_PARITY is not built |
+| PROG_PARITY wait | a parity page that waits for members holds its LUN and a stager slot until they are accumulated, so reads of that LUN wait with it. A channel reset in that wait completes it ABORTED and leaves its context closing in q with its members, so the context is lost until a block reset. Keeping the PROG_PARITY in sched until its members are in needs a per-LUN flag in the sched pipeline, which is not built |
+| Parity page aborted by a channel reset | a parity page that seq has taken is aborted, and the reset frees its units and so releases its context; firmware then regenerates the parity with REGEN_PARITY. No test runs this sequence. A parity page still staged in sched keeps its units and is programmed after the reset |
+| Staged program on a failed LUN | seq answers a staged program on a LUN marked failed with LUN_FAILED without sending its data, so its four channel units stay taken until the next channel reset, and two such programs leave the channel no units for a page. Found by reading mnf_seq_lun and mnf_if, not traced; `xor_member_failed` runs one such program |
 | Read DQ training | a sweep waits for the whole channel to go idle |
 | Read hold counters | a read's mark is compared modulo 4,096, so a read that waits while 2,048 or more overflowed writes of its LUN claim an entry would be held wrongly |
 | Suspend deadline queue | a write that starts while its LUN already has three deadlines queued, or while the 128-entry queue is full, is never suspended; changing SUSP_MIN_TIME while writes run can make later suspends late |
@@ -163,12 +164,12 @@ the rest of the machine, so it has no figure either.
 | Parity page read with recovery | recovery reads carry no NOCRC, so a parity codeword read with NO_CRC that fails its first decode is recovered with CRC checking on and ends uncorrectable; firmware should set NO_RCV with NO_CRC on a parity read |
 | Use case 1 after cache read | `make uc1` (seed 201) now reaches 10.02 GB/s against 10.2 GB/s, where it reached 10.51 GB/s before this revision. The firmware model turns cache read on (`SCHED_CTRL` reset value 7), so random reads queued for one LUN now run as cache read chains, and sched also holds a third read-group member and waits for the other LUN of a target before a program group; which of these costs the throughput has not been measured |
 | Use case 2, listed miss | `make uc2` (seed 301) runs to its end with no scoreboard error but reaches 3.88 GB/s against 9.37 GB/s. Only five stripe groups were posted in the 800,000 cycles, because the firmware model waited for contexts to be released. The likely cause, from reasoning and not yet traced, is that a group takes both LUNs of each of its targets while a program group starts only when the other LUN of its target is quiet, so the second LUN's members, and with them the parity page and the context release, wait for a whole tPROG |
-| Stripe after a parity program failure | REGEN_PARITY is not built, so a stripe whose parity program failed cannot get new parity, and design review finding 13 has no test |
+| Stripe after a parity program failure | a parity page whose program fails completes PROG_FAIL, not PARITY_FAIL, because seq reports the status of the LUN operation and no unit marks it as a parity page; `xor_parity_fail` fails on it. The regeneration that follows is built and tested (`xor_regen`) |
 | Rebuild limits | a stripe member that fails its BF decode ends the rebuild (members get no ladder or soft read), and members are read one at a time |
 | Recovery pending table | when its 16 entries are full, host reads on every channel wait until recovery catches up |
 | Recovery reads and the read hold | a recovery read is not held by the read-after-program rule, so a rebuild that reaches the parity page's LUN while its PROG_PARITY is still queued in sched reads the erased page and the codeword ends uncorrectable; `rec_rebuild_busy` covers only a parity program already on the die |
 | Soft read with reset registers | with RR_CTRL at its reset value (7) and no ladder levels, a failing codeword goes to a soft read with a zero LLR table, costing three reads and a min-sum decode before it is reported uncorrectable |
-| Allocator free in the free_all cycle | the formal proof of `mnf_buf_alloc` needs the assumption that no unit of a channel is freed in the cycle of that channel's `free_all`; without it a unit can be granted twice. mnf_buf raises `free_all` only on a drained channel, and `a_free_all_quiet` watches for it in simulation |
+| Allocator free in the free_all cycle | the formal proof of `mnf_buf_alloc` needs the assumption that no unit of a channel is freed in the cycle of that channel's `free_all`; without it a unit can be granted twice. mnf_buf now ties `free_all` low and frees a reset channel's held units through the mask port after the channel has drained, so the assumption only matters for the allocator on its own |
 | Timing of mnf_ms at 400 MHz | no cell count or slack: three runs of `make synth SYN_TOP=mnf_ms` were stopped by the kernel for lack of memory on the shared machine, the last one 7 minutes in, during the optimization after the techmap |
 | Timing of the whole top at 400 MHz | no figure after three runs (see above); the best figures are the block figures above, and the crossbar's request-to-ready path, with no register, has the least margin of the three blocks |
 | Mutants | the rows of bf, enc, sched, chan and q run in CI, M20 against chan_phase_unknown, and M10 and M11 (q) are proved equivalent with eqy. M03 (bf) and M28 (enc), waived before as equivalent, have eqy proofs (`make mutants-eqy`, outside CI, about 14 minutes for M03). M06 (rr) survives read_preload, axi_errors and both ECC tests and M22 (buf) survives program_read, axi_errors, ecc_rber_1e3 and chan_global_reset_ddr, so buf and rr are not in CI. The ms rows M37 and M38 are killed by tb_ms, and M39 and M40, which turn `<` into `<=` at the lower saturation bound, survive; their eqy proofs did not finish in 20 minutes, so ms is not in CI. The xor rows were not judged: xor_stripe failed with no mutant when they were run, and M36 survived xor_stripe by hand (a context released two cycles after its COPY, which no test watches). M05 and M30 name lines that no longer exist and M32 does not build |
