@@ -66,7 +66,7 @@ row whose test does not exist yet says so.
      - A channel reset completes a read whose codewords are still in flight; the reused tag is corrupted by late writes
      - blocker
      - per-tag live-part count, shared units drop an aborted tag's parts after their current step, the completion is written once at zero
-     - top-level ``channel_reset`` (seed 221): the reset comes when the channel has work in the die, a decoder, the DMA, recovery, staging and XOR accumulation at once, then traffic runs on the freed tags and units
+     - top-level ``channel_reset`` (seed 221), which aims the reset at a moment when the channel has work in the die, a decoder, the DMA, recovery, staging and XOR accumulation, then runs traffic on the freed tags and units; it fails (decoder and DMA empty at the reset, a hang after it), see the README
    * - 11
      - A held read or a read behind a barrier triggers a suspend that can never resume
      - blocker
@@ -76,12 +76,12 @@ row whose test does not exist yet says so.
      - After a channel reset firmware cannot tell which aborted programs are in the parity
      - serious
      - accumulate a page completely or not at all, after error-free staging; IN_PARITY bit in every program completion
-     - top-level ``channel_reset`` (IN_PARITY of every aborted member against its accumulation, then the parity pages of its four contexts read back) and ``xor_member_reset`` (a member whose staging waits for units at the reset is cancelled); AXI errors during staging followed by a rebuild: not written yet
+     - top-level ``xor_member_reset`` (a member whose staging waits for units at the reset is cancelled, completes ABORTED without IN_PARITY, and its context's parity page is read back) and ``channel_reset`` (IN_PARITY of every aborted member against its accumulation, then the parity pages of its four contexts; fails, see the README); AXI errors during staging followed by a rebuild: not written yet
    * - 13
      - A parity page program fails after its context was reused
      - serious
      - PARITY_FAIL status and REGEN_PARITY command
-     - top-level ``xor_regen`` (injected program failure on a parity page, REGEN_PARITY, the new parity page programmed elsewhere, a dead member rebuilt through it); ``xor_parity_fail`` checks the PARITY_FAIL status and fails, see the README
+     - top-level ``xor_regen`` (injected program failure on a parity page, REGEN_PARITY, the new parity page programmed elsewhere, a dead member rebuilt through it), not passing yet; ``xor_parity_fail`` checks the PARITY_FAIL status and fails; see the README for both
    * - 14
      - A read suspends a LUN whose cache register holds the next program page
      - blocker

@@ -253,8 +253,11 @@ Test                  What it shows
                       context's PROG_PARITY goes
 ``xor_member_reset``  a member whose staging waits for units at a channel
                       reset is cancelled and completes ABORTED without
-                      IN_PARITY, and the context's PROG_PARITY goes
-``xor_parity_fail``   a parity page whose program fails completes PARITY_FAIL
+                      IN_PARITY, and the context's PROG_PARITY goes. It
+                      fails on seed 1, because its member got units
+``xor_parity_fail``   a parity page whose program fails completes
+                      PARITY_FAIL. It fails, because the page completes
+                      PROG_FAIL
 ``xor_regen``         see the recovery unit
 ===================== ==========================================================
 

@@ -48,7 +48,13 @@ module mnf_rr_chk (
     input logic [                   15:0] ctx_busy,
     input logic [                    2:0] assigned0,
     input logic [                    2:0] assigned1,
-    input logic                           orphan_take
+    input logic                           orphan_take,
+    input logic                           rgn_valid,
+    input logic                           rgn_ready,
+    input logic [         `MNF_TAG_W-1:0] rgn_tag,
+    input logic                           xrg_take_valid,
+    input logic [                    2:0] xrg_take_ctx,
+    input logic                           xrg_end_valid
 );
 
   localparam int CWL_W = `MNF_CWL_W;
@@ -151,9 +157,42 @@ module mnf_rr_chk (
   assert property (disable iff (1'b0) !rst_n |-> !rcv_valid && !msj_valid && !msr_ready);
   a_raw_not_dropped :
   assert property (dmo_valid && dmo_data[`MNF_DMO_RAW] |-> !dmo_data[`MNF_DMO_DROP]);
+  // REGEN_PARITY commands in rr, and the XOR context one of them holds
+  logic [511:0] regen_tag;
+  logic         regen_held;
+  logic [  2:0] regen_ctx;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      regen_tag  <= '0;
+      regen_held <= 1'b0;
+    end else begin
+      if (rgn_valid && rgn_ready) regen_tag[rgn_tag] <= 1'b1;
+      if (prt_valid && prt_ready && regen_tag[prt_data[`MNF_PRT_TAG]])
+        regen_tag[prt_data[`MNF_PRT_TAG]] <= 1'b0;
+      if (xrg_take_valid) begin
+        regen_held <= 1'b1;
+        regen_ctx  <= xrg_take_ctx;
+      end
+      if (xrg_end_valid) regen_held <= 1'b0;
+    end
+  end
+
+  wire [`MNF_BADDR_W-1:0] regen_base = `MNF_BADDR_W'(`MNF_REG_XOR_BASE + 528 * int'(regen_ctx));
+  wire regen_addr = regen_held && rr_req_addr >= regen_base && rr_req_addr < regen_base + 14'd528;
+
+  a_regen_part_fields :
+  assert property (prt_valid && regen_tag[prt_data[`MNF_PRT_TAG]] |->
+                   prt_data[`MNF_PRT_COUNT] == 3'd1 && prt_data[`MNF_PRT_UNC] == 4'd0 &&
+                   prt_data[`MNF_PRT_STATUS] inside {`MNF_ST_OK, `MNF_ST_INV_CTX, `MNF_ST_INVALID,
+                                                     `MNF_ST_UNCORR, `MNF_ST_RBLD_ABORT,
+                                                     `MNF_ST_TIMEOUT, `MNF_ST_LUN_FAILED});
+  a_regen_one_context :
+  assert property (xrg_take_valid |-> !regen_held);
+
   // A read's part names its one codeword, a move's part every failed one
   a_part_fields :
-  assert property (prt_valid |-> prt_data[`MNF_PRT_COUNT] == 3'd1 &&
+  assert property (prt_valid && !regen_tag[prt_data[`MNF_PRT_TAG]] |-> prt_data[`MNF_PRT_COUNT] == 3'd1 &&
                    (prt_data[`MNF_PRT_STATUS] == `MNF_ST_UNCORR ? prt_data[`MNF_PRT_UNC] != 4'd0 :
                     prt_data[`MNF_PRT_UNC] == 4'd0 &&
                     (prt_data[`MNF_PRT_STATUS] == `MNF_ST_ABORTED ||
@@ -170,9 +209,9 @@ module mnf_rr_chk (
   assert property (rr_req_valid |-> (rr_req_addr >= `MNF_REG_RCV_BASE &&
                                      rr_req_addr < `MNF_REG_SOFT_BASE) ||
                    (rr_req_addr >= `MNF_REG_RBLD_BASE &&
-                    rr_req_addr < `MNF_REG_RBLD_BASE + `MNF_INFO_COLS));
+                    rr_req_addr < `MNF_REG_RBLD_BASE + `MNF_INFO_COLS) || regen_addr);
   a_rr_write_accumulator :
-  assert property (rr_req_valid && rr_req_we |-> rr_req_addr >= `MNF_REG_RBLD_BASE);
+  assert property (rr_req_valid && rr_req_we |-> rr_req_addr >= `MNF_REG_RBLD_BASE || regen_addr);
   a_rr_rsp_latency :
   assert property (rr_rsp_valid == $past(
       rr_req_valid && rr_req_ready && !rr_req_we, `MNF_BUF_RD_LAT
@@ -238,6 +277,12 @@ bind mnf_rr mnf_rr_chk u_mnf_rr_chk (
     .rlk_ready    (rlk_ready),
     .rlk_tag      (rlk_tag),
     .rlr_valid    (rlr_valid),
+    .rgn_valid    (rgn_valid),
+    .rgn_ready    (rgn_ready),
+    .rgn_tag      (rgn_tag),
+    .xrg_take_valid(xrg_take_valid),
+    .xrg_take_ctx (xrg_take_ctx),
+    .xrg_end_valid(xrg_end_valid),
     .rcv_valid    (rcv_valid),
     .rcv_ready    (rcv_ready),
     .rcv_data     (rcv_data),
