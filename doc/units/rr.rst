@@ -333,8 +333,9 @@ Test                        What it shows
                             PROG_PARITY writes it to another die, and a dead
                             member page is rebuilt through it; a
                             REGEN_PARITY naming an open context completes
-                            INV_CTX. Seed 1 stopped on a checker rule that
-                            has since been changed, and was not rerun
+                            INV_CTX. On seed 1 every completion matches the
+                            model, and the run fails only on the top
+                            checker's count of INV_CTX entries (README)
 ``rr_ladder``               pages at drift +6 fail at the default, fail again
                             at level 0 (-6) and pass at level 1 (+6)
 ``rr_soft``                 noisy pages fail every hard read and pass the soft

@@ -147,7 +147,7 @@ the rest of the machine, so it has no figure either.
 | global_reset runs in SDR | its doorbell in the first cycle after reset reaches dies still in NV-DDR3 while the block is back in SDR, and FFh cannot bring them back (ONFI 4 keeps NV-DDR3 across FFh); `chan_global_reset_ddr` is the NV-DDR3 variant, with the dies power cycled with the block |
 | Top-level test channel_reset | on seed 221 the reset no longer frees a unit twice: staged programs that have not reached seq keep their units and run after the reset, and the buffer waits for rr before it frees. The test still fails. Decoder and DMA of the reset channel are empty at the reset, because the channel completes little work while reads, members and recoveries are queued on it (61 refills in 400,000 cycles), and after the reset has completed the run hits the cycle watchdog with a command left. That hang is not traced; random_mix hangs on similar mixed traffic |
 | Channel reset during MODE_SWITCH | a channel reset that aborts a mode switch between its first and last Set Features leaves the targets in mixed modes, and the FFh then goes out in the wrong mode to some of them |
-| REGEN_PARITY | `xor_regen` (seed 1) stopped at cycle 50,922 on the rr checker rule `a_part_fields`, which allowed only the parts of reads; the rule now checks REGEN_PARITY parts on their own and the test has not been rerun, so the feature has no passing test. A regeneration does not wait for programs of its member pages, so firmware posts it after they have completed, and posts a program or PROG_PARITY naming its context only after it has completed |
+| REGEN_PARITY | `xor_regen` (seed 1) matches the model in every completion, including the rebuild of 4 of 4 codewords through the regenerated parity page, but fails at its end: the top checker counts no INV_CTX completion entry, on the rule that such a command never becomes a token, and the REGEN_PARITY refused for an open context is a token. A regeneration does not wait for programs of its member pages, so firmware posts it after they have completed, and posts a program or PROG_PARITY naming its context only after it has completed |
 | MOVE gaps | a source codeword that fails its first decode ends the move UNCORR without recovery; the source read does not wait for earlier programs of its page; a failed source read is not tested; copy-back is not built |
 | Cache program | not built: sched never sets CACHE on a program, so no 15h reaches the die; top-level tests cache_program, susp_dr6_cache_program and susp_dr14_cache_suspend fail on it |
 | PROG_PARITY wait | a parity page that waits for members holds its LUN and a stager slot until they are accumulated, so reads of that LUN wait with it. A channel reset in that wait completes it ABORTED and leaves its context closing in q with its members, so the context is lost until a block reset. Keeping the PROG_PARITY in sched until its members are in needs a per-LUN flag in the sched pipeline, which is not built |
