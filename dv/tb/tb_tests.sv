@@ -110,6 +110,7 @@
   `include "tests_holes.svh"
   `include "tests_review.svh"
   `include "tests_sched.svh"
+  `include "tests_data.svh"
 
   // Cycle budget and bus mode of each test, overridden by +max_cycles, +ddr and +scale
   function automatic void test_defaults();
@@ -132,6 +133,7 @@
     if (holes_defaults(test_name)) return;
     if (review_defaults(test_name)) return;
     if (sched_defaults(test_name)) return;
+    if (data_defaults(test_name)) return;
   endfunction
 
   task automatic run_test();
@@ -167,6 +169,8 @@
     review_run(test_name, found);
     if (found) return;
     sched_run(test_name, found);
+    if (found) return;
+    data_run(test_name, found);
     if (found) return;
     $display("TEST %s FAIL: unknown test", test_name);
     $fatal(1, "unknown test %s", test_name);
