@@ -647,7 +647,9 @@ Features. ``CH_CTRL.RESET`` reads 1
 until all of this is done, and ``IRQ_STATUS.CH_RESET`` is set when it is. The
 other seven channels keep running throughout. While the reset runs the
 channel's LUN operations are not accepted, and commands for it that are
-fetched meanwhile wait in their queues. During the reset seq takes every LUN
+fetched meanwhile wait in their queues. A MODE_SWITCH that has sent its first
+Set Features when the reset arrives is not aborted. It finishes and
+completes OK first, so that every target is in one mode for the FFh. During the reset seq takes every LUN
 operation offered to the channel and answers it with ``ABORTED`` and its
 part, so a program whose data was already staged completes exactly once.
 
@@ -706,7 +708,8 @@ final plane. ``OP`` is one of the ``MNF_LOPC_`` codes. For a program,
 codeword's staged data. For a read, ``CWMASK`` selects the codewords,
 ``PURPOSE`` says where they go, and ``LEVEL`` selects a read-offset level of
 recovery (0 is the default offset). ``CACHE`` requests 31h or 15h instead of
-30h or 10h.
+30h or 10h. A read with ``LAST`` clear is confirmed with 32h, and its data is
+read out after the last plane's tR.
 
 A READ with ``LEVEL`` other than 0 is an offset read of recovery. It has
 exactly one bit set in ``CWMASK`` and ``PURPOSE`` RCV, and seq runs it as one
@@ -748,7 +751,10 @@ every SUSPEND and RESUME, also when the operation has already finished or a
 channel reset drops it. A READ with ``CACHE`` set that finds no read in
 progress on its LUN is issued as a plain read, and a CACHE_END with no open
 cache sequence is taken without bus activity. ``STATUS`` carries the last
-status byte. ``CLOSE`` is set on the final event of a CACHE_END, whose tag
+status byte. The final event of a cache program page (``CACHE`` set, 15h)
+goes out when the page after it finds RDY, with that status byte's FAILC as
+its result, or when its own array time has ended. ``CLOSE`` is set on the
+final event of a CACHE_END, whose tag
 names no command. The one non-final event seq sends is ``BUSY``, once per
 program or erase when the confirm of its last plane has gone out, and
 ``SUSP_MIN_TIME`` counts from it.

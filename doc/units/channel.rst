@@ -51,14 +51,15 @@ arbiter grants one phase per cycle when the generator is free. The channel
 reset sequencer goes first, then phases that complete a pair that the same LUN
 started (the status read after its poll, the data output after its 00h or
 06h), then all other requests round-robin. While a LUN holds a pair open, or
-holds a multi-plane group between its first 80h or 60h and its last confirm,
+holds a multi-plane group between its first 00h, 80h or 60h and its last confirm,
 the other LUN of the same target gets no phase. Other targets do, which is how
 their commands fill one target's tWHR and tCCS gaps.
 
 ==================== ==========================================================
 Phase                Bus cycles
 ==================== ==========================================================
-read command         00h, two column cycles, three row cycles, 30h
+read command         00h, two column cycles, three row cycles, then 30h, or
+                     32h for a plane of a read group other than the last
 poll                 78h and three row cycles, or 70h for target operations
 status read          one byte
 output command       00h
@@ -122,12 +123,15 @@ READ            read command at the column of the first selected codeword,
                 (a hole in the mask, or a unit that came late) follows a
                 change column and tCCS. ``DONE`` goes out when the last
                 selected codeword has been read out of the page register
-                (see below for the first output on a two-LUN target)
+                (see below for the first output on a two-LUN target, and
+                `Multi-plane read`_ for a read with ``LAST`` clear)
 PROGRAM         program phase, tWB, then ``LTIM_TPROG`` and polls until RDY
                 and ARDY. A plane with ``LAST`` clear ends in 11h and is
                 polled right after tWB until RDY, then the context waits for
                 the next plane. Every plane of the group then gets ``DONE``,
-                or ``FAIL`` with a ``PROG_FAIL`` part when status bit 0 is set
+                or ``FAIL`` with a ``PROG_FAIL`` part when status bit 0 is
+                set. A program with ``CACHE`` set ends in 15h (see `Cache
+                program`_)
 ERASE           erase phase with D1h or D0h, otherwise as PROGRAM with
                 ``LTIM_TBERS`` and ``ERASE_FAIL``
 RESET           FFh, tWB, ``LTIM_TRST``, 70h polls until ready, which also
@@ -219,6 +223,62 @@ for it runs as a plain read with 30h, and a CACHE_END that reaches the head
 is answered with ``DONE`` at once. Its event has ``CLOSE`` set, because it
 belongs to no command. A channel reset or a timeout forgets the chain, and
 the FFh of the reset ends the die's cache sequence as well.
+
+Multi-plane read
+----------------
+
+sched sends the planes of a read group as READs of one page with ``LAST``
+clear on all but the last. A plane with ``LAST`` clear gets the read command
+with 32h, tWB and polls until RDY (the die's tDBSY). The context then keeps
+its tag, row, codeword mask, relocation addresses and flags, takes it off
+the queue and waits for the next plane. The last plane gets 30h, ``LTIM_TR``
+and the usual polls, and one tR senses every plane. The data then comes out
+plane by plane in the order of the group, each plane starting with a change
+column to its own row, because a plain 00h would return the plane that the
+die selected last. Each plane's codewords take units and land with their
+own tag, row and flags, so a codeword that fails its decode goes to
+recovery as for any read. No plane of a group runs a cache read.
+
+From the first 00h to the 30h the other LUN of the target gets no phase, as
+for a program group. Every plane is reported with the last one. A plane
+whose codewords have all been read out gets ``DONE`` and no part. After a
+timeout or a channel reset, a plane with codewords still in the page
+register gets ``TIMEOUT`` or ``ABORTED`` with a part that counts them.
+
+For example, reads of codewords 0 to 3 of rows 0x01008 and 0x01108 of
+target 2, LUN 0 give 00h 00h 00h 08h 10h 00h 32h, a poll, 00h 00h 00h 08h
+11h 00h 30h, polls until RDY, then 06h with row 0x01008 and E0h, four
+codewords, 06h with row 0x01108 and E0h, and four codewords.
+
+Cache program
+-------------
+
+A PROGRAM with ``CACHE`` and ``LAST`` set is a cache page. It goes out as
+80h, the address, the data and 15h, and is polled at ``LTIM_POLL`` until
+RDY alone, which means that the die has moved the page to its data register
+and the cache register is free again. The page is not reported yet. The
+context takes it off the queue, keeps its tag and row, and starts a count of
+``LTIM_TPROG`` for its array time.
+
+While the page is in the array only a PROGRAM may start on the LUN. The
+next page goes out at once with 15h or 10h. Behind a page in the array, RDY
+comes back only when that page has ended, so the context polls after the
+rest of the count, or at a rising R/B_n. At that RDY the earlier page has
+left the array, and status bit 1 (FAILC) is its result, so it is reported
+first with ``DONE``, or ``FAIL`` and a ``PROG_FAIL`` part. A 10h page waits
+for RDY and ARDY and reports the earlier page from FAILC and itself from
+bit 0. When anything other than a program reaches the head, or nothing at
+all before the count runs out, the context polls the page in the array with
+78h until ARDY and reports it from bit 0.
+
+For example, three programs of rows 0x07b00 to 0x07b02 queued together go
+out as 15h, 15h and 10h. The first page is reported at the RDY after the
+second 15h, and the other two after the 10h, when RDY and ARDY are set.
+
+No SUSPEND is sent to a cache page or to a program behind one. sched does not
+send one (design review finding 14), and the context would not act on it.
+A timeout or channel reset reports the page in the array with ``TIMEOUT``
+or ``ABORTED`` before the head.
 
 Suspend and resume
 ------------------
@@ -435,18 +495,20 @@ SDR set. ``ch_reset_done`` then goes high until the request drops. Firmware
 brings the channel back with MODE_SWITCH and TRAIN. The trained taps are
 still in force, so the TRAIN only confirms them.
 
-A channel reset that meets a MODE_SWITCH between its first and last Set
-Features aborts it, and the targets already switched do not match the
-channel's mode for the FFh. Firmware must not reset a channel while its mode
-switch runs.
+A reset that comes after the first Set Features of a MODE_SWITCH has gone
+out lets the mode switch finish. Aborting it would leave the targets it had
+switched in NV-DDR3 while the channel is still in SDR, and the FFh would
+reach them in the wrong mode. During the drain only the context of the mode
+switch gets phases. It completes with ``DONE``, the channel is then in
+NV-DDR3, and the reset goes on from there as above. A MODE_SWITCH that has
+sent nothing yet is aborted like any other operation.
+``make top-one-chan_reset_mode_switch:241`` resets a channel after one of
+the eight Set Features and checks that every target ends in SDR and that
+the channel comes back to NV-DDR3 and carries traffic.
 
 Not built
 =========
 
-* Cache program. sched never sets ``CACHE`` on a program. If it did, 15h
-  would be sent, but the context waits for ARDY as for 10h, so consecutive
-  cache pages would not overlap.
-* Multi-plane reads. Each plane of a read group runs as its own read.
 * The ``LEVEL`` field of a read is not used, so a read-offset level must be
   set by a separate LUN Set Features.
 * Per-target interface modes. Every target of a channel is in the channel's

@@ -154,13 +154,20 @@ module mnf_seq_chk (
   a_go_quiet :
   assert property (train_go != 16'h0 |-> $onehot(train_go) && train_sweep == 16'h0);
 
-  // Cache reads: only plain READs carry CACHE, and a CLOSE event is final
-  a_cache_read_only :
-  assert property (lop_valid && lop_data[42] |-> lop_data[12:9] == 4'd0 && lop_data[48:45] == 4'd0);
+  // CACHE only on plain READs and on the last plane of a PROGRAM, and a
+  // CLOSE event is final
+  a_cache_ops :
+  assert property (lop_valid && lop_data[42] |->
+                   (lop_data[12:9] == 4'd0 && lop_data[48:45] == 4'd0) ||
+                   (lop_data[12:9] == 4'd1 && lop_data[41]));
   a_close_final :
   assert property (lev_valid && lev_data[25] |-> lev_data[16:13] inside {4'd3, 4'd4, 4'd7});
   c_cache_read :
-  cover property (lop_valid && lop_ready && lop_data[42]);
+  cover property (lop_valid && lop_ready && lop_data[42] && lop_data[12:9] == 4'd0);
+  c_cache_program :
+  cover property (lop_valid && lop_ready && lop_data[42] && lop_data[12:9] == 4'd1);
+  c_read_member :
+  cover property (lop_valid && lop_ready && lop_data[12:9] == 4'd0 && !lop_data[41]);
 
   // A LUN queue gives up one entry at a time
   a_one_pop :

@@ -120,6 +120,7 @@ module mnf_seq #(
   wire [           N-1:0] fail_set;
   wire [           N-1:0] target_clear;
   wire [           N-1:0] ctx_busy;
+  wire [           N-1:0] mode_open;
   wire [           N-1:0] internal_reset;
   wire [           N-1:0] internal_sdr;
   reg  [           N-1:0] failed_reg;
@@ -233,6 +234,7 @@ module mnf_seq #(
           .internal_reset(internal_reset[lun]),
           .internal_sdr  (internal_sdr[lun]),
           .busy          (ctx_busy[lun]),
+          .mode_open     (mode_open[lun]),
           .tim           (tim),
           .ltim          (cfg_ltim),
           .mode_faddr    (cfg_mode_faddr),
@@ -263,7 +265,7 @@ module mnf_seq #(
                               (ph_grant[lun] && (own_type == `MNF_PHT_POLL) && bytes_open_reg);
 
       assign internal_reset[lun] = (reset_state_reg == CR_RESET) && ((lun % 2) == 0);
-      assign internal_sdr[lun]   = (reset_state_reg == CR_SDR) && (lun == 0);
+      assign internal_sdr[lun] = (reset_state_reg == CR_SDR) && (lun == 0);
     end
   endgenerate
 
@@ -308,9 +310,14 @@ module mnf_seq #(
   );
 
   // Phase arbiter and generator
-  wire                 reset_hold = (reset_state_reg == CR_DRAIN) || (reset_state_reg == CR_ABORT);
-  wire                 land_valid;
-  wire                 land_ready;
+  // A reset that meets a mode switch after its first Set Features lets it
+  // finish, so every target ends in one mode before the Reset goes out.
+  wire mode_running = (mode_open != {N{1'b0}});
+  wire drain_mode = (reset_state_reg == CR_DRAIN) && mode_running;
+  wire                 reset_hold = ((reset_state_reg == CR_DRAIN) && !mode_running) ||
+                                    (reset_state_reg == CR_ABORT);
+  wire land_valid;
+  wire land_ready;
   wire [`MNF_LD_W-1:0] land_data;
 
   mnf_seq_phase #(
@@ -318,7 +325,7 @@ module mnf_seq #(
   ) u_phase (
       .clk          (clk),
       .rst_n        (rst_n),
-      .req          (ph_req & phase_allow),
+      .req          (ph_req & phase_allow & (drain_mode ? mode_open : {N{1'b1}})),
       .req_pair     (ph_pair),
       .lock         (ph_lock),
       .params       (ph_params),
@@ -511,7 +518,8 @@ module mnf_seq #(
     end else begin
       case (reset_state_reg)
         CR_IDLE: if (ch_reset_req) reset_state_reg <= CR_DRAIN;
-        CR_DRAIN: if (phase_idle && if_idle && land_idle) reset_state_reg <= CR_ABORT;
+        CR_DRAIN:
+        if (phase_idle && if_idle && land_idle && !mode_running) reset_state_reg <= CR_ABORT;
         CR_ABORT: if (ctx_busy == {N{1'b0}}) reset_state_reg <= CR_RESET;
         CR_RESET: reset_state_reg <= CR_WAIT;
         CR_WAIT: if (ctx_busy == {N{1'b0}}) reset_state_reg <= if_ddr ? CR_SDR : CR_DONE;

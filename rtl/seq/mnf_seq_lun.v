@@ -7,7 +7,9 @@
 // meanwhile. It also collects the units of read data, holds the tags of an
 // open multi-plane group and reports the final events and completion parts.
 // A read with a cache read queued behind it starts that read's array time
-// with 31h before its own data goes out, and the chain ends with 3Fh.
+// with 31h before its own data goes out, and the chain ends with 3Fh. The
+// planes of a read group come out one by one after the last plane's tR, and
+// a cache program page is reported once the page behind it finds RDY.
 `include "mnf_defs.vh"
 `include "mnf_seq_phase.vh"
 
@@ -70,6 +72,7 @@ module mnf_seq_lun #(
     input  wire                    internal_reset,
     input  wire                    internal_sdr,
     output wire                    busy,
+    output wire                    mode_open,
     // configuration
     input  wire [  `MNF_TIM_W-1:0] tim,
     input  wire [ `MNF_LTIM_W-1:0] ltim,
@@ -85,35 +88,38 @@ module mnf_seq_lun #(
   localparam [0:0] LUNSEL = LUNSEL_INDEX[0:0];
   localparam [4:0] MY_ID = LUN;
 
-  localparam [4:0] L_IDLE = 5'd0;
-  localparam [4:0] L_CMD_REQ = 5'd1;
-  localparam [4:0] L_CMD_INFL = 5'd2;
-  localparam [4:0] L_WB = 5'd3;
-  localparam [4:0] L_BUSY = 5'd4;
-  localparam [4:0] L_POLL_REQ = 5'd5;
-  localparam [4:0] L_POLL_INFL = 5'd6;
-  localparam [4:0] L_POLL_GAP = 5'd7;
-  localparam [4:0] L_STAT_REQ = 5'd8;
-  localparam [4:0] L_STAT_WAIT = 5'd9;
-  localparam [4:0] L_ALLOC = 5'd10;
-  localparam [4:0] L_OCMD_REQ = 5'd11;
-  localparam [4:0] L_OCMD_INFL = 5'd12;
-  localparam [4:0] L_OUT_GAP = 5'd13;
-  localparam [4:0] L_OUT_REQ = 5'd14;
-  localparam [4:0] L_OUT_INFL = 5'd15;
-  localparam [4:0] L_DATA_WAIT = 5'd16;
-  localparam [4:0] L_GROUP = 5'd17;
-  localparam [4:0] L_MODE_REQ = 5'd18;
-  localparam [4:0] L_MODE_INFL = 5'd19;
-  localparam [4:0] L_REPORT = 5'd20;
-  localparam [4:0] L_SUSP_REQ = 5'd21;
-  localparam [4:0] L_SUSP_INFL = 5'd22;
-  localparam [4:0] L_TRAIN_WAIT = 5'd23;
-  localparam [4:0] L_TRAIN_STEP = 5'd24;
-  localparam [4:0] L_TRAIN_END = 5'd25;
-  localparam [4:0] L_CACHE_WAIT = 5'd26;
-  localparam [4:0] L_CACHE_REQ = 5'd27;
-  localparam [4:0] L_CACHE_INFL = 5'd28;
+  localparam [5:0] L_IDLE = 6'd0;
+  localparam [5:0] L_CMD_REQ = 6'd1;
+  localparam [5:0] L_CMD_INFL = 6'd2;
+  localparam [5:0] L_WB = 6'd3;
+  localparam [5:0] L_BUSY = 6'd4;
+  localparam [5:0] L_POLL_REQ = 6'd5;
+  localparam [5:0] L_POLL_INFL = 6'd6;
+  localparam [5:0] L_POLL_GAP = 6'd7;
+  localparam [5:0] L_STAT_REQ = 6'd8;
+  localparam [5:0] L_STAT_WAIT = 6'd9;
+  localparam [5:0] L_ALLOC = 6'd10;
+  localparam [5:0] L_OCMD_REQ = 6'd11;
+  localparam [5:0] L_OCMD_INFL = 6'd12;
+  localparam [5:0] L_OUT_GAP = 6'd13;
+  localparam [5:0] L_OUT_REQ = 6'd14;
+  localparam [5:0] L_OUT_INFL = 6'd15;
+  localparam [5:0] L_DATA_WAIT = 6'd16;
+  localparam [5:0] L_GROUP = 6'd17;
+  localparam [5:0] L_MODE_REQ = 6'd18;
+  localparam [5:0] L_MODE_INFL = 6'd19;
+  localparam [5:0] L_REPORT = 6'd20;
+  localparam [5:0] L_SUSP_REQ = 6'd21;
+  localparam [5:0] L_SUSP_INFL = 6'd22;
+  localparam [5:0] L_TRAIN_WAIT = 6'd23;
+  localparam [5:0] L_TRAIN_STEP = 6'd24;
+  localparam [5:0] L_TRAIN_END = 6'd25;
+  localparam [5:0] L_CACHE_WAIT = 6'd26;
+  localparam [5:0] L_CACHE_REQ = 6'd27;
+  localparam [5:0] L_CACHE_INFL = 6'd28;
+  localparam [5:0] L_CREP = 6'd29;
+  localparam [5:0] L_CPUSH = 6'd30;
+  localparam [5:0] L_CPROG_WAIT = 6'd31;
 
   localparam [1:0] CACHE_SEQUENTIAL = 2'd0;
   localparam [1:0] CACHE_RANDOM = 2'd1;
@@ -131,7 +137,7 @@ module mnf_seq_lun #(
   localparam [1:0] OFFSET_READ = 2'd2;
   localparam [1:0] OFFSET_RESTORE = 2'd3;
 
-  reg [4:0] state_reg;
+  reg [5:0] state_reg;
   reg [31:0] timer_reg;
   reg [31:0] elapsed_reg;
   reg [35:0] group_tags_reg;
@@ -172,6 +178,23 @@ module mnf_seq_lun #(
   reg cache_step_reg;
   reg close_poll_reg;
   reg [1:0] cache_cmd_reg;
+  reg group_read_reg;
+  reg [59:0] group_rows_reg;
+  reg [11:0] group_masks_reg;
+  reg [167:0] group_units_reg;
+  reg [2:0] group_preset_reg;
+  reg [5:0] group_purpose_reg;
+  reg [2:0] group_nocrc_reg;
+  reg [2:0] group_norcv_reg;
+  reg [1:0] out_member_reg;
+  reg cprog_pend_reg;
+  reg [8:0] cprog_tag_reg;
+  reg [19:0] cprog_row_reg;
+  reg [31:0] cprog_left_reg;
+  reg cprog_finish_reg;
+  reg [3:0] cprog_event_reg;
+  reg [7:0] cprog_code_reg;
+  reg [5:0] crep_next_reg;
 
   // While the head is suspended, the context runs the second entry
   wire op_valid = suspended_reg ? next_valid : head_valid;
@@ -205,7 +228,9 @@ module mnf_seq_lun #(
   wire is_lun_level = is_read || is_prog || is_erase ||
                       (op_code == `MNF_LOPC_LSET_FEAT) || (op_code == `MNF_LOPC_LGET_FEAT);
   wire read_like = is_read || is_param || is_getf;
-  wire plane_step = (is_prog || is_erase) && !op_last;
+  wire plane_step = (is_read || is_prog || is_erase) && !op_last;
+  // A cache page is confirmed with 15h and done at the die once RDY is back
+  wire cache_page = is_prog && op_cache && op_last && !internal_reg;
 
   // Cache read behind the head. The sequential form (31h alone) takes the
   // next row on the LUN the die selected last, so it is only used while no
@@ -215,7 +240,7 @@ module mnf_seq_lun #(
   wire [1:0] next_first_cw = next_mask[0] ? 2'd0 : next_mask[1] ? 2'd1 : next_mask[2] ? 2'd2 : 2'd3;
   wire next_cache_read = next_valid && (next_code == `MNF_LOPC_READ) && next_data[`MNF_LOP_CACHE] &&
                          (next_data[`MNF_LOP_LEVEL] == 4'd0);
-  wire chain_ok = is_read && !offset_op && !suspended_reg && !internal_reg &&
+  wire chain_ok = is_read && op_last && !offset_op && !suspended_reg && !internal_reg && !group_read_reg &&
                   (susp_step_reg == SUSP_NONE) && next_cache_read;
   wire next_sequential = (next_row == op_row + 20'd1) && (op_row[7:0] != 8'hff) && next_mask[0];
   wire cache_sequential = (cache_cmd_reg == CACHE_SEQUENTIAL) && !reselect_reg;
@@ -231,8 +256,14 @@ module mnf_seq_lun #(
   reg [31:0] array_time;
   always @* begin
     case (op_code)
-      `MNF_LOPC_READ, `MNF_LOPC_PARAM: array_time = ltim[`MNF_LTIM_TR];
-      `MNF_LOPC_PROGRAM: array_time = op_last ? ltim[`MNF_LTIM_TPROG] : 32'd0;
+      `MNF_LOPC_READ: array_time = op_last ? ltim[`MNF_LTIM_TR] : 32'd0;
+      `MNF_LOPC_PARAM: array_time = ltim[`MNF_LTIM_TR];
+      `MNF_LOPC_PROGRAM: begin
+        array_time = op_last ? ltim[`MNF_LTIM_TPROG] : 32'd0;
+        // Behind a cache page in the array, RDY waits for that page to end
+        if (cache_page) array_time = cprog_pend_reg ? cprog_left_reg : ltim[`MNF_LTIM_POLL];
+        else if (op_last && cprog_pend_reg) array_time = cprog_left_reg + ltim[`MNF_LTIM_TPROG];
+      end
       `MNF_LOPC_ERASE: array_time = op_last ? ltim[`MNF_LTIM_TBERS] : 32'd0;
       `MNF_LOPC_RESET: array_time = ltim[`MNF_LTIM_TRST];
       `MNF_LOPC_MODE_SW: array_time = ltim[`MNF_LTIM_TITC];
@@ -255,6 +286,22 @@ module mnf_seq_lun #(
                           {2'd0, op_mask[3]};
   wire [2:0] left_count = {2'd0, left_reg[0]} + {2'd0, left_reg[1]} + {2'd0, left_reg[2]} +
                           {2'd0, left_reg[3]};
+
+  // Multi-plane read output
+  // The planes of a read group come out one member at a time, the members
+  // stored at their 32h first and the head last, each behind its own 06h-E0h.
+  wire out_stored = group_read_reg && alloc_on_reg && (out_member_reg != group_count_reg);
+  wire [19:0] out_row = out_stored ? group_rows_reg[20*out_member_reg+:20] : op_row;
+  wire [8:0] out_tag = out_stored ? group_tags_reg[9*out_member_reg+:9] : op_tag;
+  wire [1:0] after_member = out_member_reg + 2'd1;
+  wire after_stored = (after_member != group_count_reg);
+  wire [3:0] after_mask = after_stored ? group_masks_reg[4*after_member+:4] : op_mask;
+  wire after_preset = after_stored ? group_preset_reg[after_member] : move_op;
+  wire [55:0] op_units = {
+    op_data[`MNF_LOP_CW3], op_data[`MNF_LOP_CW2], op_data[`MNF_LOP_CW1], op_data[`MNF_LOP_CW0]
+  };
+  wire [55:0] after_units = after_stored ? group_units_reg[56*after_member+:56] : op_units;
+  wire [2:0] head_left = out_stored ? mask_count : left_count;
 
   // Run of consecutive codewords from next_cw whose units are in hand
   reg [3:0] chain;
@@ -281,13 +328,15 @@ module mnf_seq_lun #(
   wire mine_data = data_valid && (land_lun == LUN[3:0]);
   wire timer_zero = (timer_reg == 32'd0);
   wire [7:0] sr_byte = land_data[7:0];
-  wire sr_ready = sr_byte[`MNF_SR_RDY] && (read_like || plane_step || sr_byte[`MNF_SR_ARDY]);
+  wire sr_ready = sr_byte[`MNF_SR_RDY] &&
+                  (cprog_finish_reg ? sr_byte[`MNF_SR_ARDY] :
+                   (read_like || plane_step || cache_page || sr_byte[`MNF_SR_ARDY]));
   wire timed_out = (elapsed_reg >= ltim[`MNF_LTIM_TIMEOUT]);
 
   // The other LUN of the target may have taken the die's LUN selection
   // since our poll, and a plain 00h would then return its data. The first
   // output of a read goes through 06h-E0h with our row in that case.
-  wire out_plain = first_out_reg && !(is_read && reselect_reg);
+  wire out_plain = first_out_reg && !(is_read && (reselect_reg || group_read_reg));
 
   // Phase requests
   wire close_blocked = (cache_cmd_reg == CACHE_CLOSE) && reselect_reg;
@@ -325,18 +374,25 @@ module mnf_seq_lun #(
     params[`MNF_PH_FADDR] = op_data[`MNF_LOP_FADDR];
     params[`MNF_PH_FDATA]   = (offset_step_reg == OFFSET_RESTORE) ? op_data[`MNF_LOP_FDEF] :
                               op_data[`MNF_LOP_FDATA];
+    if (out_stored) begin
+      params[`MNF_PH_ROW]     = out_row;
+      params[`MNF_PH_TAG]     = out_tag;
+      params[`MNF_PH_PURPOSE] = group_purpose_reg[2*out_member_reg+:2];
+      params[`MNF_PH_NOCRC]   = group_nocrc_reg[out_member_reg];
+      params[`MNF_PH_NORCV]   = group_norcv_reg[out_member_reg];
+    end
     case (state_reg)
       L_CMD_REQ: begin
         case (op_code)
           `MNF_LOPC_READ: begin
             params[`MNF_PH_TYPE] = `MNF_PHT_RDCMD;
-            params[`MNF_PH_CMD]  = `MNF_ONFI_READ2;
+            params[`MNF_PH_CMD]  = op_last ? `MNF_ONFI_READ2 : `MNF_ONFI_READ_MP;
             params[`MNF_PH_CW]   = first_cw;
           end
           `MNF_LOPC_PROGRAM: begin
             params[`MNF_PH_TYPE] = `MNF_PHT_PROG;
             params[`MNF_PH_CMD]   = !op_last ? `MNF_ONFI_PROG_MP :
-                                    op_cache ? `MNF_ONFI_PROG_CACHE : `MNF_ONFI_PROG2;
+cache_page ? `MNF_ONFI_PROG_CACHE : `MNF_ONFI_PROG2;
             params[`MNF_PH_UNITS] = {
               op_data[`MNF_LOP_CW3],
               op_data[`MNF_LOP_CW2],
@@ -380,7 +436,10 @@ module mnf_seq_lun #(
           end
         endcase
       end
-      L_POLL_REQ: params[`MNF_PH_TYPE] = is_lun_level ? `MNF_PHT_POLL : `MNF_PHT_POLL70;
+      L_POLL_REQ: begin
+        params[`MNF_PH_TYPE] = (is_lun_level || cprog_finish_reg) ? `MNF_PHT_POLL : `MNF_PHT_POLL70;
+        if (cprog_finish_reg) params[`MNF_PH_ROW] = cprog_row_reg;
+      end
       L_STAT_REQ: params[`MNF_PH_TYPE] = `MNF_PHT_STATUS;
       L_CACHE_REQ: begin
         if ((cache_cmd_reg == CACHE_CLOSE) || cache_sequential) begin
@@ -428,8 +487,18 @@ module mnf_seq_lun #(
   wire rep_is_head = (rep_index_reg == {1'b0, rep_group});
   wire [8:0] head_tag = rep_next_reg ? next_data[`MNF_LOP_TAG] : op_tag;
   wire [8:0] rep_tag = rep_is_head ? head_tag : group_tags_reg[9*rep_index_reg[1:0]+:9];
-  wire rep_part = rep_is_head ? rep_part_reg : 1'b1;
-  wire [2:0] rep_count = rep_is_head ? rep_count_reg : 3'd1;
+  // A read member whose codewords all went out is finished by buf's parts,
+  // whatever ended the rest of the group
+  wire [3:0] member_mask = group_masks_reg[4*rep_index_reg[1:0]+:4];
+  wire member_current = (rep_index_reg[1:0] == out_member_reg) && alloc_on_reg;
+  wire [2:0] member_left = member_current ? left_count :
+                           {2'd0, member_mask[0]} + {2'd0, member_mask[1]} +
+                           {2'd0, member_mask[2]} + {2'd0, member_mask[3]};
+  wire member_out = group_read_reg && (member_left == 3'd0);
+  wire rep_part = rep_is_head ? rep_part_reg : !member_out;
+  wire [2:0] rep_count = rep_is_head ? rep_count_reg : group_read_reg ? member_left : 3'd1;
+  wire [3:0] rep_event = (!rep_is_head && member_out) ? `MNF_EVT_DONE : rep_event_reg;
+  wire [7:0] rep_code = (!rep_is_head && member_out) ? `MNF_ST_OK : rep_code_reg;
   wire       rep_active = (state_reg == L_REPORT) &&
                           ((rep_index_reg < {1'b0, rep_group}) || (rep_is_head && rep_head_reg));
   // The array-busy event of a program or erase confirm goes ahead of any report
@@ -438,8 +507,12 @@ module mnf_seq_lun #(
   wire lev_done = lev_sent_reg || rep_ack;
   wire prt_done = !rep_part || prt_sent_reg || prt_ack;
 
-  assign lev_req = conf_pend_reg || (rep_active && !lev_sent_reg);
-  assign prt_req = rep_active && rep_part && !prt_sent_reg;
+  // The cache page in the array is reported on its own, ahead of the head
+  wire crep = (state_reg == L_CREP);
+  wire crep_done = lev_done && (prt_sent_reg || prt_ack);
+
+  assign lev_req = conf_pend_reg || ((rep_active || crep) && !lev_sent_reg);
+  assign prt_req = ((rep_active && rep_part) || crep) && !prt_sent_reg;
 
   reg [`MNF_LEV_W-1:0] lev_word;
   reg [`MNF_PRT_W-1:0] prt_word;
@@ -447,20 +520,30 @@ module mnf_seq_lun #(
     lev_word                  = {`MNF_LEV_W{1'b0}};
     lev_word[`MNF_LEV_TAG]    = rep_tag;
     lev_word[`MNF_LEV_LUN]    = LUN[3:0];
-    lev_word[`MNF_LEV_EVT]    = rep_event_reg;
+    lev_word[`MNF_LEV_EVT]    = rep_event;
     lev_word[`MNF_LEV_STATUS] = status_reg;
     lev_word[`MNF_LEV_CLOSE]  = rep_close_reg;
+    if (crep) begin
+      lev_word[`MNF_LEV_TAG]   = cprog_tag_reg;
+      lev_word[`MNF_LEV_EVT]   = cprog_event_reg;
+      lev_word[`MNF_LEV_CLOSE] = 1'b0;
+    end
     if (conf_pend_reg) begin
-      lev_word                  = {`MNF_LEV_W{1'b0}};
-      lev_word[`MNF_LEV_TAG]    = op_tag;
-      lev_word[`MNF_LEV_LUN]    = LUN[3:0];
-      lev_word[`MNF_LEV_EVT]    = `MNF_EVT_BUSY;
+      lev_word               = {`MNF_LEV_W{1'b0}};
+      lev_word[`MNF_LEV_TAG] = op_tag;
+      lev_word[`MNF_LEV_LUN] = LUN[3:0];
+      lev_word[`MNF_LEV_EVT] = `MNF_EVT_BUSY;
     end
     prt_word                  = {`MNF_PRT_W{1'b0}};
     prt_word[`MNF_PRT_TAG]    = rep_tag;
-    prt_word[`MNF_PRT_STATUS] = rep_code_reg;
+    prt_word[`MNF_PRT_STATUS] = rep_code;
     prt_word[`MNF_PRT_COUNT]  = rep_count;
     prt_word[`MNF_PRT_DATA]   = data_reg;
+    if (crep) begin
+      prt_word[`MNF_PRT_TAG]    = cprog_tag_reg;
+      prt_word[`MNF_PRT_STATUS] = cprog_code_reg;
+      prt_word[`MNF_PRT_COUNT]  = 3'd1;
+    end
   end
 
   assign lev_data = lev_word;
@@ -507,11 +590,14 @@ module mnf_seq_lun #(
   end
 
   wire report_end = (state_reg == L_REPORT) && !rep_active;
-  wire abort_now = abort && (state_reg != L_IDLE) && (state_reg != L_REPORT) && !internal_reg;
+  // L_CPUSH pops the head, so the abort waits a cycle for L_CPROG_WAIT
+  wire abort_now = abort && (state_reg != L_IDLE) && (state_reg != L_REPORT) && (state_reg != L_CREP) &&
+                   (state_reg != L_CPUSH) && !internal_reg;
 
   wire from_next = suspended_reg || rep_next_reg;
 
   assign head_pop = (report_end && rep_head_reg && !internal_reg && !from_next) ||
+                    (state_reg == L_CPUSH) ||
                     ((state_reg == L_STAT_WAIT) && mine_stat && sr_ready && plane_step &&
                      (susp_step_reg != SUSP_ENTER));
   assign next_pop = report_end && rep_head_reg && from_next;
@@ -559,7 +645,25 @@ module mnf_seq_lun #(
       cache_step_reg    <= 1'b0;
       close_poll_reg    <= 1'b0;
       cache_cmd_reg     <= CACHE_SEQUENTIAL;
+      group_read_reg    <= 1'b0;
+      group_rows_reg    <= 60'd0;
+      group_masks_reg   <= 12'd0;
+      group_units_reg   <= 168'd0;
+      group_preset_reg  <= 3'd0;
+      group_purpose_reg <= 6'd0;
+      group_nocrc_reg   <= 3'd0;
+      group_norcv_reg   <= 3'd0;
+      out_member_reg    <= 2'd0;
+      cprog_pend_reg    <= 1'b0;
+      cprog_tag_reg     <= 9'd0;
+      cprog_row_reg     <= 20'd0;
+      cprog_left_reg    <= 32'd0;
+      cprog_finish_reg  <= 1'b0;
+      cprog_event_reg   <= 4'd0;
+      cprog_code_reg    <= 8'd0;
+      crep_next_reg     <= L_IDLE;
     end else begin
+      if (cprog_left_reg != 32'd0) cprog_left_reg <= cprog_left_reg - 32'd1;
       if (conf_ack) conf_pend_reg <= 1'b0;
 
       if (sibling_grant) reselect_reg <= 1'b1;
@@ -591,11 +695,14 @@ module mnf_seq_lun #(
             rep_head_reg     <= 1'b0;
             state_reg        <= L_CMD_REQ;
           end else if ((state_reg == L_GROUP) && abort) begin
-            rep_close_reg <= 1'b0;
-            rep_event_reg <= `MNF_EVT_ABORTED;
-            rep_code_reg  <= `MNF_ST_ABORTED;
-            rep_head_reg  <= 1'b0;
-            state_reg     <= L_REPORT;
+            rep_close_reg   <= 1'b0;
+            rep_event_reg   <= `MNF_EVT_ABORTED;
+            rep_code_reg    <= `MNF_ST_ABORTED;
+            rep_head_reg    <= 1'b0;
+            cprog_event_reg <= `MNF_EVT_ABORTED;
+            cprog_code_reg  <= `MNF_ST_ABORTED;
+            crep_next_reg   <= L_REPORT;
+            state_reg       <= cprog_pend_reg ? L_CREP : L_REPORT;
           end else if (suspended_reg && abort && !next_valid) begin
             // the suspended head is reported once its overlays are gone
             suspended_reg <= 1'b0;
@@ -614,7 +721,10 @@ module mnf_seq_lun #(
             if (offset_op) unit_addr_reg <= {4{op_data[`MNF_LOP_CW0]}};
             if (move_op) begin
               unit_addr_reg <= {
-                op_data[`MNF_LOP_CW3], op_data[`MNF_LOP_CW2], op_data[`MNF_LOP_CW1], op_data[`MNF_LOP_CW0]
+                op_data[`MNF_LOP_CW3],
+                op_data[`MNF_LOP_CW2],
+                op_data[`MNF_LOP_CW1],
+                op_data[`MNF_LOP_CW0]
               };
             end
             if (start_ok && offset_op) offset_step_reg <= OFFSET_SET;
@@ -649,7 +759,7 @@ module mnf_seq_lun #(
         L_CMD_INFL: begin
           if (mine_done) begin
             elapsed_reg <= 32'd0;
-            if ((is_prog || is_erase) && op_last) group_lock_reg <= 1'b0;
+            if ((is_read || is_prog || is_erase) && op_last) group_lock_reg <= 1'b0;
             if ((is_prog || is_erase) && op_last && !internal_reg) conf_pend_reg <= 1'b1;
             if (is_id || is_train) begin
               timer_reg <= {24'd0, t_whr};
@@ -673,7 +783,8 @@ module mnf_seq_lun #(
 
         L_BUSY: begin
           if (!suspended_reg && next_valid && (next_code == `MNF_LOPC_SUSPEND) &&
-              (is_prog || is_erase) && op_last && (susp_step_reg != SUSP_ENTER)) begin
+              (is_prog || is_erase) && op_last && (susp_step_reg != SUSP_ENTER) &&
+              !cache_page && !cprog_pend_reg) begin
             susp_step_reg <= SUSP_ENTER;
             state_reg     <= L_SUSP_REQ;
           end else if (timer_zero || (rb_rise && !is_mode)) begin
@@ -722,19 +833,31 @@ module mnf_seq_lun #(
             status_reg <= sr_byte;
             if (!sr_ready) begin
               if (timed_out) begin
-                susp_step_reg  <= SUSP_NONE;
-                cache_step_reg <= 1'b0;
-                close_poll_reg <= 1'b0;
-                chain_next_reg <= 1'b0;
-                rep_event_reg <= `MNF_EVT_TIMEOUT;
-                rep_code_reg  <= `MNF_ST_TIMEOUT;
-                rep_part_reg  <= !no_part_op;
-                rep_count_reg <= is_read ? left_count : 3'd1;
-                state_reg     <= L_REPORT;
+                susp_step_reg    <= SUSP_NONE;
+                cache_step_reg   <= 1'b0;
+                close_poll_reg   <= 1'b0;
+                chain_next_reg   <= 1'b0;
+                rep_event_reg    <= `MNF_EVT_TIMEOUT;
+                rep_code_reg     <= `MNF_ST_TIMEOUT;
+                rep_part_reg     <= !no_part_op;
+                rep_count_reg    <= is_read ? head_left : 3'd1;
+                rep_head_reg     <= !cprog_finish_reg;
+                cprog_finish_reg <= 1'b0;
+                cprog_event_reg  <= `MNF_EVT_TIMEOUT;
+                cprog_code_reg   <= `MNF_ST_TIMEOUT;
+                crep_next_reg    <= L_REPORT;
+                state_reg        <= cprog_pend_reg ? L_CREP : L_REPORT;
               end else begin
                 timer_reg <= ltim[`MNF_LTIM_POLL];
-                state_reg <= L_BUSY;
+                state_reg <= cprog_finish_reg ? L_CPROG_WAIT : L_BUSY;
               end
+            end else if (cprog_finish_reg) begin
+              // last cache page ended without a page behind it
+              cprog_finish_reg <= 1'b0;
+              cprog_event_reg  <= sr_byte[`MNF_SR_FAIL] ? `MNF_EVT_FAIL : `MNF_EVT_DONE;
+              cprog_code_reg   <= sr_byte[`MNF_SR_FAIL] ? `MNF_ST_PROG_FAIL : `MNF_ST_OK;
+              crep_next_reg    <= L_IDLE;
+              state_reg        <= L_CREP;
             end else if (susp_step_reg == SUSP_ENTER) begin
               rep_event_reg <= `MNF_EVT_SUSPENDED;
               rep_code_reg  <= `MNF_ST_OK;
@@ -748,7 +871,15 @@ module mnf_seq_lun #(
               cache_cmd_reg  <= next_sequential ? CACHE_SEQUENTIAL : CACHE_RANDOM;
               chain_next_reg <= 1'b1;
               state_reg      <= L_CACHE_REQ;
-            end else if (is_read || is_param) begin
+            end else if (is_read && op_last && group_read_reg) begin
+              // first plane of the group comes out first
+              out_member_reg <= 2'd0;
+              left_reg       <= group_masks_reg[3:0];
+              unit_valid_reg <= group_preset_reg[0] ? group_masks_reg[3:0] : 4'd0;
+              unit_addr_reg  <= group_units_reg[55:0];
+              alloc_on_reg   <= 1'b1;
+              state_reg      <= L_ALLOC;
+            end else if ((is_read && op_last) || is_param) begin
               cache_step_reg <= 1'b0;
               alloc_on_reg   <= 1'b1;
               state_reg      <= L_ALLOC;
@@ -760,15 +891,67 @@ module mnf_seq_lun #(
             end else if (plane_step) begin
               group_tags_reg[9*group_count_reg+:9] <= op_tag;
               group_count_reg <= group_count_reg + 2'd1;
+              if (is_read) begin
+                group_read_reg                          <= 1'b1;
+                group_rows_reg[20*group_count_reg+:20]  <= op_row;
+                group_masks_reg[4*group_count_reg+:4]   <= op_mask;
+                group_units_reg[56*group_count_reg+:56] <= op_units;
+                group_preset_reg[group_count_reg]       <= move_op;
+                group_purpose_reg[2*group_count_reg+:2] <= op_data[`MNF_LOP_PURPOSE];
+                group_nocrc_reg[group_count_reg]        <= op_data[`MNF_LOP_NOCRC];
+                group_norcv_reg[group_count_reg]        <= op_data[`MNF_LOP_NORCV];
+              end
               state_reg <= L_GROUP;
+            end else if (cache_page) begin
+              // RDY is back, so the page before this one has left the array
+              // and FAILC is its result
+              cprog_event_reg <= sr_byte[`MNF_SR_FAILC] ? `MNF_EVT_FAIL : `MNF_EVT_DONE;
+              cprog_code_reg  <= sr_byte[`MNF_SR_FAILC] ? `MNF_ST_PROG_FAIL : `MNF_ST_OK;
+              crep_next_reg   <= L_CPUSH;
+              state_reg       <= cprog_pend_reg ? L_CREP : L_CPUSH;
             end else begin
               rep_event_reg <= ((is_prog || is_erase) && sr_byte[`MNF_SR_FAIL]) ?
                                `MNF_EVT_FAIL : `MNF_EVT_DONE;
               rep_code_reg  <= !sr_byte[`MNF_SR_FAIL] ? `MNF_ST_OK :
                                is_prog ? `MNF_ST_PROG_FAIL :
                                is_erase ? `MNF_ST_ERASE_FAIL : `MNF_ST_OK;
-              state_reg <= L_REPORT;
+              cprog_event_reg <= sr_byte[`MNF_SR_FAILC] ? `MNF_EVT_FAIL : `MNF_EVT_DONE;
+              cprog_code_reg <= sr_byte[`MNF_SR_FAILC] ? `MNF_ST_PROG_FAIL : `MNF_ST_OK;
+              crep_next_reg <= L_REPORT;
+              state_reg <= cprog_pend_reg ? L_CREP : L_REPORT;
             end
+          end
+        end
+
+        // Cache program steps
+        L_CREP: begin
+          if (rep_ack) lev_sent_reg <= 1'b1;
+          if (prt_ack) prt_sent_reg <= 1'b1;
+          if (crep_done) begin
+            lev_sent_reg   <= 1'b0;
+            prt_sent_reg   <= 1'b0;
+            cprog_pend_reg <= 1'b0;
+            state_reg      <= crep_next_reg;
+          end
+        end
+
+        L_CPUSH: begin
+          cprog_pend_reg <= 1'b1;
+          cprog_tag_reg  <= op_tag;
+          cprog_row_reg  <= op_row;
+          cprog_left_reg <= ltim[`MNF_LTIM_TPROG];
+          timer_reg      <= ltim[`MNF_LTIM_TPROG];
+          state_reg      <= L_CPROG_WAIT;
+        end
+
+        // Only a program may follow a cache page at once. Anything else
+        // waits until the page has left the array.
+        L_CPROG_WAIT: begin
+          if (head_valid && (head_data[`MNF_LOP_OP] == `MNF_LOPC_PROGRAM) && !failed) begin
+            state_reg <= L_IDLE;
+          end else if (timer_zero || rb_rise) begin
+            cprog_finish_reg <= 1'b1;
+            state_reg        <= L_POLL_REQ;
           end
         end
 
@@ -843,6 +1026,15 @@ module mnf_seq_lun #(
             rep_code_reg  <= `MNF_ST_OK;
             if (is_read && (left_reg != 4'd0)) begin
               state_reg <= L_ALLOC;
+            end else if (is_read && out_stored) begin
+              // next plane of the group
+              group_masks_reg[4*out_member_reg+:4] <= 4'd0;
+              out_member_reg                       <= after_member;
+              left_reg                             <= after_mask;
+              unit_valid_reg                       <= after_preset ? after_mask : 4'd0;
+              unit_addr_reg                        <= after_units;
+              first_out_reg                        <= 1'b1;
+              state_reg                            <= L_ALLOC;
             end else if (is_read && offset_op) begin
               // default offset back before the LUN is released
               alloc_on_reg    <= 1'b0;
@@ -934,6 +1126,8 @@ module mnf_seq_lun #(
             if (!suspended_reg) begin
               group_count_reg <= 2'd0;
               group_lock_reg  <= 1'b0;
+              group_read_reg  <= 1'b0;
+              out_member_reg  <= 2'd0;
               susp_step_reg   <= SUSP_NONE;
               cache_head_reg  <= chain_next_reg;
               chain_next_reg  <= 1'b0;
@@ -953,22 +1147,26 @@ module mnf_seq_lun #(
 
       // Channel reset takes every waiting operation out of the sequence
       if (abort_now) begin
-        susp_step_reg   <= SUSP_NONE;
-        cache_head_reg  <= 1'b0;
-        chain_next_reg  <= 1'b0;
-        cache_step_reg  <= 1'b0;
-        close_poll_reg  <= 1'b0;
-        rep_next_reg    <= 1'b0;
-        rep_event_reg   <= `MNF_EVT_ABORTED;
-        rep_code_reg    <= `MNF_ST_ABORTED;
-        rep_part_reg    <= start_part;
-        rep_count_reg   <= is_read ? left_count : 3'd1;
-        offset_step_reg <= OFFSET_NONE;
-        rep_head_reg    <= op_valid;
-        rep_index_reg   <= 3'd0;
-        lev_sent_reg    <= 1'b0;
-        prt_sent_reg    <= 1'b0;
-        state_reg       <= L_REPORT;
+        susp_step_reg    <= SUSP_NONE;
+        cache_head_reg   <= 1'b0;
+        chain_next_reg   <= 1'b0;
+        cache_step_reg   <= 1'b0;
+        close_poll_reg   <= 1'b0;
+        rep_next_reg     <= 1'b0;
+        rep_event_reg    <= `MNF_EVT_ABORTED;
+        rep_code_reg     <= `MNF_ST_ABORTED;
+        rep_part_reg     <= start_part;
+        rep_count_reg    <= is_read ? head_left : 3'd1;
+        offset_step_reg  <= OFFSET_NONE;
+        rep_head_reg     <= op_valid;
+        rep_index_reg    <= 3'd0;
+        lev_sent_reg     <= 1'b0;
+        prt_sent_reg     <= 1'b0;
+        cprog_finish_reg <= 1'b0;
+        cprog_event_reg  <= `MNF_EVT_ABORTED;
+        cprog_code_reg   <= `MNF_ST_ABORTED;
+        crep_next_reg    <= L_REPORT;
+        state_reg        <= cprog_pend_reg ? L_CREP : L_REPORT;
       end
     end
   end
@@ -977,6 +1175,9 @@ module mnf_seq_lun #(
   assign target_clear = (state_reg == L_STAT_WAIT) && mine_stat && sr_ready &&
                         (op_code == `MNF_LOPC_RESET);
   assign busy = (state_reg != L_IDLE) || head_valid || next_valid;
+  // From its first Set Features on, a mode switch is not aborted
+  assign mode_open = is_mode && !internal_reg && (state_reg != L_IDLE) && (state_reg != L_REPORT) &&
+                     !((state_reg == L_CMD_REQ) && (target_count_reg == 3'd0));
 
   assign train_sweep = is_train && (state_reg != L_IDLE) && (state_reg != L_TRAIN_WAIT) &&
                        (state_reg != L_REPORT);

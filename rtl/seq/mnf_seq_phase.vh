@@ -37,6 +37,11 @@
 `define MNF_PHT_SUSP 4'd14
 `define MNF_PHT_TRAIN 4'd15
 
+// Opcodes that only the sequencer sends
+`define MNF_ONFI_READ_MP 8'h32
+`define MNF_ONFI_COPY_READ 8'h35
+`define MNF_ONFI_COPY_PROG 8'h85
+
 // Read DQ training pattern, first byte in bits 7:0
 `define MNF_TRAIN_PATTERN 16'haa55
 
