@@ -165,6 +165,8 @@ module mnf_sched (
   wire [      NLUN-1:0] lun_aged;
   wire [      NLUN-1:0] lun_chain;
   wire [      NLUN-1:0] lun_cache;
+  wire [      NLUN-1:0] lun_cprog;
+  wire [      NLUN-1:0] lun_cprog_open;
   wire                  conf_valid;
   wire [     LUN_W-1:0] conf_lun;
   wire [      NLUN-1:0] lun_pair_wait;
@@ -225,6 +227,7 @@ module mnf_sched (
       .stg_push_data(stg_pipe_data),
       .cfg_mplane   (cfg_sched[`MNF_SCFG_MPLANE]),
       .cfg_cache_read(cfg_sched[`MNF_SCFG_CACHE_RD]),
+      .cfg_cache_prog(cfg_sched[`MNF_SCFG_CACHE_PG]),
       .no_group     (susp_busy),
       .no_program_group(no_program_group),
       .cfg_aging    (cfg_sched[`MNF_SCFG_AGING]),
@@ -245,6 +248,8 @@ module mnf_sched (
       .lun_aged     (lun_aged),
       .lun_chain    (lun_chain),
       .lun_cache    (lun_cache),
+      .lun_cprog    (lun_cprog),
+      .lun_cprog_open(lun_cprog_open),
       .lun_wmove    (lun_wmove),
       .lun_pair_wait(lun_pair_wait),
       .ch_reset_req (ch_reset_req),
@@ -421,7 +426,7 @@ module mnf_sched (
       .answer_lun    (ans_lun),
       .answer_resumed(ans_resumed),
       .read_ready    (lun_read_ready),
-      .no_stage      (~lun_slot),
+      .no_stage      (~lun_slot & ~lun_cprog_open),
       .barrier       (in_scope),
       .suspend_ok    (suspend_ok),
       .resume_ok     (resume_ok),
@@ -622,10 +627,10 @@ module mnf_sched (
       // A LUN whose program waits for this one to be quiet takes no new
       // operation, but its open groups, suspended reads and resume go on.
       wire start = lun_free[gl] && !in_scope[gl] && !other_wait[gl];
-      // seq holds two operations of a LUN and keeps a read until its data
-      // is out, so a third read member would block the channel queue for
-      // every other LUN. It waits here until the first member's final event.
-      wire read_member = grp_read && lun_ne[gl*2] && (lun_ops[gl*3+:3] < 3'd2);
+      // seq takes a read member off its queue once the die has its 32h, but
+      // reports every member only after the whole group's data is out, so
+      // the members go without waiting for a final event.
+      wire read_member = grp_read && lun_ne[gl*2];
       // A cache read stops when the write head has aged, so that the write
       // is not kept waiting behind a long chain.
       wire chain = cfg_sched[`MNF_SCFG_CACHE_RD] && lun_chain[gl] && !lun_grp[gl] && !lun_slot[gl] &&
@@ -634,11 +639,17 @@ module mnf_sched (
                              ((start || susp_read_ok[gl] || chain) && lun_rdy[gl*3]));
       assign elig_close[gl] = base && lun_cache[gl] && (lun_ops[gl*3+:3] <= 3'd1) &&
                               !(chain && lun_rdy[gl*3]);
+      // The next cache page is staged while the page before it is the
+      // LUN's only operation in seq and no read waits (design review 14)
+      wire cache_next = lun_cprog[gl] && !lun_grp[gl] && !lun_slot[gl] && !susp_busy[gl] &&
+                        !lun_cache[gl] && !in_scope[gl] && !other_wait[gl] && !lun_ne[gl*2] &&
+                        lun_wprog[gl];
       // a move program waits at the head until its slot is decoded
       assign elig_write[gl] = base && (!lun_wprog[gl] || stg_room) &&
                               (!lun_wmove[gl] || move_go[gl] || move_drop[gl]) &&
                               (grp_write ? lun_ne[gl*2+1] :
-                               (start && lun_rdy[gl*3+1] && !(lun_pair_wait[gl] && no_program_group[gl])));
+                               ((start || cache_next) && lun_rdy[gl*3+1] &&
+                                !(lun_pair_wait[gl] && no_program_group[gl])));
       assign elig_other[gl] = base && lun_free[gl] && lun_rdy[gl*3+2] && !other_wait[gl] &&
                               (lun_bar[gl] ? (owner && scope_idle[CH] && !bar_sent_reg[CH]) : !in_scope[gl]);
       assign elig_claim[gl] = lun_claim[gl] && !lun_sel[gl] && !init_busy;

@@ -57,6 +57,7 @@ module mnf_sched_pipe (
     // configuration
     input wire cfg_mplane,
     input wire cfg_cache_read,
+    input wire cfg_cache_prog,
     input wire [`MNF_NCH-1:0] ch_reset_req,
     input wire [`MNF_NLUN-1:0] no_group,
     input wire [`MNF_NLUN-1:0] no_program_group,
@@ -83,6 +84,8 @@ module mnf_sched_pipe (
     output wire [  `MNF_NLUN-1:0] lun_aged,
     output wire [  `MNF_NLUN-1:0] lun_chain,
     output wire [  `MNF_NLUN-1:0] lun_cache,
+    output wire [  `MNF_NLUN-1:0] lun_cprog,
+    output wire [  `MNF_NLUN-1:0] lun_cprog_open,
     output wire [  `MNF_NLUN-1:0] lun_wmove,
     output wire [  `MNF_NLUN-1:0] lun_pair_wait,
     output wire [   `MNF_NCH-1:0] ch_room,
@@ -238,6 +241,8 @@ module mnf_sched_pipe (
   reg [NLUN-1:0] cache_reg;
   reg [NLUN-1:0] wmove_reg;
   reg [NLUN-1:0] pair_wait_reg;
+  reg [NLUN-1:0] cprog_last_reg;
+  reg [NLUN-1:0] cprog_open_reg;
 
   generate
     for (gc = 0; gc < NLUN; gc = gc + 1) begin : g_lun_out
@@ -246,6 +251,7 @@ module mnf_sched_pipe (
       assign lun_rdy[gc*3+:3] = rdy_reg[gc];
       assign lun_ne[gc*2+:2] = ne_reg[gc];
       assign lun_chain[gc] = chain_reg[gc] && (ops_reg[gc] == 3'd1);
+      assign lun_cprog[gc] = cprog_last_reg[gc] && (ops_reg[gc] == 3'd1);
     end
   endgenerate
 
@@ -259,6 +265,7 @@ module mnf_sched_pipe (
   assign lun_open  = open_reg;
   assign lun_aged  = aged_reg;
   assign lun_cache = cache_reg;
+  assign lun_cprog_open = cprog_open_reg;
   assign lun_wmove = wmove_reg;
   assign lun_pair_wait = pair_wait_reg;
 
@@ -997,6 +1004,10 @@ module mnf_sched_pipe (
   wire std_send_self = ev_std && !s2_held_reg && !s2_std_err_reg && !s2_std_more_reg;
   wire staged_push = std_send_held || std_send_self || ev_flush;
   wire staged_last = ev_flush || std_send_self || s2_std_err_reg;
+  // A lone program goes as a cache page (15h) when the next write of its LUN
+  // is a program and no read waits, so that page can follow at once
+  wire cprog_push = std_send_self && cfg_cache_prog && !open_reg[s2_lun_reg] && mid_ne_write &&
+                    !mid[LS_WERASE] && !mid_ne_read;
 
   assign rd_slot = std_send_held ? s2_held_slot_reg : s2_std_slot_reg;
   assign slot_alloc = stg_push;
@@ -1035,6 +1046,7 @@ module mnf_sched_pipe (
       lop_push_data[`MNF_LOP_ROW] = rd_row;
       lop_push_data[`MNF_LOP_CWMASK] = 4'hf;
       lop_push_data[`MNF_LOP_LAST] = staged_last;
+      lop_push_data[`MNF_LOP_CACHE] = cprog_push;
       lop_push_data[`MNF_LOP_FADDR] = 8'h00;
       lop_push_data[`MNF_LOP_FDATA] = 32'h0;
       lop_push_data[`MNF_LOP_STAGED] = 1'b1;
@@ -1213,6 +1225,8 @@ module mnf_sched_pipe (
       rcv_run_reg <= {NLUN{1'b0}};
       chain_reg <= {NLUN{1'b0}};
       cache_reg <= {NLUN{1'b0}};
+      cprog_last_reg <= {NLUN{1'b0}};
+      cprog_open_reg <= {NLUN{1'b0}};
       move_run_reg <= {NLUN{1'b0}};
     end else begin
       if (ev_lev_cmd) rcv_run_reg[s2_lun_reg] <= 1'b0;
@@ -1235,6 +1249,9 @@ module mnf_sched_pipe (
       // SUSPEND and RESUME get an answer, not a final event
       if (lop_push && !ev_ctl_only) ops_reg[s2_lun_reg] <= ops_reg[s2_lun_reg] + 1'b1;
       if (ev_lev && ops_reg[s2_lun_reg] != 3'd0) ops_reg[s2_lun_reg] <= ops_reg[s2_lun_reg] - 1'b1;
+      if (lop_push && !ev_ctl_only) cprog_last_reg[s2_lun_reg] <= cprog_push;
+      if (cprog_push) cprog_open_reg[s2_lun_reg] <= 1'b1;
+      if (ev_lev && ops_reg[s2_lun_reg] == 3'd1) cprog_open_reg[s2_lun_reg] <= 1'b0;
       if (ev_disp_go) begin
         grp_reg[s2_lun_reg] <= group_more;
         grp_cls_reg[s2_lun_reg] <= s2_cls_reg;
