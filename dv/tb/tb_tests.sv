@@ -106,6 +106,7 @@
   `include "tests_mp.svh"
   `include "tests_chan.svh"
   `include "tests_move.svh"
+  `include "tests_cache.svh"
 
   // Cycle budget and bus mode of each test, overridden by +max_cycles, +ddr and +scale
   function automatic void test_defaults();
@@ -124,6 +125,7 @@
     if (mp_defaults(test_name)) return;
     if (chan_defaults(test_name)) return;
     if (move_defaults(test_name)) return;
+    if (cache_defaults(test_name)) return;
   endfunction
 
   task automatic run_test();
@@ -151,6 +153,8 @@
     chan_run(test_name, found);
     if (found) return;
     move_run(test_name, found);
+    if (found) return;
+    cache_run(test_name, found);
     if (found) return;
     $display("TEST %s FAIL: unknown test", test_name);
     $fatal(1, "unknown test %s", test_name);
