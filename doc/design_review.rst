@@ -46,7 +46,7 @@ row whose test does not exist yet says so.
      - Program data staged for a busy LUN fills both slots, a read then suspends the LUN and the channel hangs
      - blocker
      - stage only when the LUN can take the data at once; no suspend while staged data waits
-     - top-level ``susp_dr6_cache_program``, a known failure while cache program is not built
+     - top-level ``susp_dr6_cache_program``
    * - 7
      - Parity encoded while a member is not yet staged, the context reused, both stripes wrong
      - blocker
@@ -86,7 +86,7 @@ row whose test does not exist yet says so.
      - A read suspends a LUN whose cache register holds the next program page
      - blocker
      - no suspend while the cache register holds a program page
-     - die model rejects the case; top-level ``susp_dr14_cache_suspend``, a known failure while cache program is not built
+     - die model rejects the case; top-level ``susp_dr14_cache_suspend`` and ``cache_program``
    * - 15
      - One BF buffer port needs 276 of 288 accesses per codeword
      - moderate
@@ -100,8 +100,8 @@ row whose test does not exist yet says so.
    * - 17
      - The other LUN of a target is addressed between 80h and 10h of a multi-plane program
      - serious
-     - a multi-plane group addresses no other LUN of its target until 10h or 15h
-     - the die model fails any address to another LUN of the target inside a group (its self-test in ``make test-models`` shows the check fires); top-level ``susp_mp_other_lun``, a known failure because the channel hangs inside the first program group
+     - a multi-plane group addresses no other LUN of its target until its last confirm (10h, 15h, D0h, or 30h for a read group)
+     - the die model fails any address to another LUN of the target inside a group (its self-test in ``make test-models`` shows the check fires); top-level ``susp_mp_other_lun`` (program and erase groups) and ``mp_pair`` (read, program and erase groups of two and four planes with the other LUN of the target busy)
    * - 18
      - Reads in recovery hold the channel units that their rebuild's parity page needs, and the channel hangs
      - blocker

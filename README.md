@@ -37,12 +37,15 @@ SystemVerilog.
   read-after-erase holds on a hazard row of eight open blocks (a read waits
   only for writes of its LUN fetched before it), multi-plane grouping,
   suspend and resume with an exact minimum time from the die's confirm,
-  cache read chains (31h and 3Fh), write aging and channel barriers.
+  cache read chains (31h and 3Fh), cache program chains (15h), write aging
+  and channel barriers.
 - ONFI sequencers with Read Status Enhanced polling over interleaved LUNs,
-  program, erase, features, parameter page, Read ID, the switch from SDR to
-  NV-DDR3, read DQ training with a delay-tap sweep per bit and a pass or
-  fail result per target, LUN timeout and channel soft reset; SDR and
-  NV-DDR3 beat generation and a scrambler seeded by page address.
+  multi-plane reads (32h), programs and erases, cache program with the next
+  page sent while the last one is in the array, features, parameter page,
+  Read ID, the switch from SDR to NV-DDR3, read DQ training with a delay-tap
+  sweep per bit and a pass or fail result per target, LUN timeout and
+  channel soft reset; SDR and NV-DDR3 beat generation and a scrambler seeded
+  by page address.
 - 512 KiB page buffer in 64 SRAM macros with a 15-port crossbar,
   codeword-unit allocation, a stager and an AXI4 manager with 32 reads and
   32 writes outstanding.
@@ -145,10 +148,10 @@ the rest of the machine, so it has no figure either.
 | Lost recovery reads | a recovery read that ends with TIMEOUT, ABORTED or FAIL ends its recovery with that status; no test exercises it |
 | global_reset runs in SDR | its doorbell in the first cycle after reset reaches dies still in NV-DDR3 while the block is back in SDR, and FFh cannot bring them back (ONFI 4 keeps NV-DDR3 across FFh); `chan_global_reset_ddr` is the NV-DDR3 variant, with the dies power cycled with the block |
 | Top-level test channel_reset | the test refills the reset channel so that codewords should be in every stage at the reset, but on seed 221 only the die, recovery and staging hold work then, and after the reset the buffer checker `a_no_double_free` fires. The likely cause, not confirmed by a trace, is the gap named in the sched unit document: staged programs held in sched through the reset reach seq afterwards although buf has freed their units |
-| Channel reset during MODE_SWITCH | a channel reset that aborts a mode switch between its first and last Set Features leaves the targets in mixed modes, and the FFh then goes out in the wrong mode to some of them |
 | REGEN_PARITY | not built; sched drops REGEN_PARITY tokens, so such a command never completes |
 | MOVE gaps | a source codeword that fails its first decode ends the move UNCORR without recovery; the source read does not wait for earlier programs of its page; a failed source read is not tested; copy-back is not built |
-| Cache program | not built: sched never sets CACHE on a program, so no 15h reaches the die; top-level tests cache_program, susp_dr6_cache_program and susp_dr14_cache_suspend fail on it |
+| Cache program status | seq takes the result of the page that left the array from FAILC at the RDY after the next 15h, and the die model puts that result in FAIL instead, so a failing cache page would be reported from the wrong bit. No test injects a program failure into a cache page |
+| Suspend after a cache chain | the 10h page that ends a cache program chain is never suspended, because the suspend state in sched takes the final event of the page before it as the end of the running write; reads of that LUN then wait for the whole tPROG of the last page. Found by reasoning, no test measures it |
 | PROG_PARITY wait | a parity page that waits for members holds its LUN and a stager slot until they are accumulated, so reads of that LUN wait with it |
 | Member count | a member that completes without staging (LUN_FAILED, or a channel reset that aborts it before sched stages it) is never cancelled, so its context's PROG_PARITY would wait forever |
 | Parity page aborted by a channel reset | the reset frees its units and so releases the context; firmware must regenerate the parity, and REGEN_PARITY is not built |
@@ -158,7 +161,7 @@ the rest of the machine, so it has no figure either.
 | Decoder syndrome check | the top checker cannot decide a result whose FLIPS count is saturated |
 | Coverage cover points | c_reset_done (only channel_reset reaches it, and that test fails), c_raw and c_decode_synz_crc_fail are hit by no test; each is on the known-failures list as `coverage:<name>` |
 | Top-level test random_mix | seeds 201 to 203 hit the cycle watchdog at 1,500,000 cycles. sched now holds a third read-group member back while seq has two operations of its LUN (a suspected cause, seen in an mp_pair trace), and program groups wait for the other LUN of the target, but the runs still hang; the cause is not traced |
-| Top-level test mp_pair | no read group reaches the die as 32h members (seed 401). sched sends the members with `LAST` clear on all but the last, but seq issues every read as 00h-30h and steps planes for programs and erases only |
+| Top-level test mp_pair | seed 401: read groups now reach the die as 32h members and every plane reads back correctly, but the die saw 3 of the 4 expected queued read planes, so one read went alone; which sched grouping decision split it is not traced |
 | Use case 3 runs | uc3_512 (seed 333) reported a codeword UNCORR with ITER 20 where the model predicts a pass at ITER 2, then `mnf_sched_chk` `a_final_has_op` fired; uc3_256 (seed 332) left four-plane program groups uncompleted for 2.8 M cycles |
 | Parity page read with recovery | recovery reads carry no NOCRC, so a parity codeword read with NO_CRC that fails its first decode is recovered with CRC checking on and ends uncorrectable; firmware should set NO_RCV with NO_CRC on a parity read |
 | Use case 1 after cache read | `make uc1` (seed 201) now reaches 10.02 GB/s against 10.2 GB/s, where it reached 10.51 GB/s before this revision. The firmware model turns cache read on (`SCHED_CTRL` reset value 7), so random reads queued for one LUN now run as cache read chains, and sched also holds a third read-group member and waits for the other LUN of a target before a program group; which of these costs the throughput has not been measured |
