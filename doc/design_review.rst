@@ -101,7 +101,7 @@ row whose test does not exist yet says so.
      - The other LUN of a target is addressed between 80h and 10h of a multi-plane program
      - serious
      - a multi-plane group addresses no other LUN of its target until its last confirm (10h, 15h, D0h, or 30h for a read group)
-     - the die model fails any address to another LUN of the target inside a group (its self-test in ``make test-models`` shows the check fires); top-level ``susp_mp_other_lun`` (program and erase groups) and ``mp_pair`` (read, program and erase groups of two and four planes with the other LUN of the target busy)
+     - the die model fails any address to another LUN of the target inside a group (its self-test in ``make test-models`` shows the check fires); top-level ``susp_mp_other_lun`` (program and erase groups) and ``mp_pair`` (read, program and erase groups of two and four planes with the other LUN of the target busy, a known failure, see the README)
    * - 18
      - Reads in recovery hold the channel units that their rebuild's parity page needs, and the channel hangs
      - blocker
