@@ -111,6 +111,7 @@
   `include "tests_review.svh"
   `include "tests_sched.svh"
   `include "tests_data.svh"
+  `include "tests_cache.svh"
 
   // Cycle budget and bus mode of each test, overridden by +max_cycles, +ddr and +scale
   function automatic void test_defaults();
@@ -134,6 +135,7 @@
     if (review_defaults(test_name)) return;
     if (sched_defaults(test_name)) return;
     if (data_defaults(test_name)) return;
+    if (cache_defaults(test_name)) return;
   endfunction
 
   task automatic run_test();
@@ -171,6 +173,8 @@
     sched_run(test_name, found);
     if (found) return;
     data_run(test_name, found);
+    if (found) return;
+    cache_run(test_name, found);
     if (found) return;
     $display("TEST %s FAIL: unknown test", test_name);
     $fatal(1, "unknown test %s", test_name);

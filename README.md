@@ -37,12 +37,15 @@ SystemVerilog.
   read-after-erase holds on a hazard row of eight open blocks (a read waits
   only for writes of its LUN fetched before it), multi-plane grouping,
   suspend and resume with an exact minimum time from the die's confirm,
-  cache read chains (31h and 3Fh), write aging and channel barriers.
+  cache read chains (31h and 3Fh), cache program chains (15h), write aging
+  and channel barriers.
 - ONFI sequencers with Read Status Enhanced polling over interleaved LUNs,
-  program, erase, features, parameter page, Read ID, the switch from SDR to
-  NV-DDR3, read DQ training with a delay-tap sweep per bit and a pass or
-  fail result per target, LUN timeout and channel soft reset; SDR and
-  NV-DDR3 beat generation and a scrambler seeded by page address.
+  multi-plane reads (32h), programs and erases, cache program with the next
+  page sent while the last one is in the array, features, parameter page,
+  Read ID, the switch from SDR to NV-DDR3, read DQ training with a delay-tap
+  sweep per bit and a pass or fail result per target, LUN timeout and
+  channel soft reset; SDR and NV-DDR3 beat generation and a scrambler seeded
+  by page address.
 - 512 KiB page buffer in 64 SRAM macros with a 15-port crossbar,
   codeword-unit allocation, a stager and an AXI4 manager with 32 reads and
   32 writes outstanding.
@@ -169,19 +172,19 @@ to -297 ps. OpenSTA needed 9 GB and 6 minutes for the linked top.
 | --- | --- |
 | global_reset runs in SDR | its doorbell in the first cycle after reset reaches dies still in NV-DDR3 while the block is back in SDR, and FFh cannot bring them back (ONFI 4 keeps NV-DDR3 across FFh); `chan_global_reset_ddr` is the NV-DDR3 variant, with the dies power cycled with the block |
 | Top-level test channel_reset | on seed 221 the reset no longer frees a unit twice: staged programs that have not reached seq keep their units and run after the reset, and the buffer waits for rr before it frees. The test still fails. Decoder and DMA of the reset channel are empty at the reset, because the channel completes little work while reads, members and recoveries are queued on it (61 refills in 400,000 cycles), and after the reset has completed the run hits the cycle watchdog with a command left. That hang is not traced; random_mix hangs on similar mixed traffic |
-| Channel reset during MODE_SWITCH | a channel reset that aborts a mode switch between its first and last Set Features leaves the targets in mixed modes, and the FFh then goes out in the wrong mode to some of them |
 | REGEN_PARITY | `xor_regen` (seed 1) matches the model in every completion, including the rebuild of 4 of 4 codewords through the regenerated parity page, but fails at its end: the top checker counts no INV_CTX completion entry, on the rule that such a command never becomes a token, and the REGEN_PARITY refused for an open context is a token. A regeneration does not wait for programs of its member pages, so firmware posts it after they have completed, and posts a program or PROG_PARITY naming its context only after it has completed |
 | MOVE gaps | a source codeword that fails its first decode ends the move UNCORR without recovery; the source read does not wait for earlier programs of its page; a failed source read is not tested; copy-back is not built |
-| Cache program | not built: sched never sets CACHE on a program, so no 15h reaches the die; top-level tests cache_program, susp_dr6_cache_program and susp_dr14_cache_suspend fail on it |
 | PROG_PARITY wait | a parity page that waits for members holds its LUN and a stager slot until they are accumulated, so reads of that LUN wait with it. A channel reset in that wait completes it ABORTED and leaves its context closing in q with its members, so the context is lost until a block reset. Keeping the PROG_PARITY in sched until its members are in needs a per-LUN flag in the sched pipeline, which is not built |
 | Member count | a member whose staging is still waiting for units when its channel is reset is cancelled from its context's count and completes ABORTED, but `xor_member_reset` did not bring a member into that state (its member got units), so this path has no passing test. A member on a LUN marked failed is staged and accumulated before seq answers LUN_FAILED, so it needs no cancel, and `xor_member_failed` shows its PROG_PARITY going |
 | Parity page aborted by a channel reset | a parity page that seq has taken is aborted, and the reset frees its units and so releases its context; firmware then regenerates the parity with REGEN_PARITY. No test runs this sequence. A parity page still staged in sched keeps its units and is programmed after the reset |
 | Staged program on a failed LUN | seq answers a staged program on a LUN marked failed with LUN_FAILED without sending its data, so its four channel units stay taken until the next channel reset, and two such programs leave the channel no units for a page. Found by reading mnf_seq_lun and mnf_if, not traced; `xor_member_failed` runs one such program |
+| Cache program status | seq takes the result of the page that left the array from FAILC at the RDY after the next 15h, and the die model puts that result in FAIL instead, so a failing cache page would be reported from the wrong bit. No test injects a program failure into a cache page |
+| Suspend after a cache chain | the 10h page that ends a cache program chain is never suspended, because the suspend state in sched takes the final event of the page before it as the end of the running write; reads of that LUN then wait for the whole tPROG of the last page. Found by reasoning, no test measures it |
 | Read DQ training | a sweep waits for the whole channel to go idle |
 | Coverage cover points | c_reset_done (only channel_reset reaches it) and c_regen_fill (only xor_regen reaches it) are hit by no passing test, because both tests fail; each is on the known-failures list as `coverage:<name>` |
 | Top-level test random_mix | seeds 201 to 203 hit the cycle watchdog at 1,500,000 cycles. sched now holds a third read-group member back while seq has two operations of its LUN (a suspected cause, seen in an mp_pair trace), and program groups wait for the other LUN of the target, but the runs still hang; the cause is not traced |
 | Top-level test dr12_reset_staging | seed 712: a soft reset of channel 2 while eight stripe members of it are in staging (cycle 14,443) is followed by the buffer checker `a_no_double_free` at cycle 36,726, the check that also stops `channel_reset`, so IN_PARITY after the reset and the rebuild that follows are not reached |
-| Top-level test mp_pair | no read group reaches the die as 32h members (seed 401). sched sends the members with `LAST` clear on all but the last, but seq issues every read as 00h-30h and steps planes for programs and erases only |
+| Top-level test mp_pair | seed 401: read groups now reach the die as 32h members and every plane reads back correctly, but the die saw 3 of the 4 expected queued read planes, so one read went alone; which sched grouping decision split it is not traced |
 | Use case 3 runs | uc3_512 (seed 333) now stops at cycle 297,186 on `mnf_sched_chk` `a_final_has_op` with no UNCORR before it. On channel 6, target 4, LUN 1 a four-plane program ended on the die at cycle 261,464, a SUSPEND reached the LUN 2,476 cycles later (the die logged nothing to suspend), a read was served, and its RESUME found nothing to resume 4,649 cycles before the assertion; `holes_susp_late` drives that case. uc3_256 (seed 332) left four-plane program groups uncompleted for 2.8 M cycles |
 | Top-level test holes_susp_late | seed 707 never makes a SUSPEND reach a LUN after its program has ended, the case that stops uc3_512, so it fails its own check that the case occurred; the die logged 8 RESUMEs with nothing to resume, and no checker fired |
 | Parity page read with recovery | recovery reads carry no NOCRC, so a parity codeword read with NO_CRC that fails its first decode is recovered with CRC checking on and ends uncorrectable; firmware should set NO_RCV with NO_CRC on a parity read |
