@@ -41,6 +41,7 @@ module mnf_sched_chk (
     input logic [          `MNF_NLUN-1:0] lun_stg,
     input logic [          `MNF_NLUN-1:0] lun_sel,
     input logic [          `MNF_NLUN-1:0] lun_open,
+    input logic [          `MNF_NLUN-1:0] lun_cprog,
     input logic [          `MNF_NLUN-1:0] susp_busy,
     input logic [          `MNF_NLUN-1:0] program_group,
     input logic                           pipe_tok_take,
@@ -110,13 +111,16 @@ module mnf_sched_chk (
   assert property (lop_push |-> (lun_ops[push_lun*3+:3] == 3'd0) || lun_open[push_lun] ||
                    push_overlay || (push_read && susp_busy[push_lun]) ||
                    (push_read && lop_push_data[`MNF_LOP_CACHE] && (lun_ops[push_lun*3+:3] == 3'd1)) ||
-                   (push_close && (lun_ops[push_lun*3+:3] == 3'd1)));
+                   (push_close && (lun_ops[push_lun*3+:3] == 3'd1)) ||
+                   (lop_push_data[`MNF_LOP_STAGED] && lun_cprog[push_lun]));
 
   // A program is staged only for a LUN that can take it at once, which
-  // includes the next member of an open group
+  // includes the next member of an open group and the page behind a cache
+  // program page
   a_stage_idle :
   assert property (stg_push |-> !lun_stg[pipe_s2_lun] &&
-                   (lun_grp[pipe_s2_lun] || ((lun_ops[pipe_s2_lun*3+:3] == 3'd0) && !lun_open[pipe_s2_lun])) &&
+                   (lun_grp[pipe_s2_lun] || lun_cprog[pipe_s2_lun] ||
+                    ((lun_ops[pipe_s2_lun*3+:3] == 3'd0) && !lun_open[pipe_s2_lun])) &&
                    (stg_push_data[`MNF_STG_CH] == pipe_s2_lun[`MNF_LUN_W-1:4]));
 
   // Nothing new for a LUN while the other LUN of its target forms a program
@@ -237,6 +241,7 @@ bind mnf_sched mnf_sched_chk u_mnf_sched_chk (
     .lun_stg       (lun_stg),
     .lun_sel       (lun_sel),
     .lun_open      (lun_open),
+    .lun_cprog     (lun_cprog),
     .susp_busy     (susp_busy),
     .program_group (program_group),
     .pipe_tok_take (u_pipe.take_tok),
