@@ -343,8 +343,10 @@ module mnf_top_chk (
   assign cqe_tag = cwd_data[120:112];
 
   // Invalid descriptors and programs that name a closing XOR context never
-  // become tokens, so their entries are not counted
-  assign cqe_counted = cqe_fire && cwd_data[23:16] != 8'h07 && cwd_data[23:16] != 8'h08;
+  // become tokens, so their entries are not counted. A REGEN_PARITY that rr
+  // refuses with INV_CTX was a token, and its tag then has one open.
+  assign cqe_counted = cqe_fire && cwd_data[23:16] != 8'h07 &&
+      (cwd_data[23:16] != 8'h08 || tag_count[cqe_tag] != 2'd0 || (tok_fire && tok_tag == cqe_tag));
   assign entry_without_token = cqe_counted && tag_count[cqe_tag] == 2'd0 &&
       !(tok_fire && tok_tag == cqe_tag);
   assign token_overrun = tok_fire && tag_count[tok_tag] == 2'd2 && !(cqe_counted && cqe_tag == tok_tag);
