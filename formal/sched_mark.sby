@@ -5,7 +5,7 @@ cover
 [options]
 prove: mode prove
 cover: mode cover
-cover: depth 30
+cover: depth 12
 
 [engines]
 prove: abc pdr

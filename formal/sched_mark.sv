@@ -14,7 +14,9 @@ module mnf_sched_mark_fv (
     input wire write_done,
     input wire read_go,
     input wire hazard,
-    input wire aged
+    input wire aged,
+    input wire [3:0] start_write,
+    input wire [3:0] start_overflow
 );
 
   localparam TAGS = 4;
@@ -127,12 +129,14 @@ module mnf_sched_mark_fv (
   end
 
   always @(posedge clk) begin
+    // An empty LUN may start from any count, so the proof covers every
+    // position of the wrap
     if (!rst_n) begin
-      wfetch_reg <= 0;
-      wdisp_reg <= 0;
-      wbase_reg <= 0;
-      ovf_in_reg <= 0;
-      ovf_out_reg <= 0;
+      wfetch_reg <= start_write;
+      wdisp_reg <= start_write;
+      wbase_reg <= start_write;
+      ovf_in_reg <= start_overflow;
+      ovf_out_reg <= start_overflow;
       flight_reg <= 3'd0;
       queued_reg <= 3'd0;
       unclaimed_reg <= 3'd0;
