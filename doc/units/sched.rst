@@ -461,10 +461,12 @@ wrapper keeps, for every queued read, the exact differences between its marks
 and the counts, and asserts that each compare gives the sign of its
 difference and that the differences stay in the window. The wrapper lets a
 LUN fetch, claim, dispatch and complete writes and reads in any order the
-rules above allow, with groups of up to four writes, and the proof is
-unbounded (``abc pdr``, about 2 minutes of processor time). With 3-bit counts
-it fails, and its cover task reaches a read two writes behind, three ahead,
-and a compare across the wrap.
+rules above allow, with groups of up to four writes, and starts an empty LUN
+at any count. The proof is unbounded (``abc pdr``). It took 88 seconds of
+processor time but 11 minutes of wall time on the loaded shared machine,
+which is past the 600-second limit of ``make formal``. With 3-bit counts it
+fails, and its cover task reaches a read two writes behind, three ahead, and
+a compare across the wrap.
 
 For example, a read R of row 0x03001 fetched behind an erase of block 0x030,
 with a program of row 0x03000 fetched after R, is held by the erase. When the
