@@ -71,7 +71,7 @@ row whose test does not exist yet says so.
      - A held read or a read behind a barrier triggers a suspend that can never resume
      - blocker
      - only issuable reads trigger a suspend; barriers resume suspended LUNs
-     - ``make test-units``: ``tb_sched`` b1_mode_switch_barrier (barrier with commands queued); top-level ``susp_mode_switch`` (mode switch with commands queued and a LUN suspended) and ``susp_held_read``; top-level ``rec_rebuild_busy`` (a rebuild needing a parity page whose program is on the die; a PROG_PARITY still queued in sched is not held off, see the README)
+     - ``make test-units``: ``tb_sched`` b1_mode_switch_barrier (barrier with commands queued); top-level ``susp_mode_switch`` (mode switch with commands queued and a LUN suspended) and ``susp_held_read``; top-level ``rec_rebuild_busy`` (a rebuild needing a parity page whose program is on the die) and ``sched_rebuild_queued`` (the rebuild posted while the PROG_PARITY still waits in sched behind an erase of its LUN; not yet run, see the README)
    * - 12
      - After a channel reset firmware cannot tell which aborted programs are in the parity
      - serious
