@@ -26,12 +26,12 @@ row whose test does not exist yet says so.
      - Short bursts and separate metadata bursts leave 30 IDs too little data in flight for the AXI latency
      - serious
      - 128-beat bursts for aligned 4 KiB entries; a codeword's metadata goes out under the same ID as its data, 4,224 bytes per ID
-     - use case 1 with AXI latency of 40 to 2,000 cycles (``make uc1``, 10.02 GB/s, a listed miss); use case 2 (``make uc2``, seed 301, 3.88 GB/s, a listed miss) runs at the AXI model's default latency of 8 to 40 cycles, not at 2,000; ``make top-one-dr2_uc2_latency:301`` runs it at 40 to 2,000 cycles and has not been run
+     - use case 1 runs with AXI latency of 40 to 2,000 cycles (``make uc1``, 10.02 GB/s, a listed miss). Use case 2 (``make uc2``, seed 301, 3.88 GB/s, a listed miss) runs at the AXI model's default latency of 8 to 40 cycles. ``make top-one-dr2_uc2_latency:301`` runs it at 40 to 2,000 cycles and has no figure yet
    * - 3
      - One completion entry per write caps completions below use case 1's rate; the same for descriptor fetch
      - serious
      - completion entries ready together go out as one burst of consecutive slots; a fetch reads every posted descriptor
-     - top-level ``dr3_cq_burst_wrap``: six completions wait behind a full ring of eight and must go out as bursts of slots 4 to 7 and 0 to 1 (``cq_wrap`` wraps the ring but does not force a burst across its end)
+     - top-level ``dr3_cq_burst_wrap``. Six completions wait behind a full ring of eight and must go out as two bursts, slots 4 to 7 and 0 to 1. ``cq_wrap`` wraps the ring but never forces a burst across its end
    * - 4
      - Reads at the 1:64:512 mix need more than the whole bus with 1.33 us of overhead each
      - serious
@@ -41,7 +41,7 @@ row whose test does not exist yet says so.
      - Two page slots per channel queue reads and programs for slots
      - serious
      - each channel's pair of slots is handed out in eight codeword units
-     - top-level ``dr5_alloc_mixed``: 4 KiB reads and page programs on every LUN of one channel with slow AXI writes and reads; use case 3 (``make uc3``) has no figure yet
+     - top-level ``dr5_alloc_mixed``, with 4 KiB reads and page programs on every LUN of one channel and slow AXI writes and reads. Reads must get units while staging is open, and staged programs must go out while a read waits. Use case 3 (``make uc3``) has no figure yet
    * - 6
      - Program data staged for a busy LUN fills both slots, a read then suspends the LUN and the channel hangs
      - blocker
@@ -51,7 +51,7 @@ row whose test does not exist yet says so.
      - Parity encoded while a member is not yet staged, the context reused, both stripes wrong
      - blocker
      - per-context count of fetched but unaccumulated members; PROG_PARITY waits for zero; late members get INV_CTX
-     - top-level ``dr7_parity_erase``: a member LUN in a 160,000-cycle erase while its PROG_PARITY is posted, the context reused at once, then every member of both stripes rebuilt
+     - top-level ``dr7_parity_erase``. A member LUN erases for 160,000 cycles while its PROG_PARITY is posted, the context is reused as soon as it reads free, and every member of both stripes is then rebuilt
    * - 8
      - Crossed moves each hold a relocation slot and wait for the other
      - blocker
@@ -76,12 +76,12 @@ row whose test does not exist yet says so.
      - After a channel reset firmware cannot tell which aborted programs are in the parity
      - serious
      - accumulate a page completely or not at all, after error-free staging; IN_PARITY bit in every program completion
-     - top-level ``dr12_reset_staging``: a stripe with AXI errors on three members and a channel reset while members stage, IN_PARITY of every program, then rebuilds; a known failure (``a_no_double_free`` after the reset)
+     - top-level ``dr12_reset_staging``, a known failure. A stripe has AXI errors on three members and its channel is reset while members stage. IN_PARITY of every program is checked and rebuilds follow, but the run stops on ``a_no_double_free`` after the reset
    * - 13
      - A parity page program fails after its context was reused
      - serious
      - PARITY_FAIL status and REGEN_PARITY command
-     - no test: REGEN_PARITY is not built, and ``interface.rst`` does not say which descriptor fields name its stripe and its new context
+     - no test. REGEN_PARITY is not built, and ``interface.rst`` does not yet say which descriptor fields name its stripe and its new context
    * - 14
      - A read suspends a LUN whose cache register holds the next program page
      - blocker
@@ -96,7 +96,7 @@ row whose test does not exist yet says so.
      - Two moves to one block finish decoding out of order and program its pages out of order
      - serious
      - a move takes its place in the destination LUN's program list and hazard row at fetch and waits there until staged
-     - top-level ``dr16_move_order``: three moves into one block, the first one's source LUN erasing, so the second decodes first; the die programs the block in fetch order
+     - top-level ``dr16_move_order``. Three moves go into one block and the first one's source LUN is erasing, so the second decodes first. The die must program the block in fetch order
    * - 17
      - The other LUN of a target is addressed between 80h and 10h of a multi-plane program
      - serious
@@ -106,7 +106,7 @@ row whose test does not exist yet says so.
      - Reads in recovery hold the channel units that their rebuild's parity page needs, and the channel hangs
      - blocker
      - a codeword's unit is freed when its first decode fails; metadata goes out per codeword
-     - top-level ``dr18_rebuild_units``: two dead full pages of channel 4 in recovery while the parity pages of their stripes, also on channel 4, wait behind an erase; both pages are rebuilt
+     - top-level ``dr18_rebuild_units``. Two dead full pages of channel 4 are in recovery while the parity pages of their stripes, also on channel 4, wait behind an erase, and both pages must be rebuilt
    * - 19
      - A read passes an earlier program of a ninth block that has no hazard entry
      - serious
@@ -116,7 +116,7 @@ row whose test does not exist yet says so.
      - Eight XOR contexts limit striped writes to about 70 % of the bus bound
      - serious
      - XOR_CTX_FREE shows a context free once its parity data is on the NAND
-     - use case 2 (``make uc2``, seed 301): 3.88 GB/s against 9.37 GB/s, a listed miss in which the firmware model waited on XOR_CTX_FREE
+     - use case 2 (``make uc2``, seed 301) measured 3.88 GB/s against 9.37 GB/s, a listed miss in which the firmware model waited for XOR_CTX_FREE
    * - 21
      - A program of a block overtakes an earlier erase of that block
      - serious
