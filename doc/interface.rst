@@ -570,8 +570,7 @@ Value  Status         Meaning
 0x06   ABORTED        channel soft reset
 0x07   INVALID        illegal descriptor
 0x08   INV_CTX        program named a closing XOR context
-0x09   PARITY_FAIL    parity page program failed (not produced yet, such a
-                      page completes PROG_FAIL)
+0x09   PARITY_FAIL    program status FAIL on a PROG_PARITY
 0x0A   RBLD_ABORT     a rebuild lost a member read to a reset
 0x0B   LUN_FAILED     LUN marked failed, nothing issued
 ====== ============== ==============================================

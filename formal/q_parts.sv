@@ -54,6 +54,7 @@ module mnf_q_parts_fv (
       .init_cid     (init_cid),
       .init_ring    (init_ring),
       .init_irq     (init_irq),
+      .init_parity  (1'b0),
       .cq_valid     (cq_valid),
       .cq_tag       (cq_tag),
       .cq_cid       (cq_cid),

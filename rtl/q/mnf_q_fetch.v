@@ -57,6 +57,7 @@ module mnf_q_fetch (
     output wire [           15:0] init_cid,
     output wire [            1:0] init_ring,
     output wire                   init_irq,
+    output wire                   init_parity,
     // Stripe members and closing contexts
     output wire                   xmb_valid,
     output wire [            2:0] xmb_ctx,
@@ -71,7 +72,7 @@ module mnf_q_fetch (
   localparam MAX_DESC = 5'd16;
   localparam PAGE_DESC = 7'd64;
   localparam FIFO_DEPTH = 4;
-  localparam INIT_W = TAG_W + 3 + 8 + 16 + 2 + 1;
+  localparam INIT_W = TAG_W + 3 + 8 + 16 + 2 + 1 + 1;
 
   localparam [1:0] F_IDLE = 2'd0;
   localparam [1:0] F_ALLOC = 2'd1;
@@ -325,7 +326,13 @@ module mnf_q_fetch (
   localparam HOLD_W = 1 + `MNF_TOK_W + INIT_W;
 
   wire [INIT_W-1:0] init_next = {
-    dsc_flags[`MNF_FLAG_IRQ_NOW], r2_ring_reg, dsc[`MNF_DSC_CID], dsc_status, dsc_count, r2_tag_reg
+    dsc_closes,
+    dsc_flags[`MNF_FLAG_IRQ_NOW],
+    r2_ring_reg,
+    dsc[`MNF_DSC_CID],
+    dsc_status,
+    dsc_count,
+    r2_tag_reg
   };
   wire [HOLD_W-1:0] hold_out;
   wire hold_valid;
@@ -380,6 +387,7 @@ module mnf_q_fetch (
   assign init_cid    = init_out[TAG_W+11+:16];
   assign init_ring   = init_out[TAG_W+27+:2];
   assign init_irq    = init_out[TAG_W+29];
+  assign init_parity = init_out[TAG_W+30];
 
   // Ring pointers, credits and candidates
   always @(posedge clk) begin

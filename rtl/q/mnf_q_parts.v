@@ -28,6 +28,7 @@ module mnf_q_parts (
     input  wire [                   15:0] init_cid,
     input  wire [                    1:0] init_ring,
     input  wire                           init_irq,
+    input  wire                           init_parity,
     output wire                           cq_valid,
     output wire [         `MNF_TAG_W-1:0] cq_tag,
     output wire [                   15:0] cq_cid,
@@ -56,7 +57,8 @@ module mnf_q_parts (
   localparam REC_CID = 87;
   localparam REC_RING = 103;
   localparam REC_IRQ = 105;
-  localparam REC_W = 106;
+  localparam REC_PARITY = 106;
+  localparam REC_W = 107;
 
   // Source selection
   reg active_reg;
@@ -102,6 +104,7 @@ module mnf_q_parts (
   reg  [          15:0] s1_cid_reg;
   reg  [           1:0] s1_ring_reg;
   reg                   s1_irq_reg;
+  reg                   s1_parity_reg;
 
   // Stage 2: merge and write
   reg                   s2_valid_reg;
@@ -110,6 +113,7 @@ module mnf_q_parts (
   reg  [          15:0] s2_cid_reg;
   reg  [           1:0] s2_ring_reg;
   reg                   s2_irq_reg;
+  reg                   s2_parity_reg;
 
   // Last write, for forwarding
   reg                   last_valid_reg;
@@ -147,6 +151,7 @@ module mnf_q_parts (
       merged[REC_CID+:16]   = s2_cid_reg;
       merged[REC_RING+:2]   = s2_ring_reg;
       merged[REC_IRQ]       = s2_irq_reg;
+      merged[REC_PARITY]    = s2_parity_reg;
       finished              = (part_count == 3'd0);
     end else begin
       merged[REC_COUNT+:3]  = left;
@@ -190,31 +195,36 @@ module mnf_q_parts (
   end
 
   always @(posedge clk) begin
-    s1_init_reg  <= grant[SRC_INIT];
-    s1_part_reg  <= part_sel;
-    s1_cid_reg   <= init_cid;
-    s1_ring_reg  <= init_ring;
-    s1_irq_reg   <= init_irq;
-    s2_init_reg  <= s1_init_reg;
-    s2_part_reg  <= s1_part_reg;
-    s2_cid_reg   <= s1_cid_reg;
-    s2_ring_reg  <= s1_ring_reg;
-    s2_irq_reg   <= s1_irq_reg;
+    s1_init_reg <= grant[SRC_INIT];
+    s1_part_reg <= part_sel;
+    s1_cid_reg <= init_cid;
+    s1_ring_reg <= init_ring;
+    s1_irq_reg <= init_irq;
+    s1_parity_reg <= init_parity;
+    s2_init_reg <= s1_init_reg;
+    s2_part_reg <= s1_part_reg;
+    s2_cid_reg <= s1_cid_reg;
+    s2_ring_reg <= s1_ring_reg;
+    s2_irq_reg <= s1_irq_reg;
+    s2_parity_reg <= s1_parity_reg;
     last_tag_reg <= s2_tag;
     last_rec_reg <= merged;
-    cq_tag_reg   <= s2_tag;
-    cq_rec_reg   <= merged;
+    cq_tag_reg <= s2_tag;
+    cq_rec_reg <= merged;
   end
 
-  assign cq_valid  = cq_valid_reg;
-  assign cq_tag    = cq_tag_reg;
-  assign cq_cid    = cq_rec_reg[REC_CID+:16];
-  assign cq_status = cq_rec_reg[REC_STATUS+:8];
-  assign cq_inpar  = cq_rec_reg[REC_INPAR];
-  assign cq_ring   = cq_rec_reg[REC_RING+:2];
-  assign cq_unc    = cq_rec_reg[REC_UNC+:4];
-  assign cq_data   = cq_rec_reg[REC_DATA+:64];
-  assign cq_iter   = cq_rec_reg[REC_ITER+:7];
-  assign cq_irq    = cq_rec_reg[REC_IRQ];
+  assign cq_valid = cq_valid_reg;
+  assign cq_tag = cq_tag_reg;
+  assign cq_cid = cq_rec_reg[REC_CID+:16];
+  // A parity page reports its failed program as PARITY_FAIL, so firmware
+  // knows to regenerate the stripe's parity
+  assign cq_status = (cq_rec_reg[REC_PARITY] && (cq_rec_reg[REC_STATUS+:8] == `MNF_ST_PROG_FAIL)) ?
+      `MNF_ST_PARITY_FAIL : cq_rec_reg[REC_STATUS+:8];
+  assign cq_inpar = cq_rec_reg[REC_INPAR];
+  assign cq_ring = cq_rec_reg[REC_RING+:2];
+  assign cq_unc = cq_rec_reg[REC_UNC+:4];
+  assign cq_data = cq_rec_reg[REC_DATA+:64];
+  assign cq_iter = cq_rec_reg[REC_ITER+:7];
+  assign cq_irq = cq_rec_reg[REC_IRQ];
 
 endmodule
