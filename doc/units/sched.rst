@@ -233,16 +233,15 @@ the same row bits 19:10, a plane that the group has not used and is not
 held, the read goes with ``LAST`` clear and the LUN stays open for its read
 list only. A read group starts only on a LUN with nothing in seq, because a
 read behind a running read goes as a cache read instead, and once started
-its members follow while the first ones are still in seq. A read member goes
-only while its LUN has fewer than two operations outstanding. seq holds two operations per LUN and keeps a read
-until its data is out, so a third member in the channel queue would block
-the operations of every other LUN of the channel behind it. Erases group the same way on row bits 19:10 alone. A group has at
+its members follow while the first ones are still in seq. seq takes a read
+member off its queue as soon as the die has its 32h and reports the members
+only once the whole group's data is out, so the members go without waiting
+for a final event. Erases group the same way on row bits 19:10 alone. A group has at
 most four members, and ``LAST`` is set on the final one. Once a group is open
 its next member is sent even if a later program now holds its block, because
 the die is waiting for the rest of the group. For example, reads of rows
 0x55422, 0x55522, 0x55622 and 0x55722 queued behind an erase of the same LUN
-wait for the erase's final event and then go out with ``LAST`` 0, 0, 0, 1,
-the third one after the first one's final event.
+wait for the erase's final event and then go out with ``LAST`` 0, 0, 0, 1.
 
 Reads that queue behind a running program or erase therefore wait for it and
 then form a group, because a multi-plane read costs the die one tR for all
@@ -820,10 +819,7 @@ G6   a READ of LUN 63 taking 2,000 cycles at the die, then   the group goes with
                                                              last member
 G7   ERASE of block 0x300 on LUN 44, then READs of rows      four reads with
      0x55422, 0x55522, 0x55622 and 0x55722                   ``LAST`` 0, 0, 0, 1
-                                                             in that order, the
-                                                             third after the
-                                                             first one's final
-                                                             event
+                                                             in that order
 A1   ``AGING_LIMIT`` 1,024: a PROGRAM on one LUN, then 80    the program goes
      READs of that LUN, each read taking 30 cycles at the    before the last
      die                                                     read and at most

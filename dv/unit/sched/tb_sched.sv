@@ -1553,7 +1553,6 @@ module tb_sched;
         k++;
       end
     if (k != 4) fail($sformatf("G7: %0d read lops, expected 4", k));
-    expect_after("G7", t[2], final_time[t[0]], "final event of the first read");
     end_test("g7_read_group");
   endtask
 
