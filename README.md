@@ -136,6 +136,10 @@ which does not depend on them, is given as well. There is no wire load and
 no buffering of high-fanout nets beyond what ABC inserts, which makes every
 slack here optimistic. The cell counts
 include the macros, and the reports are in `build/synth/<block>.timing.rpt`.
+The figures were measured on the tree before this revision's changes to
+mnf_sched (suspend deadlines, read marks, cache program), mnf_chan (read
+groups, cache program), mnf_buf and mnf_rr (channel reset, REGEN_PARITY),
+which have not been synthesized yet.
 
 | Block | In the top | Cells | Macros | Worst slack alone | Register to register | Yosys time, peak memory |
 | --- | --- | --- | --- | --- | --- | --- |
