@@ -220,7 +220,9 @@ one, and they only have to be finite and known.
 
 Two quantities outside the block enter the bounds. Host memory is assumed to
 answer every AXI request within ``L`` = 4,000 cycles (10 us) and to take or
-give at least one beat every two cycles. A page moves over the bus in ``P``
+give at least one beat every two cycles. A test that holds the host longer
+on purpose raises ``L`` by its hold (``axi_write_stall`` holds W for 40,000
+cycles). A page moves over the bus in ``P``
 cycles, which is 4,608 in NV-DDR3 (four bytes a cycle) and 18,432 times the
 larger of ``tWP + tWH`` and ``tRP + tREH`` of the SDR set in SDR. From these
 we define the channel share ``S = 16 (P + L)``, the time in which every LUN

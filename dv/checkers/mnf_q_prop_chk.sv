@@ -67,6 +67,7 @@ module mnf_q_parts_prop_chk (
     input logic [                    2:0] init_count,
     input logic [                    7:0] init_status,
     input logic [                   15:0] init_cid,
+    input logic                           init_parity,
     input logic                           cq_valid,
     input logic [         `MNF_TAG_W-1:0] cq_tag,
     input logic [                   15:0] cq_cid,
@@ -109,6 +110,9 @@ module mnf_q_parts_prop_chk (
   logic [      2:0] left          [NTAG];
   logic [      7:0] status        [NTAG];
   logic [     15:0] cid           [NTAG];
+  logic [ NTAG-1:0] parity;
+  logic             take_parity;
+  logic [      7:0] done_status;
 
   // Taken this cycle
   logic             take;
@@ -152,6 +156,8 @@ module mnf_q_parts_prop_chk (
         ((status[take_tag] != `MNF_ST_OK) ? status[take_tag] : take_status);
     done_now = take && (take_init ? (take_count == 3'd0) :
         (take_count != 3'd0 && take_count == left[take_tag]));
+    take_parity = take_init ? init_parity : parity[take_tag];
+    done_status = (take_parity && merged_status == `MNF_ST_PROG_FAIL) ? `MNF_ST_PARITY_FAIL : merged_status;
 
     // Parts offered only for live tags and never more than a tag waits for
     offer_ok = 1'b1;
@@ -180,6 +186,7 @@ module mnf_q_parts_prop_chk (
           live[take_tag] <= (take_count != 3'd0);
           left[take_tag] <= take_count;
           cid[take_tag]  <= init_cid;
+          parity[take_tag] <= init_parity;
         end else begin
           left[take_tag] <= left[take_tag] - take_count;
           if (done_now) live[take_tag] <= 1'b0;
@@ -188,7 +195,7 @@ module mnf_q_parts_prop_chk (
       end
       expect_valid <= {expect_valid[1:0], done_now};
     end
-    expect_done[0] <= {take_tag, merged_status, take_init ? init_cid : cid[take_tag]};
+    expect_done[0] <= {take_tag, done_status, take_init ? init_cid : cid[take_tag]};
     expect_done[1] <= expect_done[0];
     expect_done[2] <= expect_done[1];
   end

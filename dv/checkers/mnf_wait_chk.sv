@@ -47,7 +47,8 @@ module mnf_wait_chk (
 );
 
   // Host memory assumed by the bounds: an answer within 4,000 cycles
-  localparam longint HOST_LATENCY = 4000;
+  // A test that holds the host longer on purpose raises this to match
+  longint host_latency = 4000;
   localparam longint PAGE_BYTES = 18432;
   localparam longint DDR_PAGE_CYCLES = PAGE_BYTES / 4;
   localparam longint AXI_IDS = 30;
@@ -88,13 +89,13 @@ module mnf_wait_chk (
     ms_iter = cfg_ms_max_iter > 5'd20 ? 20 : longint'(cfg_ms_max_iter);
     bf_bound = 16 * (144 + 132) + 39 * longint'(cfg_bf_max_iter) + 64;
     ms_bound = 16 * (432 + 132) + 564 * ms_iter + 400;
-    dma_bound = 2 * HOST_LATENCY + 2 * AXI_IDS * 144;
+    dma_bound = 2 * host_latency + 2 * AXI_IDS * 144;
     for (int c = 0; c < 8; c++) begin
       page_cycles[c] = ch_ddr[c] ? DDR_PAGE_CYCLES : PAGE_BYTES * sdr_byte;
-      bus_share[c] = 16 * (page_cycles[c] + HOST_LATENCY);
+      bus_share[c] = 16 * (page_cycles[c] + host_latency);
       lun_op_bound[c] = suspend_factor * (lun_busy + bus_share[c]);
       unit_bound[c] = bus_share[c] + 32 * bf_bound + dma_bound;
-      staging_bound[c] = unit_bound[c] + 2 * HOST_LATENCY + 2 * 528 + 4 * (132 + 60) + 2 * 576;
+      staging_bound[c] = unit_bound[c] + 2 * host_latency + 2 * 528 + 4 * (132 + 60) + 2 * 576;
     end
   end
 

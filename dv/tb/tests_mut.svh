@@ -33,6 +33,8 @@
       fw.post(make_read(ch, tgt, lunsel, row, 4'hf));
     end
 
+    // The hold is far past the host latency the wait bounds assume
+    u_dut.u_mnf_wait_chk.host_latency = 4000 + STALL_CYCLES;
     stall_held = 0;
     beats_before = u_axi.w_beats;
     fork
