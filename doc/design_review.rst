@@ -71,7 +71,7 @@ row whose test does not exist yet says so.
      - A held read or a read behind a barrier triggers a suspend that can never resume
      - blocker
      - only issuable reads trigger a suspend; barriers resume suspended LUNs
-     - ``make test-units``: ``tb_sched`` b1_mode_switch_barrier (barrier with commands queued); top-level ``susp_mode_switch`` (mode switch with commands queued and a LUN suspended) and ``susp_held_read``; top-level ``rec_rebuild_busy`` (a rebuild needing a parity page whose program is on the die) and ``sched_rebuild_queued`` (the rebuild posted while the PROG_PARITY still waits in sched behind an erase of its LUN; not yet run, see the README)
+     - ``make test-units``: ``tb_sched`` b1_mode_switch_barrier (barrier with commands queued); top-level ``susp_mode_switch`` (mode switch with commands queued and a LUN suspended) and ``susp_held_read``; top-level ``rec_rebuild_busy`` (a rebuild needing a parity page whose program is on the die) and ``sched_rebuild_queued`` (the rebuild posted while the PROG_PARITY still waits in sched behind an erase of its LUN)
    * - 12
      - After a channel reset firmware cannot tell which aborted programs are in the parity
      - serious
@@ -101,7 +101,7 @@ row whose test does not exist yet says so.
      - The other LUN of a target is addressed between 80h and 10h of a multi-plane program
      - serious
      - a multi-plane group addresses no other LUN of its target until its last confirm (10h, 15h, D0h, or 30h for a read group)
-     - the die model fails any address to another LUN of the target inside a group (its self-test in ``make test-models`` shows the check fires); top-level ``susp_mp_other_lun`` (program and erase groups) and ``mp_pair`` (read, program and erase groups of two and four planes with the other LUN of the target busy, a known failure, see the README)
+     - the die model fails any address to another LUN of the target inside a group (its self-test in ``make test-models`` shows the check fires); top-level ``susp_mp_other_lun`` (program and erase groups) and ``mp_pair`` (read, program and erase groups of two and four planes with the other LUN of the target busy)
    * - 18
      - Reads in recovery hold the channel units that their rebuild's parity page needs, and the channel hangs
      - blocker

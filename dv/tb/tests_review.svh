@@ -448,7 +448,7 @@
     fw.submit(fw.new_cmd(OP_TRAIN, reset_ch, 0, 0, 0, 4'h0));
     fw.wait_idle(400_000);
     fw.read_reg(R_CH0 + 16'(16 * reset_ch + 12), value);
-    sb.check(value[7:0] == 8'hff && value[1] == 1'b0, $sformatf("reset channel CH_TRAIN %h", value));
+    sb.check(value[7:0] == 8'hff && value[23:16] == 8'h00, $sformatf("reset channel CH_TRAIN %h", value));
 
     // IN_PARITY of every member, and the stripe firmware keeps
     stripe = review_stripe(none, 55, 1, row, ctx);

@@ -187,8 +187,8 @@ to -297 ps. OpenSTA needed 9 GB and 6 minutes for the linked top.
 | Read DQ training | a sweep waits for the whole channel to go idle |
 | Coverage cover points | c_reset_done (only channel_reset reaches it) and c_regen_fill (only xor_regen reaches it) are hit by no passing test, because both tests fail; each is on the known-failures list as `coverage:<name>` |
 | Top-level test random_mix | seeds 201 to 203 hit the cycle watchdog at 1,500,000 cycles on the previous revision; the cause is not traced. sched now finishes a read group behind a running write instead of closing it after the second member, and no longer chains a cache read behind a group member, and seeds 204 to 206 are in the list. No run of this revision finished on the shared machine, so whether the hang remains is not known |
-| Top-level test dr12_reset_staging | seed 712: a soft reset of channel 2 while eight stripe members of it are in staging (cycle 14,443) is followed by the buffer checker `a_no_double_free` at cycle 36,726, the check that also stops `channel_reset`, so IN_PARITY after the reset and the rebuild that follows are not reached |
-| Top-level test mp_pair | seed 401: read groups now reach the die as 32h members and every plane reads back correctly, but the die saw 3 of the 4 expected queued read planes, so one read went alone; which sched grouping decision split it is not traced |
+| Top-level test dr12_reset_staging | seed 712: the soft reset of channel 2 while eight stripe members stage no longer frees a unit twice. The run ended on the test's own CH_TRAIN check, which could never pass; the check now reads the failed-targets field as the interface defines it, and the test has not been rerun since |
+| Top-level test sched_deadline_full | seed 421: the case of 128 writes started within SUSP_MIN_TIME passes, but in the case of three earlier confirms on one LUN the erase started with fewer earlier confirms than the case needs and was never suspended; whether the stimulus or sched is at fault is not traced |
 | Use case 3 runs | uc3_512 (seed 333) now stops at cycle 297,186 on `mnf_sched_chk` `a_final_has_op` with no UNCORR before it. On channel 6, target 4, LUN 1 a four-plane program ended on the die at cycle 261,464, a SUSPEND reached the LUN 2,476 cycles later (the die logged nothing to suspend), a read was served, and its RESUME found nothing to resume 4,649 cycles before the assertion; `holes_susp_late` drives that case. uc3_256 (seed 332) left four-plane program groups uncompleted for 2.8 M cycles |
 | Top-level test holes_susp_late | seed 707 never makes a SUSPEND reach a LUN after its program has ended, the case that stops uc3_512, so it fails its own check that the case occurred; the die logged 8 RESUMEs with nothing to resume, and no checker fired |
 | Parity page read with recovery | recovery reads carry no NOCRC, so a parity codeword read with NO_CRC that fails its first decode is recovered with CRC checking on and ends uncorrectable; firmware should set NO_RCV with NO_CRC on a parity read |
@@ -197,7 +197,6 @@ to -297 ps. OpenSTA needed 9 GB and 6 minutes for the linked top.
 | Stripe after a parity program failure | a parity page whose program fails completes PROG_FAIL, not PARITY_FAIL, because seq reports the status of the LUN operation and no unit marks it as a parity page; `xor_parity_fail` fails on it. The regeneration that follows is built and tested (`xor_regen`) |
 | Rebuild limits | a stripe member that fails its BF decode ends the rebuild (members get no ladder or soft read), and members are read one at a time |
 | Recovery pending table | when its 16 entries are full, host reads on every channel wait until recovery catches up |
-| Recovery reads and the read hold | a recovery read is now held like a host read fetched when it reaches sched. The new top-level test `sched_rebuild_queued` (a rebuild posted while PROG_PARITY waits in sched behind an erase of its LUN) and `sched_deadline_full` (suspend of writes that started with 128 others, or three on their LUN, within SUSP_MIN_TIME) are in the list but have not been run on this revision, and `rec_rebuild_busy` was not rerun |
 | Soft read with reset registers | with RR_CTRL at its reset value (7) and no ladder levels, a failing codeword goes to a soft read with a zero LLR table, costing three reads and a min-sum decode before it is reported uncorrectable |
 | Allocator free in the free_all cycle | the formal proof of `mnf_buf_alloc` needs the assumption that no unit of a channel is freed in the cycle of that channel's `free_all`; without it a unit can be granted twice. mnf_buf now ties `free_all` low and frees a reset channel's held units through the mask port after the channel has drained, so the assumption only matters for the allocator on its own |
 | Timing of mnf_ms at 400 MHz | -82 ps alone (`make syn-mnf_ms`). The read enable of the P memory in `u_p_ram` drives the `ren_in` pins of 32 fakeregfile_128x64 macros from one NOR2x1 with 1.0 ns of slew, after `u_dec` `p_raddr[3]` has already driven 70 loads. It may close once placement buffers the net. If not, the enable can be registered once per macro column |
