@@ -186,7 +186,7 @@ to -297 ps. OpenSTA needed 9 GB and 6 minutes for the linked top.
 | Suspend after a cache chain | the 10h page that ends a cache program chain is never suspended, because the suspend state in sched takes the final event of the page before it as the end of the running write; reads of that LUN then wait for the whole tPROG of the last page. Found by reasoning, no test measures it |
 | Read DQ training | a sweep waits for the whole channel to go idle |
 | Coverage cover points | c_reset_done (only channel_reset reaches it) and c_regen_fill (only xor_regen reaches it) are hit by no passing test, because both tests fail; each is on the known-failures list as `coverage:<name>` |
-| Top-level test random_mix | seeds 201 to 203 hit the cycle watchdog at 1,500,000 cycles on the previous revision; the cause is not traced. sched now finishes a read group behind a running write instead of closing it after the second member, and no longer chains a cache read behind a group member, and seeds 204 to 206 are in the list. No run of this revision finished on the shared machine, so whether the hang remains is not known |
+| Top-level test random_mix | seeds 201 to 206 now stop on the wait-bound checker rather than the cycle watchdog: on seed 201 a staging job of channel 0 waits past its bound of 333,664 cycles, and on seed 204 a unit request of channel 6 waits past its bound of 322,688 cycles. The channel's units are therefore never freed for staging; which codewords hold them is not traced. sched now finishes a read group behind a running write instead of closing it after the second member, and chains no cache read behind a group member, which did not cure it |
 | Top-level test dr12_reset_staging | seed 712: the soft reset of channel 2 while eight stripe members stage no longer frees a unit twice. The run ended on the test's own CH_TRAIN check, which could never pass; the check now reads the failed-targets field as the interface defines it, and the test has not been rerun since |
 | Top-level test sched_deadline_full | seed 421: the case of 128 writes started within SUSP_MIN_TIME passes, but in the case of three earlier confirms on one LUN the erase started with fewer earlier confirms than the case needs and was never suspended; whether the stimulus or sched is at fault is not traced |
 | Use case 3 runs | uc3_512 (seed 333) now stops at cycle 297,186 on `mnf_sched_chk` `a_final_has_op` with no UNCORR before it. On channel 6, target 4, LUN 1 a four-plane program ended on the die at cycle 261,464, a SUSPEND reached the LUN 2,476 cycles later (the die logged nothing to suspend), a read was served, and its RESUME found nothing to resume 4,649 cycles before the assertion; `holes_susp_late` drives that case. uc3_256 (seed 332) left four-plane program groups uncompleted for 2.8 M cycles |
