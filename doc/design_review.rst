@@ -81,7 +81,7 @@ row whose test does not exist yet says so.
      - A parity page program fails after its context was reused
      - serious
      - PARITY_FAIL status and REGEN_PARITY command
-     - top-level ``xor_regen`` (injected program failure on a parity page, REGEN_PARITY, the new parity page programmed elsewhere, a dead member rebuilt through it), which fails only on the top checker's token count; ``xor_parity_fail`` checks the PARITY_FAIL status and fails; see the README for both
+     - top-level ``xor_regen`` (injected program failure on a parity page, REGEN_PARITY, the new parity page programmed elsewhere, a dead member rebuilt through it), and ``xor_parity_fail`` (the PARITY_FAIL status), both known failures on checker faults that are fixed but not rerun, see the README
    * - 14
      - A read suspends a LUN whose cache register holds the next program page
      - blocker

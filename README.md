@@ -176,7 +176,7 @@ to -297 ps. OpenSTA needed 9 GB and 6 minutes for the linked top.
 | --- | --- |
 | global_reset runs in SDR | its doorbell in the first cycle after reset reaches dies still in NV-DDR3 while the block is back in SDR, and FFh cannot bring them back (ONFI 4 keeps NV-DDR3 across FFh); `chan_global_reset_ddr` is the NV-DDR3 variant, with the dies power cycled with the block |
 | Top-level test channel_reset | on seed 221 the reset no longer frees a unit twice: staged programs that have not reached seq keep their units and run after the reset, and the buffer waits for rr before it frees. The test still fails. Decoder and DMA of the reset channel are empty at the reset, because the channel completes little work while reads, members and recoveries are queued on it (61 refills in 400,000 cycles), and after the reset has completed the run hits the cycle watchdog with a command left. That hang is not traced; random_mix hangs on similar mixed traffic |
-| REGEN_PARITY | `xor_regen` (seed 1) matches the model in every completion, including the rebuild of 4 of 4 codewords through the regenerated parity page, but fails at its end: the top checker counts no INV_CTX completion entry, on the rule that such a command never becomes a token, and the REGEN_PARITY refused for an open context is a token. A regeneration does not wait for programs of its member pages, so firmware posts it after they have completed, and posts a program or PROG_PARITY naming its context only after it has completed |
+| REGEN_PARITY | built: rr walks the stripe into the context and the new parity page is programmed. `xor_regen` (seed 1) matched the model in every completion, including 4 of 4 codewords rebuilt through the regenerated page, but ended on checker faults (the INV_CTX entry of a refused token, then q's a_record on PARITY_FAIL); both checkers are fixed and the test has not been rerun. A regeneration does not wait for programs of its member pages, so firmware posts it after they have completed, and posts a program or PROG_PARITY naming its context only after it has completed |
 | MOVE gaps | a source codeword that fails its first decode ends the move UNCORR without recovery; the source read does not wait for earlier programs of its page; a failed source read is not tested; copy-back is not built |
 | PROG_PARITY wait | a parity page that waits for members holds its LUN and a stager slot until they are accumulated, so reads of that LUN wait with it. A channel reset in that wait completes it ABORTED and leaves its context closing in q with its members, so the context is lost until a block reset. Keeping the PROG_PARITY in sched until its members are in needs a per-LUN flag in the sched pipeline, which is not built |
 | Member count | a member whose staging is still waiting for units when its channel is reset is cancelled from its context's count and completes ABORTED, but `xor_member_reset` did not bring a member into that state (its member got units), so this path has no passing test. A member on a LUN marked failed is staged and accumulated before seq answers LUN_FAILED, so it needs no cancel, and `xor_member_failed` shows its PROG_PARITY going |
@@ -194,7 +194,7 @@ to -297 ps. OpenSTA needed 9 GB and 6 minutes for the linked top.
 | Parity page read with recovery | recovery reads carry no NOCRC, so a parity codeword read with NO_CRC that fails its first decode is recovered with CRC checking on and ends uncorrectable; firmware should set NO_RCV with NO_CRC on a parity read |
 | Use case 1 after cache read | `make uc1` (seed 201) now reaches 10.02 GB/s against 10.2 GB/s, where it reached 10.51 GB/s before this revision. The firmware model turns cache read on (`SCHED_CTRL` reset value 7), so random reads queued for one LUN now run as cache read chains, and sched also holds a third read-group member and waits for the other LUN of a target before a program group; which of these costs the throughput has not been measured |
 | Use case 2, listed miss | `make uc2` (seed 301) runs to its end with no scoreboard error but reaches 3.88 GB/s against 9.37 GB/s. Only five stripe groups were posted in the 800,000 cycles, because the firmware model waited for contexts to be released. The likely cause, from reasoning and not yet traced, is that a group takes both LUNs of each of its targets while a program group starts only when the other LUN of its target is quiet, so the second LUN's members, and with them the parity page and the context release, wait for a whole tPROG |
-| Stripe after a parity program failure | a parity page whose program fails completes PROG_FAIL, not PARITY_FAIL, because seq reports the status of the LUN operation and no unit marks it as a parity page; `xor_parity_fail` fails on it. The regeneration that follows is built and tested (`xor_regen`) |
+| Stripe after a parity program failure | q now completes a failed PROG_PARITY with PARITY_FAIL. `xor_parity_fail` stopped on q's property checker, which still expected PROG_FAIL; the checker is fixed and the test has not been rerun |
 | Rebuild limits | a stripe member that fails its BF decode ends the rebuild (members get no ladder or soft read), and members are read one at a time |
 | Recovery pending table | when its 16 entries are full, host reads on every channel wait until recovery catches up |
 | Soft read with reset registers | with RR_CTRL at its reset value (7) and no ladder levels, a failing codeword goes to a soft read with a zero LLR table, costing three reads and a min-sum decode before it is reported uncorrectable |
@@ -202,3 +202,4 @@ to -297 ps. OpenSTA needed 9 GB and 6 minutes for the linked top.
 | Timing of mnf_ms at 400 MHz | -82 ps alone (`make syn-mnf_ms`). The read enable of the P memory in `u_p_ram` drives the `ren_in` pins of 32 fakeregfile_128x64 macros from one NOR2x1 with 1.0 ns of slew, after `u_dec` `p_raddr[3]` has already driven 70 loads. It may close once placement buffers the net. If not, the enable can be registered once per macro column |
 | Timing of the whole top at 400 MHz | -301 ps without mnf_bf (`make synth`). The path runs from `lun_reg` of a slot in `u_pipe/u_slots` through the 128-bit slot decode `lun_slot`, the channel pick and grant, the dispatch LUN mux `disp_lun` and `u_pipe` into `state_reg` of `u_susp`, about 50 cells. Registering the dispatch LUN or the slot decode before the suspend table would cut it. mnf_bf was not synthesized in the last run for lack of time on the shared machine, so the decoders are not in the figure, and mnf_rr alone misses by 13 ps on a path from its `dr0_valid` input that the top would time only with mnf_bf |
 | Mutants | 38 live rows: M05 and M30 left the table because their lines are gone, and M32 because it does not build. The rows of bf, enc, sched, chan, q, buf, xor and ms run in CI. M06 (rr) is killed by axi_write_stall, M22 (buf) by rec_ladder, M36 (xor) by xor_ctx_release and M29 (xor) by xor_stripe, which it survived as a program_read row. M41 (rr) has not been run, because the script gave it no schema until this revision, so rr is not in CI. M39 and M40 (ms) are waived as equivalent, the table's only two waivers, because their eqy proofs on mnf_ms_dec have not finished (three runs of M39 stopped after 33, 40 and 34 minutes, none with a failed partition). The top-level schemata build took 63 minutes with two jobs on the loaded machine, so `make mutants` alone is over CI's half-hour aim, and a full `make mutants` has not been timed. The bf, enc, sched, q and chan rows were not run again in this revision |
+| Top-level test axi_write_stall | seed 601: its 40,000-cycle W hold is past the host latency the wait bounds assume, so `a_wait_dma` fired in the integrated run. The test now raises the checker's host latency by its hold and has not been rerun, so M06, which it kills, keeps rr out of CI with M41 |
