@@ -264,7 +264,7 @@ module mnf_q_parts_fv (
 
   function [26:0] stored;
     input [`MNF_TAG_W-1:0] tag;
-    reg [105:0] word;
+    reg [106:0] word;
     begin
       word   = dut.u_state.g_flops.mem[tag];
       stored = {word[2:0], word[REC_STATUS+:8], word[REC_CID+:16]};
@@ -282,6 +282,15 @@ module mnf_q_parts_fv (
   );
   wire s1_done = dut.s1_init_reg ? (dut.s1_part_reg[22+:3] == 3'd0) :
       (dut.s1_part_reg[22+:3] != 3'd0 && dut.s1_part_reg[22+:3] == s1_before[26:24]);
+
+  // A tag is clean once an init record has been written for it since reset;
+  // only clean records can carry a completion
+  reg [NTAG-1:0] clean_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) clean_reg <= {NTAG{1'b0}};
+    else if (dut.s2_valid_reg && dut.s2_init_reg) clean_reg[s2_tag] <= 1'b1;
+  end
 
   reg took_reg;
   reg [TAG_W+3+8+1-1:0] took_part_reg;
@@ -307,6 +316,17 @@ module mnf_q_parts_fv (
       p_expect0 :
       assert (expect_valid_reg[0] == (dut.s1_valid_reg && s1_done) &&
           (!expect_valid_reg[0] || expect_reg[0] == {s1_tag, s1_after[23:0]}));
+      // init_parity is tied low here, so no record carries the parity bit
+      p_no_parity_s1 : assert (!dut.s1_valid_reg || !dut.s1_parity_reg);
+      p_no_parity_s2 : assert (!dut.s2_valid_reg || !dut.s2_parity_reg);
+      p_no_parity_last : assert (!dut.last_valid_reg || !clean_reg[dut.last_tag_reg] || !dut.last_rec_reg[106]);
+      p_clean_cq : assert (!cq_valid || (clean_reg[cq_tag] && dut.last_valid_reg && dut.last_tag_reg == cq_tag &&
+          dut.last_rec_reg == dut.cq_rec_reg));
+      p_s2_clean : assert (!dut.s2_valid_reg || dut.s2_init_reg || clean_reg[s2_tag]);
+      p_s1_clean :
+      assert (!dut.s1_valid_reg || dut.s1_init_reg || clean_reg[s1_tag] ||
+          (dut.s2_valid_reg && dut.s2_init_reg && s2_tag == s1_tag));
+      p_no_parity_cq : assert (!cq_valid || !dut.cq_rec_reg[106]);
       p_arb : assert (dut.u_arb.last_reg != 0 && (dut.u_arb.last_reg & (dut.u_arb.last_reg - 1'b1)) == 0);
     end
   end
@@ -319,6 +339,11 @@ module mnf_q_parts_fv (
 
       always @(posedge clk) begin
         if (checking) begin
+          p_no_parity_x : assert (!clean_reg[x] || !dut.u_state.g_flops.mem[x][106]);
+          p_live_clean :
+          assert (!live_reg[x] || clean_reg[x] ||
+              (dut.s1_valid_reg && s1_tag == x && dut.s1_init_reg) ||
+              (dut.s2_valid_reg && s2_tag == x && dut.s2_init_reg));
           p_record_live :
           assert (!live_reg[x] || (record == {left_reg[x], status_reg[x], cid_reg[x]} &&
               left_reg[x] != 3'd0));
