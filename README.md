@@ -176,7 +176,7 @@ to -297 ps. OpenSTA needed 9 GB and 6 minutes for the linked top.
 | --- | --- |
 | global_reset runs in SDR | its doorbell in the first cycle after reset reaches dies still in NV-DDR3 while the block is back in SDR, and FFh cannot bring them back (ONFI 4 keeps NV-DDR3 across FFh); `chan_global_reset_ddr` is the NV-DDR3 variant, with the dies power cycled with the block |
 | Top-level test channel_reset | on seed 221 the reset no longer frees a unit twice: staged programs that have not reached seq keep their units and run after the reset, and the buffer waits for rr before it frees. The test still fails. Decoder and DMA of the reset channel are empty at the reset, because the channel completes little work while reads, members and recoveries are queued on it (61 refills in 400,000 cycles), and after the reset has completed the run hits the cycle watchdog with a command left. That hang is not traced; random_mix hangs on similar mixed traffic |
-| REGEN_PARITY | built: rr walks the stripe into the context and the new parity page is programmed. `xor_regen` (seed 1) matched the model in every completion, including 4 of 4 codewords rebuilt through the regenerated page, but ended on checker faults (the INV_CTX entry of a refused token, then q's a_record on PARITY_FAIL); both checkers are fixed and the test has not been rerun. A regeneration does not wait for programs of its member pages, so firmware posts it after they have completed, and posts a program or PROG_PARITY naming its context only after it has completed |
+| REGEN_PARITY | a regeneration does not wait for programs of its member pages, so firmware posts it after they have completed, and posts a program or PROG_PARITY naming its context only after it has completed |
 | MOVE gaps | a source codeword that fails its first decode ends the move UNCORR without recovery; the source read does not wait for earlier programs of its page; a failed source read is not tested; copy-back is not built |
 | PROG_PARITY wait | a parity page that waits for members holds its LUN and a stager slot until they are accumulated, so reads of that LUN wait with it. A channel reset in that wait completes it ABORTED and leaves its context closing in q with its members, so the context is lost until a block reset. Keeping the PROG_PARITY in sched until its members are in needs a per-LUN flag in the sched pipeline, which is not built |
 | Member count | a member whose staging is still waiting for units when its channel is reset is cancelled from its context's count and completes ABORTED, but `xor_member_reset` did not bring a member into that state (its member got units), so this path has no passing test. A member on a LUN marked failed is staged and accumulated before seq answers LUN_FAILED, so it needs no cancel, and `xor_member_failed` shows its PROG_PARITY going |
@@ -185,16 +185,13 @@ to -297 ps. OpenSTA needed 9 GB and 6 minutes for the linked top.
 | Cache program status | seq takes the result of the page that left the array from FAILC at the RDY after the next 15h, and the die model puts that result in FAIL instead, so a failing cache page would be reported from the wrong bit. No test injects a program failure into a cache page |
 | Suspend after a cache chain | the 10h page that ends a cache program chain is never suspended, because the suspend state in sched takes the final event of the page before it as the end of the running write; reads of that LUN then wait for the whole tPROG of the last page. Found by reasoning, no test measures it |
 | Read DQ training | a sweep waits for the whole channel to go idle |
-| Coverage cover points | c_reset_done (only channel_reset reaches it) and c_regen_fill (only xor_regen reaches it) are hit by no passing test, because both tests fail; each is on the known-failures list as `coverage:<name>` |
 | Top-level test random_mix | seeds 201 to 206 now stop on the wait-bound checker rather than the cycle watchdog: on seed 201 a staging job of channel 0 waits past its bound of 333,664 cycles, and on seed 204 a unit request of channel 6 waits past its bound of 322,688 cycles. The channel's units are therefore never freed for staging; which codewords hold them is not traced. sched now finishes a read group behind a running write instead of closing it after the second member, and chains no cache read behind a group member, which did not cure it |
-| Top-level test dr12_reset_staging | seed 712: the soft reset of channel 2 while eight stripe members stage no longer frees a unit twice. The run ended on the test's own CH_TRAIN check, which could never pass; the check now reads the failed-targets field as the interface defines it, and the test has not been rerun since |
 | Top-level test sched_deadline_full | seed 421: the case of 128 writes started within SUSP_MIN_TIME passes, but in the case of three earlier confirms on one LUN the erase started with fewer earlier confirms than the case needs and was never suspended; whether the stimulus or sched is at fault is not traced |
 | Use case 3 runs | uc3_512 (seed 333) now stops at cycle 297,186 on `mnf_sched_chk` `a_final_has_op` with no UNCORR before it. On channel 6, target 4, LUN 1 a four-plane program ended on the die at cycle 261,464, a SUSPEND reached the LUN 2,476 cycles later (the die logged nothing to suspend), a read was served, and its RESUME found nothing to resume 4,649 cycles before the assertion; `holes_susp_late` drives that case. uc3_256 (seed 332) left four-plane program groups uncompleted for 2.8 M cycles |
 | Top-level test holes_susp_late | seed 707 never makes a SUSPEND reach a LUN after its program has ended, the case that stops uc3_512, so it fails its own check that the case occurred; the die logged 8 RESUMEs with nothing to resume, and no checker fired |
 | Parity page read with recovery | recovery reads carry no NOCRC, so a parity codeword read with NO_CRC that fails its first decode is recovered with CRC checking on and ends uncorrectable; firmware should set NO_RCV with NO_CRC on a parity read |
 | Use case 1 after cache read | `make uc1` (seed 201) now reaches 10.02 GB/s against 10.2 GB/s, where it reached 10.51 GB/s before this revision. The firmware model turns cache read on (`SCHED_CTRL` reset value 7), so random reads queued for one LUN now run as cache read chains, and sched also holds a third read-group member and waits for the other LUN of a target before a program group; which of these costs the throughput has not been measured |
 | Use case 2, listed miss | `make uc2` (seed 301) runs to its end with no scoreboard error but reaches 3.88 GB/s against 9.37 GB/s. Only five stripe groups were posted in the 800,000 cycles, because the firmware model waited for contexts to be released. The likely cause, from reasoning and not yet traced, is that a group takes both LUNs of each of its targets while a program group starts only when the other LUN of its target is quiet, so the second LUN's members, and with them the parity page and the context release, wait for a whole tPROG |
-| Stripe after a parity program failure | q now completes a failed PROG_PARITY with PARITY_FAIL. `xor_parity_fail` stopped on q's property checker, which still expected PROG_FAIL; the checker is fixed and the test has not been rerun |
 | Rebuild limits | a stripe member that fails its BF decode ends the rebuild (members get no ladder or soft read), and members are read one at a time |
 | Recovery pending table | when its 16 entries are full, host reads on every channel wait until recovery catches up |
 | Soft read with reset registers | with RR_CTRL at its reset value (7) and no ladder levels, a failing codeword goes to a soft read with a zero LLR table, costing three reads and a min-sum decode before it is reported uncorrectable |
