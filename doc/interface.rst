@@ -779,6 +779,30 @@ the codewords there, takes no channel unit and sends no completion part.
 A move that fails is completed by rr with one part after sched reports its
 drop on ``mvx``, as the Relocation section of the units describes.
 
+A move whose destination is the same LUN and plane as its source (row bits
+9:8 equal) uses copy-back, provided its destination program is at the head
+of the LUN's write list when the source read is dispatched. Both LUN
+operations then carry ``COPYBACK`` (bit 105, which is bit 0 of ``FADDR``,
+a field that neither a move's read nor a program uses). The source read is
+confirmed with 35h instead of 30h, and its data always comes out behind
+06h-E0h with the source row, never behind a plain 00h. The destination
+program starts with 85h instead of 80h and carries all four re-encoded
+codewords, so it is the same length on the bus as any program. Every byte
+of the page register is written again, which is needed anyway because the
+scrambler seed depends on the row, and the die keeps nothing of what the
+35h sensed. From the dispatch of the source read to the dispatch of the
+program sched sends the LUN nothing else, recovery reads included, so on
+the bus the LUN sees the 35h read, its data output, then the 85h program.
+A move to another LUN or plane uses 00h-30h and 80h-10h as before.
+
+For example, a move of row 0x04a10 to row 0x04e05 on target 3, LUN 0 (both
+in plane 2) sends 00h 00h 00h 10h 4Ah 00h 35h, polls with 78h until RDY,
+sends 06h 00h 00h 10h 4Ah 00h E0h and reads the four codewords after tCCS.
+Once rr has decoded them and buf has re-encoded the slot it sends 85h 00h
+00h 05h 4Eh 00h, waits tADL, writes the four codewords scrambled for row
+0x04e05, sends 10h and polls until RDY and ARDY. The move completes from
+the program's status bit 0 (OK or PROG_FAIL) like any move.
+
 A LUN has at most one operation in seq, except that the next cache read or
 cache program may follow it, and SUSPEND and RESUME overlay a running program
 or erase.

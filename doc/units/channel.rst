@@ -58,15 +58,17 @@ their commands fill one target's tWHR and tCCS gaps.
 ==================== ==========================================================
 Phase                Bus cycles
 ==================== ==========================================================
-read command         00h, two column cycles, three row cycles, then 30h, or
-                     32h for a plane of a read group other than the last
+read command         00h, two column cycles, three row cycles, then 30h,
+                     32h for a plane of a read group other than the last,
+                     or 35h for a copy-back read
 poll                 78h and three row cycles, or 70h for target operations
 status read          one byte
 output command       00h
 change column        06h, two column cycles, three row cycles, E0h
 data output          the codewords whose units are in hand, back to back
-program              80h, column 0, three row cycles, tADL, four codewords of
-                     program data, then 11h, 10h or 15h
+program              80h (85h for copy-back), column 0, three row cycles,
+                     tADL, four codewords of program data, then 11h, 10h
+                     or 15h
 erase                60h, three row cycles, D1h or D0h
 features             EFh, EEh, D5h or D4h, the LUN address for D5h and D4h,
                      the feature address, and for a set tADL and P1 to P4
@@ -279,6 +281,27 @@ No SUSPEND is sent to a cache page or to a program behind one. sched does not
 send one (design review finding 14), and the context would not act on it.
 A timeout or channel reset reports the page in the array with ``TIMEOUT``
 or ``ABORTED`` before the head.
+
+Copy-back
+---------
+
+A move within one LUN and plane reaches seq as a READ and a PROGRAM that
+both have ``COPYBACK`` set. The read runs as the source read of any move,
+with two changes. Its command ends in 35h, and its first output always goes
+through 06h-E0h with the source row and the larger of tWHR, tRR and tCCS,
+because after a 35h we do not rely on a plain 00h to select the page
+register for output. The program runs as any single-plane program except
+that its phase starts with 85h. It carries all four codewords from the
+relocation slot, scrambled for the destination row, so nothing the 35h
+sensed is kept. A copy-back read or program never joins a group, a cache
+read or a cache program, and a SUSPEND behind the program acts on it as on
+any program.
+
+For example, a move of row 0x04a10 to row 0x04e05 on target 3, LUN 0 sends
+00h 00h 00h 10h 4Ah 00h 35h, polls until RDY, sends 06h 00h 00h 10h 4Ah 00h
+E0h and reads the four codewords in one burst. Some microseconds later,
+after the decode and the re-encode, it sends 85h 00h 00h 05h 4Eh 00h, the
+four codewords and 10h, and polls until RDY and ARDY.
 
 Suspend and resume
 ------------------
