@@ -54,6 +54,29 @@ of LUN 4 and LUN 13 do not occupy those LUNs. When A's program finishes,
 slot 0 goes to C, whose program already sits behind B's in the write list
 of LUN 4.
 
+Copy-back
+=========
+
+A move whose destination is on its source LUN and in the same plane (row
+bits 9:8 equal) uses the die's copy-back commands. The source is read with
+00h-35h, the four codewords come out through 06h-E0h into the slot and are
+decoded and re-encoded as for any move, and the destination is programmed
+with 85h, the four codewords and 10h. We write every codeword back, not
+only the corrected ones, because the scrambler seed depends on the row and
+the page register still holds the source's scrambled bytes.
+
+``mnf_sched_move`` decides at the source read's dispatch. The move uses
+copy-back when the LUN and plane match and its program is already at the
+head of that LUN's write list, which it then keeps until it is taken. From
+that dispatch until the program is taken, the LUN is held. sched gives it
+no read, recovery read, erase, other command, suspend or 3Fh, so the die
+sees nothing between the copy-back read and the copy-back program. The
+program itself and a drop are still picked. A move whose program is behind
+another write of the LUN uses the ordinary read and program, because
+holding the LUN would keep that write from going. ``COPYBACK`` is set on
+both LUN operations in ``mnf_sched``, from a lookup of the move's tag in
+``mnf_sched_move``.
+
 Ordering
 ========
 
@@ -108,9 +131,14 @@ output                                    can leave a wrong count in rr for the
                                           failed source read
 read-after-program hold of the source     the source read does not wait for
                                           earlier programs of the source page
-copy-back (00h-35h, 85h-10h)              not built, a move within one LUN and
-                                          plane uses the ordinary read and
-                                          program
+recovery reads during a copy-back hold    the hold also keeps recovery reads
+                                          off the LUN, so a source codeword
+                                          recovery, once built, must be let
+                                          through it
+channel reset during a copy-back hold     the FFh of the reset reaches the die
+                                          between the 35h and the 85h, and the
+                                          whole page is still written; not
+                                          tested
 channel reset during a move               not tested
 ========================================= =====================================
 
