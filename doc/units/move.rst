@@ -69,7 +69,7 @@ the page register still holds the source's scrambled bytes.
 copy-back when the LUN and plane match and its program is already at the
 head of that LUN's write list, which it then keeps until it is taken. From
 that dispatch until the program is taken, the LUN is held. sched gives it
-no read, recovery read, erase, other command, suspend or 3Fh, so the die
+no read, recovery read, erase, other command or suspend, so the die
 sees nothing between the copy-back read and the copy-back program. The
 program itself and a drop are still picked. A move whose program is behind
 another write of the LUN uses the ordinary read and program, because

@@ -193,10 +193,117 @@
     move_batch(moves);
   endtask
 
+  // Copy-back opcodes latched by each channel's targets, counted from the pins
+  int move_copy_reads[8][8];
+  int move_copy_programs[8][8];
+  logic [7:0] move_we_last;
+  logic [7:0] move_cle_last;
+  logic [7:0] move_dq_last[8];
+
+  always @(posedge clk) begin
+    for (int c = 0; c < 8; c++) begin
+      int target;
+      target = -1;
+      for (int t = 0; t < 8; t++) if (!phy_ce_n[8*c+t]) target = t;
+      for (int b = 0; b < 4; b++) begin
+        logic we_before;
+        logic cle_before;
+        logic [7:0] dq_before;
+        we_before = (b == 0) ? move_we_last[c] : phy_we_n[4*c+b-1];
+        cle_before = (b == 0) ? move_cle_last[c] : phy_cle[4*c+b-1];
+        dq_before = (b == 0) ? move_dq_last[c] : phy_dq_out[32*c+8*(b-1)+:8];
+        // the die latches on the rise of WE_n, so the byte is the one before it
+        if (rst_n && target >= 0 && we_before === 1'b0 && phy_we_n[4*c+b] && cle_before) begin
+          if (dq_before == 8'h35) move_copy_reads[c][target]++;
+          if (dq_before == 8'h85) move_copy_programs[c][target]++;
+        end
+      end
+      move_we_last[c] = phy_we_n[4*c+3];
+      move_cle_last[c] = phy_cle[4*c+3];
+      move_dq_last[c] = phy_dq_out[32*c+24+:8];
+    end
+  end
+
+  // Two moves on one LUN with correctable errors in both sources. The first
+  // stays in its plane and must use copy-back, the second changes plane and
+  // must use the ordinary read and program. Between the 35h and the 85h the
+  // LUN must see no other array command.
+  task automatic test_move_copyback();
+    localparam int CH = 2;
+    localparam int TGT = 3;
+    localparam int LUNSEL = 0;
+    move_lun_t lun;
+    nfc_cmd moves[$];
+    int copy_read;
+    int copy_program;
+    int plain_read;
+    int plain_program;
+    lun = move_lun(CH, TGT, LUNSEL);
+    mnf_nand_pkg::set_rber(1.0e-3);
+    bring_up();
+    sb.check_trace();
+    sb.keep_trace = 1;
+    foreach (move_copy_reads[c, t]) begin
+      move_copy_reads[c][t] = 0;
+      move_copy_programs[c][t] = 0;
+    end
+
+    void'(model.preload(CH, TGT, LUNSEL, 20'h04a10));
+    void'(model.preload(CH, TGT, LUNSEL, 20'h04a11));
+    // blocks 0x4a and 0x4e are both in plane 2, block 0x4f in plane 3
+    moves.push_back(make_move(lun, 20'h04a10, lun, 20'h04e05));
+    moves.push_back(make_move(lun, 20'h04a11, lun, 20'h04f06));
+    move_batch(moves);
+    sb.check_trace();
+
+    sb.check(move_copy_reads[CH][TGT] == 1 && move_copy_programs[CH][TGT] == 1,
+             $sformatf("target %0d of channel %0d latched %0d 35h and %0d 85h, expected one each", TGT, CH,
+                       move_copy_reads[CH][TGT], move_copy_programs[CH][TGT]));
+
+    copy_read = -1;
+    copy_program = -1;
+    plain_read = -1;
+    plain_program = -1;
+    foreach (sb.kept_trace[i]) begin
+      mnf_nand_pkg::mnf_nand_trace entry;
+      entry = sb.kept_trace[i];
+      if (entry.channel != CH || entry.target != TGT || entry.lun != LUNSEL) continue;
+      case (entry.kind)
+        mnf_nand_pkg::TR_COPYBACK_READ: if (entry.row == 20'h04a10 && copy_read < 0) copy_read = i;
+        mnf_nand_pkg::TR_READ: if (entry.row == 20'h04a11 && plain_read < 0) plain_read = i;
+        mnf_nand_pkg::TR_PROGRAM: begin
+          if (entry.row == 20'h04e05) copy_program = i;
+          if (entry.row == 20'h04f06) plain_program = i;
+        end
+        default: ;
+      endcase
+    end
+    sb.check(copy_read >= 0 && copy_program > copy_read,
+             $sformatf("copy-back read of 04a10 at trace entry %0d, program of 04e05 at %0d", copy_read,
+                       copy_program));
+    sb.check(plain_read >= 0 && plain_program > plain_read,
+             $sformatf("plain read of 04a11 at trace entry %0d, program of 04f06 at %0d", plain_read,
+                       plain_program));
+    if (copy_read >= 0 && copy_program > copy_read) begin
+      for (int i = copy_read + 1; i < copy_program; i++) begin
+        mnf_nand_pkg::mnf_nand_trace entry;
+        entry = sb.kept_trace[i];
+        if (entry.channel != CH || entry.target != TGT || entry.lun != LUNSEL) continue;
+        sb.check(!(entry.kind inside {mnf_nand_pkg::TR_READ, mnf_nand_pkg::TR_READ_MP,
+                                      mnf_nand_pkg::TR_COPYBACK_READ, mnf_nand_pkg::TR_CACHE_READ,
+                                      mnf_nand_pkg::TR_CACHE_END, mnf_nand_pkg::TR_PROGRAM,
+                                      mnf_nand_pkg::TR_PROGRAM_MP, mnf_nand_pkg::TR_CACHE_PROGRAM,
+                                      mnf_nand_pkg::TR_ERASE, mnf_nand_pkg::TR_ERASE_MP,
+                                      mnf_nand_pkg::TR_LUN_SET_FEAT}),
+                 $sformatf("%s of row %05h between the copy-back read and program", entry.kind.name(), entry.row));
+      end
+    end
+  endtask
+
   function automatic bit move_defaults(string name);
     case (name)
       "move_channels", "move_within_channel", "move_crossed_luns", "move_crossed_channels",
-      "move_host_writes", "move_uncorrectable": begin
+      "move_host_writes", "move_uncorrectable", "move_copyback": begin
         use_ddr = 1;
         max_cycles = 1_500_000;
       end
@@ -214,6 +321,7 @@
       "move_crossed_channels": move_crossed(move_lun(0, 1, 0), move_lun(7, 3, 1), 20'h08b00);
       "move_host_writes": test_move_host_writes();
       "move_uncorrectable": test_move_uncorrectable();
+      "move_copyback": test_move_copyback();
       default: found = 1'b0;
     endcase
   endtask

@@ -129,6 +129,9 @@
 `define MNF_LOP_STAGED     145
 // Default offset of a recovery read, in bits that only programs use as CW1 to CW3
 `define MNF_LOP_FDEF       94:63
+// Copy-back read (35h) or program (85h) of a move, in a bit of FADDR that
+// neither uses
+`define MNF_LOP_COPYBACK   105
 // Read flags from the descriptor, for the decoder and rr
 `define MNF_LOP_NOCRC      146
 `define MNF_LOP_NORCV      147

@@ -154,6 +154,8 @@ module mnf_sched (
   wire                  lop_push;
   wire [      CH_W-1:0] lop_push_ch;
   wire [`MNF_LOP_W-1:0] lop_push_data;
+  wire                  lop_copyback;
+  wire [`MNF_LOP_W-1:0] lop_push_word = lop_push_data | ({{(`MNF_LOP_W-1){1'b0}}, lop_copyback} << `MNF_LOP_COPYBACK);
   wire [           1:0] stg_count;
   wire                  stg_push;
   reg  [`MNF_STG_W-1:0] stg_push_data;
@@ -315,7 +317,7 @@ module mnf_sched (
           .rst_n  (rst_n),
           .s_valid(lop_push && (lop_push_ch == gc)),
           .s_ready(),
-          .s_data (lop_push_data),
+          .s_data (lop_push_word),
           .m_valid(lop_valid[gc]),
           .m_ready(lop_ready[gc]),
           .m_data (lop_data[gc*`MNF_LOP_W+:`MNF_LOP_W]),
@@ -559,6 +561,7 @@ module mnf_sched (
   wire move_push_ready;
   wire [NLUN-1:0] move_go;
   wire [NLUN-1:0] move_drop;
+  wire [NLUN-1:0] move_hold;
   wire move_write_take = disp_take && !disp_ctl && (disp_cls == CLS_WRITE) && lun_wmove[disp_lun];
   wire stage_slot;
   wire move_drop_valid;
@@ -584,6 +587,7 @@ module mnf_sched (
       .push_src_lun ({tok_s_data[`MNF_TOK_CH], tok_s_data[`MNF_TOK_TGT], tok_s_data[`MNF_TOK_LUNSEL]}),
       .push_src_row (tok_s_data[`MNF_TOK_ROW]),
       .push_dst_lun ({tok_s_data[`MNF_TOK_DCH], tok_s_data[`MNF_TOK_DTGT], tok_s_data[`MNF_TOK_DLUNSEL]}),
+      .push_dst_row (tok_s_data[`MNF_TOK_DROW]),
       .lun_read     (lun_move_read),
       .read_lun     (disp_lun),
       .read_word    (move_read_word),
@@ -604,7 +608,13 @@ module mnf_sched (
       .drop_valid   (move_drop_valid),
       .drop_slot    (move_drop_slot),
       .drop_tag     (move_drop_tag),
-      .drop_status  (move_drop_status)
+      .drop_status  (move_drop_status),
+      .lun_wmove    (lun_wmove),
+      .lun_hold     (move_hold),
+      .lop_tag      (lop_push_data[`MNF_LOP_TAG]),
+      .lop_op       (lop_push_data[`MNF_LOP_OP]),
+      .lop_purpose  (lop_push_data[`MNF_LOP_PURPOSE]),
+      .lop_copyback (lop_copyback)
   );
 
   // The drop reaches rr two cycles on, when stage 2 takes the program out of
@@ -702,7 +712,9 @@ module mnf_sched (
       // is not kept waiting behind a long chain.
       wire chain = cfg_sched[`MNF_SCFG_CACHE_RD] && lun_chain[gl] && !lun_grp[gl] && !lun_slot[gl] &&
                    !susp_busy[gl] && !in_scope[gl] && !lun_aged[gl] && !other_wait[gl];
-      assign elig_read[gl] = base && (grp_read ? read_member :
+      // a copy-back move keeps its LUN from its source read to its program
+      wire held = move_hold[gl];
+      assign elig_read[gl] = base && !held && (grp_read ? read_member :
                              ((start || susp_read_ok[gl] || chain) && lun_rdy[gl*3]));
       assign elig_close[gl] = base && lun_cache[gl] && (lun_ops[gl*3+:3] <= 3'd1) &&
                               !(chain && lun_rdy[gl*3]);
@@ -717,11 +729,11 @@ module mnf_sched (
                               (grp_write ? lun_ne[gl*2+1] :
                                ((start || cache_next) && lun_rdy[gl*3+1] &&
                                 !(lun_pair_wait[gl] && no_program_group[gl])));
-      assign elig_other[gl] = base && lun_free[gl] && lun_rdy[gl*3+2] && !other_wait[gl] &&
+      assign elig_other[gl] = base && !held && lun_free[gl] && lun_rdy[gl*3+2] && !other_wait[gl] &&
                               (lun_bar[gl] ? (owner && scope_idle[CH] && !bar_sent_reg[CH]) : !in_scope[gl]);
       assign elig_claim[gl] = (lun_claim[gl] || lun_rcv_new[gl]) && !lun_sel[gl] && !init_busy;
-      assign elig_recovery[gl] = base && (lun_rcv[gl] || lun_move_read[gl]) && start;
-      assign elig_suspend[gl] = base && suspend_ok[gl] && !other_wait[gl];
+      assign elig_recovery[gl] = base && !held && (lun_rcv[gl] || lun_move_read[gl]) && start;
+      assign elig_suspend[gl] = base && !held && suspend_ok[gl] && !other_wait[gl];
       assign elig_resume[gl] = base && resume_ok[gl];
     end
   endgenerate

@@ -7,7 +7,9 @@
 // read as a recovery-class read of the source LUN, and its destination
 // program, listed since fetch, goes once the read has ended and rr has decoded
 // the slot. A failed move is dropped instead and completed by rr, because its
-// tag must not be reused while it is still listed.
+// tag must not be reused while it is still listed. A move within one LUN and
+// plane whose program heads the LUN's write list uses copy-back, and its LUN
+// takes nothing else from the source read to the program.
 module mnf_sched_move #(
     parameter DEPTH = 32,
     parameter CNT_W = 6
@@ -22,6 +24,7 @@ module mnf_sched_move #(
     input  wire [`MNF_LUN_W-1:0] push_src_lun,
     input  wire [`MNF_ROW_W-1:0] push_src_row,
     input  wire [`MNF_LUN_W-1:0] push_dst_lun,
+    input  wire [`MNF_ROW_W-1:0] push_dst_row,
 
     // source reads
     output reg  [ `MNF_NLUN-1:0] lun_read,
@@ -52,14 +55,22 @@ module mnf_sched_move #(
     output wire                  drop_valid,
     output wire                  drop_slot,
     output wire [`MNF_TAG_W-1:0] drop_tag,
-    output wire [           7:0] drop_status
+    output wire [           7:0] drop_status,
+
+    // copy-back
+    input  wire [    `MNF_NLUN-1:0] lun_wmove,
+    output reg  [    `MNF_NLUN-1:0] lun_hold,
+    input  wire [   `MNF_TAG_W-1:0] lop_tag,
+    input  wire [`MNF_LOP_OP_W-1:0] lop_op,
+    input  wire [              1:0] lop_purpose,
+    output wire                     lop_copyback
 );
 
   localparam TAG_W = `MNF_TAG_W;
   localparam LUN_W = `MNF_LUN_W;
   localparam ROW_W = `MNF_ROW_W;
   localparam NLUN = `MNF_NLUN;
-  localparam WAIT_W = TAG_W + LUN_W + ROW_W + LUN_W;
+  localparam WAIT_W = TAG_W + LUN_W + ROW_W + LUN_W + ROW_W;
   localparam [`MNF_BADDR_W-1:0] SLOT_SIZE = 14'd576;
 
   integer              i;
@@ -82,7 +93,7 @@ module mnf_sched_move #(
       .rst_n  (rst_n),
       .s_valid(push_valid),
       .s_ready(push_ready),
-      .s_data ({push_tag, push_src_lun, push_src_row, push_dst_lun}),
+      .s_data ({push_tag, push_src_lun, push_src_row, push_dst_lun, push_dst_row}),
       .m_valid(wait_valid),
       .m_ready(wait_pop),
       .m_data (wait_head),
@@ -98,6 +109,8 @@ module mnf_sched_move #(
   reg  [      1:0] verdict_reg;
   reg  [      1:0] verdict_ok_reg;
   reg  [      1:0] staged_reg;
+  reg  [      1:0] copyback_reg;
+  reg  [      1:0] settle_reg                              [0:1];
   // entry 1 was granted before entry 0
   reg              second_first_reg;
   reg  [TAG_W-1:0] tag_reg                                 [0:1];
@@ -105,6 +118,7 @@ module mnf_sched_move #(
   reg  [ROW_W-1:0] row_reg                                 [0:1];
   reg  [      7:0] status_reg                              [0:1];
   reg  [LUN_W-1:0] dst_reg                                 [0:1];
+  reg  [ROW_W-1:0] dst_row_reg                             [0:1];
 
   wire             grant_any = wait_valid && !(&valid_reg);
   wire             grant_slot = valid_reg[0];
@@ -122,13 +136,13 @@ module mnf_sched_move #(
   always @* begin
     lun_read = {NLUN{1'b0}};
     for (e = 0; e < 2; e = e + 1) begin
-      if (valid_reg[e] && read_wait_reg[e]) lun_read[src_reg[e]] = 1'b1;
+      if (valid_reg[e] && read_wait_reg[e] && (settle_reg[e] == 2'd0)) lun_read[src_reg[e]] = 1'b1;
     end
   end
 
   always @* begin
     for (e = 0; e < 2; e = e + 1) begin
-      read_hit[e] = valid_reg[e] && read_wait_reg[e] && (src_reg[e] == read_lun);
+      read_hit[e] = valid_reg[e] && read_wait_reg[e] && (settle_reg[e] == 2'd0) && (src_reg[e] == read_lun);
     end
     read_pick = (&read_hit) ? older : read_hit;
     read_word = {`MNF_RCV_W{1'b0}};
@@ -176,6 +190,33 @@ module mnf_sched_move #(
 
   assign stage_slot = valid_reg[1] && (tag_reg[1] == stage_tag);
 
+  // Copy-back
+  // The program must already head the write list, or holding the LUN would
+  // keep the writes ahead of it from going.
+  reg [1:0] write_head;
+  reg [1:0] copyback_fit;
+  reg [1:0] lop_hit;
+
+  always @* begin
+    for (e = 0; e < 2; e = e + 1) begin
+      write_head[e] = pending[e] && lun_wmove[dst_reg[e]] &&
+                      !(pending[1-e] && (dst_reg[1-e] == dst_reg[e]) && older[1-e]);
+      copyback_fit[e] = write_head[e] && (src_reg[e] == dst_reg[e]) &&
+                        (row_reg[e][`MNF_PLANE_R] == dst_row_reg[e][`MNF_PLANE_R]);
+    end
+    lun_hold = {NLUN{1'b0}};
+    for (e = 0; e < 2; e = e + 1) begin
+      if (valid_reg[e] && copyback_reg[e] && !staged_reg[e]) lun_hold[src_reg[e]] = 1'b1;
+    end
+    for (e = 0; e < 2; e = e + 1) begin
+      lop_hit[e] = valid_reg[e] && copyback_reg[e] && (tag_reg[e] == lop_tag);
+    end
+  end
+
+  assign lop_copyback = (|lop_hit) &&
+                        ((lop_op == `MNF_LOPC_PROGRAM) ||
+                         ((lop_op == `MNF_LOPC_READ) && (lop_purpose == `MNF_PURP_MOVE)));
+
   // A failed read is reported with its own status, a bad decode as UNCORR
   wire drop_entry = write_pick[1];
   assign drop_valid = write_take && |(write_pick & ~good);
@@ -193,12 +234,18 @@ module mnf_sched_move #(
       verdict_reg      <= 2'b00;
       verdict_ok_reg   <= 2'b00;
       staged_reg       <= 2'b00;
+      copyback_reg     <= 2'b00;
+      settle_reg[0]    <= 2'd0;
+      settle_reg[1]    <= 2'd0;
       second_first_reg <= 1'b0;
     end else begin
       for (i = 0; i < 2; i = i + 1) begin
+        if (settle_reg[i] != 2'd0) settle_reg[i] <= settle_reg[i] - 2'd1;
+
         if (read_take && read_pick[i]) begin
           read_wait_reg[i] <= 1'b0;
           read_run_reg[i]  <= 1'b1;
+          copyback_reg[i]  <= copyback_fit[i];
         end
 
         if (final_valid && valid_reg[i] && (final_tag == tag_reg[i])) begin
@@ -238,6 +285,11 @@ module mnf_sched_move #(
         verdict_reg[grant_slot]    <= 1'b0;
         verdict_ok_reg[grant_slot] <= 1'b0;
         staged_reg[grant_slot]     <= 1'b0;
+        copyback_reg[grant_slot]   <= 1'b0;
+        // The token's program reaches the write list three cycles after the
+        // token, and copy-back is decided at the source read, so a new entry
+        // waits that long first.
+        settle_reg[grant_slot]     <= 2'd3;
         second_first_reg           <= !grant_slot && valid_reg[1];
       end
     end
@@ -245,7 +297,8 @@ module mnf_sched_move #(
 
   always @(posedge clk) begin
     if (grant_any) begin
-      {tag_reg[grant_slot], src_reg[grant_slot], row_reg[grant_slot], dst_reg[grant_slot]} <= wait_head;
+      {tag_reg[grant_slot], src_reg[grant_slot], row_reg[grant_slot], dst_reg[grant_slot],
+       dst_row_reg[grant_slot]} <= wait_head;
     end
   end
 

@@ -275,7 +275,7 @@ module mnf_seq_phase #(
             5'd1: item_kind = `MNF_IK_SEL;
             5'd2: begin
               item_kind = `MNF_IK_CMD;
-              item_byte = `MNF_ONFI_PROG1;
+              item_byte = phase_reg[`MNF_PH_COPY] ? `MNF_ONFI_COPY_PROG : `MNF_ONFI_PROG1;
             end
             5'd3, 5'd4: item_kind = `MNF_IK_ADDR;
             5'd5: begin
@@ -474,7 +474,7 @@ module mnf_seq_phase #(
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Only tADL goes into an item, the other waits are timed elsewhere
-  wire unused_ok = ^{phase_reg[`MNF_PH_RSVD], tim[127:56], tim[47:0]};
+  wire unused_ok = ^{tim[127:56], tim[47:0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -19,7 +19,7 @@
 `define MNF_PH_PURPOSE 164:163
 `define MNF_PH_NOCRC 165
 `define MNF_PH_NORCV 166
-`define MNF_PH_RSVD 167
+`define MNF_PH_COPY 167
 
 `define MNF_PHT_RDCMD 4'd1
 `define MNF_PHT_POLL 4'd2
