@@ -65,6 +65,9 @@ rtl/sched/mnf_sched_susp.v
 rtl/seq/mnf_chan.v
 rtl/seq/mnf_seq.v
 rtl/seq/mnf_seq_land.v
+rtl/seq/mnf_seq_request.v
+rtl/seq/mnf_seq_report.v
+rtl/seq/mnf_seq_group.v
 rtl/seq/mnf_seq_lun.v
 rtl/seq/mnf_seq_train.v
 rtl/seq/mnf_seq_opq.v

@@ -25,7 +25,10 @@ Module                Job
 ``mnf_seq``           LUN queues, unit requests, event and part merging,
                       ready/busy synchronizers, channel soft reset
 ``mnf_seq_opq``       two-entry operation queue of one LUN (16 instances)
-``mnf_seq_lun``       one LUN context (16 instances)
+``mnf_seq_lun``       one LUN context (16 instances), its steps and timers
+``mnf_seq_request``   the phase request of a context from its state
+``mnf_seq_report``    final events, BUSY events and parts of a context
+``mnf_seq_group``     the stored members of a context's multi-plane group
 ``mnf_seq_phase``     phase arbiter and item generator
 ``mnf_seq_train``     read DQ training windows and the delay taps
 ``mnf_seq_land``      matches read bytes to their destination, ``nwr`` and
@@ -272,6 +275,11 @@ for RDY and ARDY and reports the earlier page from FAILC and itself from
 bit 0. When anything other than a program reaches the head, or nothing at
 all before the count runs out, the context polls the page in the array with
 78h until ARDY and reports it from bit 0.
+
+This follows the ONFI status bits. FAILC is the result of the command
+before the last one, which at the RDY after the next 15h is the page that
+has just left the array. FAIL is the result of the last command, the page
+that has just gone into the array, and is valid only once ARDY is set.
 
 For example, three programs of rows 0x07b00 to 0x07b02 queued together go
 out as 15h, 15h and 10h. The first page is reported at the RDY after the

@@ -10,6 +10,9 @@ rtl/if/mnf_if.v
 rtl/seq/mnf_seq_opq.v
 rtl/seq/mnf_seq_phase.v
 rtl/seq/mnf_seq_land.v
+rtl/seq/mnf_seq_request.v
+rtl/seq/mnf_seq_report.v
+rtl/seq/mnf_seq_group.v
 rtl/seq/mnf_seq_lun.v
 rtl/seq/mnf_seq_train.v
 rtl/seq/mnf_seq.v

@@ -12,6 +12,7 @@
 // a cache program page is reported once the page behind it finds RDY.
 `include "mnf_defs.vh"
 `include "mnf_seq_phase.vh"
+`include "mnf_seq_lun.vh"
 
 module mnf_seq_lun #(
     parameter LUN = 0
@@ -29,7 +30,7 @@ module mnf_seq_lun #(
     output wire                    req,
     output wire                    req_pair,
     output wire                    lock,
-    output reg  [   `MNF_PH_W-1:0] params,
+    output wire [   `MNF_PH_W-1:0] params,
     input  wire                    grant,
     input  wire                    sibling_grant,
     input  wire                    done_valid,
@@ -82,44 +83,40 @@ module mnf_seq_lun #(
     input  wire [             7:0] resume_opcode
 );
 
-  localparam integer TARGET_INDEX = LUN / 2;
-  localparam integer LUNSEL_INDEX = LUN % 2;
-  localparam [2:0] TARGET = TARGET_INDEX[2:0];
-  localparam [0:0] LUNSEL = LUNSEL_INDEX[0:0];
   localparam [4:0] MY_ID = LUN;
 
-  localparam [5:0] L_IDLE = 6'd0;
-  localparam [5:0] L_CMD_REQ = 6'd1;
-  localparam [5:0] L_CMD_INFL = 6'd2;
-  localparam [5:0] L_WB = 6'd3;
-  localparam [5:0] L_BUSY = 6'd4;
-  localparam [5:0] L_POLL_REQ = 6'd5;
-  localparam [5:0] L_POLL_INFL = 6'd6;
-  localparam [5:0] L_POLL_GAP = 6'd7;
-  localparam [5:0] L_STAT_REQ = 6'd8;
-  localparam [5:0] L_STAT_WAIT = 6'd9;
-  localparam [5:0] L_ALLOC = 6'd10;
-  localparam [5:0] L_OCMD_REQ = 6'd11;
-  localparam [5:0] L_OCMD_INFL = 6'd12;
-  localparam [5:0] L_OUT_GAP = 6'd13;
-  localparam [5:0] L_OUT_REQ = 6'd14;
-  localparam [5:0] L_OUT_INFL = 6'd15;
-  localparam [5:0] L_DATA_WAIT = 6'd16;
-  localparam [5:0] L_GROUP = 6'd17;
-  localparam [5:0] L_MODE_REQ = 6'd18;
-  localparam [5:0] L_MODE_INFL = 6'd19;
-  localparam [5:0] L_REPORT = 6'd20;
-  localparam [5:0] L_SUSP_REQ = 6'd21;
-  localparam [5:0] L_SUSP_INFL = 6'd22;
-  localparam [5:0] L_TRAIN_WAIT = 6'd23;
-  localparam [5:0] L_TRAIN_STEP = 6'd24;
-  localparam [5:0] L_TRAIN_END = 6'd25;
-  localparam [5:0] L_CACHE_WAIT = 6'd26;
-  localparam [5:0] L_CACHE_REQ = 6'd27;
-  localparam [5:0] L_CACHE_INFL = 6'd28;
-  localparam [5:0] L_CREP = 6'd29;
-  localparam [5:0] L_CPUSH = 6'd30;
-  localparam [5:0] L_CPROG_WAIT = 6'd31;
+  localparam [5:0] L_IDLE = `MNF_LS_IDLE;
+  localparam [5:0] L_CMD_REQ = `MNF_LS_CMD_REQ;
+  localparam [5:0] L_CMD_INFL = `MNF_LS_CMD_INFL;
+  localparam [5:0] L_WB = `MNF_LS_WB;
+  localparam [5:0] L_BUSY = `MNF_LS_BUSY;
+  localparam [5:0] L_POLL_REQ = `MNF_LS_POLL_REQ;
+  localparam [5:0] L_POLL_INFL = `MNF_LS_POLL_INFL;
+  localparam [5:0] L_POLL_GAP = `MNF_LS_POLL_GAP;
+  localparam [5:0] L_STAT_REQ = `MNF_LS_STAT_REQ;
+  localparam [5:0] L_STAT_WAIT = `MNF_LS_STAT_WAIT;
+  localparam [5:0] L_ALLOC = `MNF_LS_ALLOC;
+  localparam [5:0] L_OCMD_REQ = `MNF_LS_OCMD_REQ;
+  localparam [5:0] L_OCMD_INFL = `MNF_LS_OCMD_INFL;
+  localparam [5:0] L_OUT_GAP = `MNF_LS_OUT_GAP;
+  localparam [5:0] L_OUT_REQ = `MNF_LS_OUT_REQ;
+  localparam [5:0] L_OUT_INFL = `MNF_LS_OUT_INFL;
+  localparam [5:0] L_DATA_WAIT = `MNF_LS_DATA_WAIT;
+  localparam [5:0] L_GROUP = `MNF_LS_GROUP;
+  localparam [5:0] L_MODE_REQ = `MNF_LS_MODE_REQ;
+  localparam [5:0] L_MODE_INFL = `MNF_LS_MODE_INFL;
+  localparam [5:0] L_REPORT = `MNF_LS_REPORT;
+  localparam [5:0] L_SUSP_REQ = `MNF_LS_SUSP_REQ;
+  localparam [5:0] L_SUSP_INFL = `MNF_LS_SUSP_INFL;
+  localparam [5:0] L_TRAIN_WAIT = `MNF_LS_TRAIN_WAIT;
+  localparam [5:0] L_TRAIN_STEP = `MNF_LS_TRAIN_STEP;
+  localparam [5:0] L_TRAIN_END = `MNF_LS_TRAIN_END;
+  localparam [5:0] L_CACHE_WAIT = `MNF_LS_CACHE_WAIT;
+  localparam [5:0] L_CACHE_REQ = `MNF_LS_CACHE_REQ;
+  localparam [5:0] L_CACHE_INFL = `MNF_LS_CACHE_INFL;
+  localparam [5:0] L_CREP = `MNF_LS_CREP;
+  localparam [5:0] L_CPUSH = `MNF_LS_CPUSH;
+  localparam [5:0] L_CPROG_WAIT = `MNF_LS_CPROG_WAIT;
 
   localparam [1:0] CACHE_SEQUENTIAL = 2'd0;
   localparam [1:0] CACHE_RANDOM = 2'd1;
@@ -140,7 +137,6 @@ module mnf_seq_lun #(
   reg [5:0] state_reg;
   reg [31:0] timer_reg;
   reg [31:0] elapsed_reg;
-  reg [35:0] group_tags_reg;
   reg [1:0] group_count_reg;
   reg group_lock_reg;
   reg [3:0] left_reg;
@@ -179,14 +175,6 @@ module mnf_seq_lun #(
   reg close_poll_reg;
   reg [1:0] cache_cmd_reg;
   reg group_read_reg;
-  reg [59:0] group_rows_reg;
-  reg [11:0] group_masks_reg;
-  reg [167:0] group_units_reg;
-  reg [2:0] group_preset_reg;
-  reg [5:0] group_purpose_reg;
-  reg [2:0] group_nocrc_reg;
-  reg [2:0] group_norcv_reg;
-  reg [1:0] out_member_reg;
   reg cprog_pend_reg;
   reg [8:0] cprog_tag_reg;
   reg [19:0] cprog_row_reg;
@@ -209,6 +197,8 @@ module mnf_seq_lun #(
   wire move_op = (op_data[`MNF_LOP_OP] == `MNF_LOPC_READ) && (op_data[`MNF_LOP_LEVEL] == 4'd0) &&
                  (op_data[`MNF_LOP_PURPOSE] == `MNF_PURP_MOVE);
   wire no_part_op = offset_op || move_op;
+  wire copyback_read = move_op && op_data[`MNF_LOP_COPYBACK];
+  wire copyback_prog = (op_data[`MNF_LOP_OP] == `MNF_LOPC_PROGRAM) && op_data[`MNF_LOP_COPYBACK];
   wire offset_feat = (offset_step_reg == OFFSET_SET) || (offset_step_reg == OFFSET_RESTORE);
   wire [3:0] op_code = internal_reg ? (to_sdr_reg ? `MNF_LOPC_MODE_SW : `MNF_LOPC_RESET) :
                        offset_feat ? `MNF_LOPC_LSET_FEAT : op_data[`MNF_LOP_OP];
@@ -240,7 +230,8 @@ module mnf_seq_lun #(
   wire [1:0] next_first_cw = next_mask[0] ? 2'd0 : next_mask[1] ? 2'd1 : next_mask[2] ? 2'd2 : 2'd3;
   wire next_cache_read = next_valid && (next_code == `MNF_LOPC_READ) && next_data[`MNF_LOP_CACHE] &&
                          (next_data[`MNF_LOP_LEVEL] == 4'd0);
-  wire chain_ok = is_read && op_last && !offset_op && !suspended_reg && !internal_reg && !group_read_reg &&
+  wire chain_ok = is_read && op_last && !offset_op && !copyback_read && !suspended_reg && !internal_reg &&
+                  !group_read_reg &&
                   (susp_step_reg == SUSP_NONE) && next_cache_read;
   wire next_sequential = (next_row == op_row + 20'd1) && (op_row[7:0] != 8'hff) && next_mask[0];
   wire cache_sequential = (cache_cmd_reg == CACHE_SEQUENTIAL) && !reselect_reg;
@@ -287,20 +278,26 @@ module mnf_seq_lun #(
   wire [2:0] left_count = {2'd0, left_reg[0]} + {2'd0, left_reg[1]} + {2'd0, left_reg[2]} +
                           {2'd0, left_reg[3]};
 
-  // Multi-plane read output
-  // The planes of a read group come out one member at a time, the members
-  // stored at their 32h first and the head last, each behind its own 06h-E0h.
-  wire out_stored = group_read_reg && alloc_on_reg && (out_member_reg != group_count_reg);
-  wire [19:0] out_row = out_stored ? group_rows_reg[20*out_member_reg+:20] : op_row;
-  wire [8:0] out_tag = out_stored ? group_tags_reg[9*out_member_reg+:9] : op_tag;
-  wire [1:0] after_member = out_member_reg + 2'd1;
-  wire after_stored = (after_member != group_count_reg);
-  wire [3:0] after_mask = after_stored ? group_masks_reg[4*after_member+:4] : op_mask;
-  wire after_preset = after_stored ? group_preset_reg[after_member] : move_op;
   wire [55:0] op_units = {
     op_data[`MNF_LOP_CW3], op_data[`MNF_LOP_CW2], op_data[`MNF_LOP_CW1], op_data[`MNF_LOP_CW0]
   };
-  wire [55:0] after_units = after_stored ? group_units_reg[56*after_member+:56] : op_units;
+
+  // Multi-plane read output
+  wire [1:0] out_member;
+  wire out_stored;
+  wire [19:0] out_row;
+  wire [8:0] out_tag;
+  wire [1:0] out_purpose;
+  wire out_nocrc;
+  wire out_norcv;
+  wire [3:0] first_mask;
+  wire first_preset;
+  wire [55:0] first_units;
+  wire [3:0] after_mask;
+  wire after_preset;
+  wire [55:0] after_units;
+  wire [8:0] member_tag;
+  wire [3:0] member_mask;
   wire [2:0] head_left = out_stored ? mask_count : left_count;
 
   // Run of consecutive codewords from next_cw whose units are in hand
@@ -336,7 +333,8 @@ module mnf_seq_lun #(
   // The other LUN of the target may have taken the die's LUN selection
   // since our poll, and a plain 00h would then return its data. The first
   // output of a read goes through 06h-E0h with our row in that case.
-  wire out_plain = first_out_reg && !(is_read && (reselect_reg || group_read_reg));
+  // After a 35h the page register is always selected again with 06h-E0h.
+  wire out_plain = first_out_reg && !(is_read && (reselect_reg || group_read_reg || copyback_read));
 
   // Phase requests
   wire close_blocked = (cache_cmd_reg == CACHE_CLOSE) && reselect_reg;
@@ -359,195 +357,102 @@ module mnf_seq_lun #(
                 (state_reg == L_OUT_GAP) || (state_reg == L_OUT_REQ) || target_bytes ||
                 ((is_id || is_train) && (state_reg == L_CMD_INFL)) || close_lock;
 
-  always @* begin
-    params = {`MNF_PH_W{1'b0}};
-    params[`MNF_PH_TGT] = TARGET;
-    params[`MNF_PH_ROW] = op_row;
-    params[`MNF_PH_LUNSEL] = LUNSEL;
-    params[`MNF_PH_TAG] = op_tag;
-    params[`MNF_PH_PURPOSE] = op_data[`MNF_LOP_PURPOSE];
-    params[`MNF_PH_NOCRC] = op_data[`MNF_LOP_NOCRC];
-    params[`MNF_PH_NORCV] = op_data[`MNF_LOP_NORCV];
-    params[`MNF_PH_UNITS] = unit_addr_reg;
-    params[`MNF_PH_CW] = next_cw;
-    params[`MNF_PH_NCW] = chain_count;
-    params[`MNF_PH_FADDR] = op_data[`MNF_LOP_FADDR];
-    params[`MNF_PH_FDATA]   = (offset_step_reg == OFFSET_RESTORE) ? op_data[`MNF_LOP_FDEF] :
-                              op_data[`MNF_LOP_FDATA];
-    if (out_stored) begin
-      params[`MNF_PH_ROW]     = out_row;
-      params[`MNF_PH_TAG]     = out_tag;
-      params[`MNF_PH_PURPOSE] = group_purpose_reg[2*out_member_reg+:2];
-      params[`MNF_PH_NOCRC]   = group_nocrc_reg[out_member_reg];
-      params[`MNF_PH_NORCV]   = group_norcv_reg[out_member_reg];
-    end
-    case (state_reg)
-      L_CMD_REQ: begin
-        case (op_code)
-          `MNF_LOPC_READ: begin
-            params[`MNF_PH_TYPE] = `MNF_PHT_RDCMD;
-            params[`MNF_PH_CMD]  = op_last ? `MNF_ONFI_READ2 : `MNF_ONFI_READ_MP;
-            params[`MNF_PH_CW]   = first_cw;
-          end
-          `MNF_LOPC_PROGRAM: begin
-            params[`MNF_PH_TYPE] = `MNF_PHT_PROG;
-            params[`MNF_PH_CMD]   = !op_last ? `MNF_ONFI_PROG_MP :
-cache_page ? `MNF_ONFI_PROG_CACHE : `MNF_ONFI_PROG2;
-            params[`MNF_PH_UNITS] = {
-              op_data[`MNF_LOP_CW3],
-              op_data[`MNF_LOP_CW2],
-              op_data[`MNF_LOP_CW1],
-              op_data[`MNF_LOP_CW0]
-            };
-          end
-          `MNF_LOPC_ERASE: begin
-            params[`MNF_PH_TYPE] = `MNF_PHT_ERASE;
-            params[`MNF_PH_CMD]  = op_last ? `MNF_ONFI_ERASE2 : `MNF_ONFI_ERASE_MP;
-          end
-          `MNF_LOPC_SET_FEAT, `MNF_LOPC_LSET_FEAT: begin
-            params[`MNF_PH_TYPE] = `MNF_PHT_SETF;
-            params[`MNF_PH_CMD]  = (op_code == `MNF_LOPC_SET_FEAT) ? `MNF_ONFI_SET_FEAT :
-                                   `MNF_ONFI_LSET_FEAT;
-          end
-          `MNF_LOPC_GET_FEAT, `MNF_LOPC_LGET_FEAT: begin
-            params[`MNF_PH_TYPE] = `MNF_PHT_GETF;
-            params[`MNF_PH_CMD]  = (op_code == `MNF_LOPC_GET_FEAT) ? `MNF_ONFI_GET_FEAT :
-                                   `MNF_ONFI_LGET_FEAT;
-          end
-          `MNF_LOPC_PARAM, `MNF_LOPC_READ_ID: begin
-            params[`MNF_PH_TYPE]  = `MNF_PHT_GETF;
-            params[`MNF_PH_CMD]   = is_param ? `MNF_ONFI_PARAM : `MNF_ONFI_READ_ID;
-            params[`MNF_PH_FADDR] = 8'h00;
-          end
-          `MNF_LOPC_TRAIN: begin
-            params[`MNF_PH_TYPE] = `MNF_PHT_TRAIN;
-            params[`MNF_PH_CMD]  = `MNF_ONFI_TRAIN_RD;
-          end
-          `MNF_LOPC_MODE_SW: begin
-            params[`MNF_PH_TYPE]  = `MNF_PHT_SETF;
-            params[`MNF_PH_CMD]   = `MNF_ONFI_SET_FEAT;
-            params[`MNF_PH_TGT]   = target_count_reg;
-            params[`MNF_PH_FADDR] = mode_faddr;
-            params[`MNF_PH_FDATA] = to_sdr_reg ? 32'd0 : mode_fdata;
-          end
-          default: begin
-            params[`MNF_PH_TYPE] = `MNF_PHT_CMD;
-            params[`MNF_PH_CMD]  = `MNF_ONFI_RESET;
-          end
-        endcase
-      end
-      L_POLL_REQ: begin
-        params[`MNF_PH_TYPE] = (is_lun_level || cprog_finish_reg) ? `MNF_PHT_POLL : `MNF_PHT_POLL70;
-        if (cprog_finish_reg) params[`MNF_PH_ROW] = cprog_row_reg;
-      end
-      L_STAT_REQ: params[`MNF_PH_TYPE] = `MNF_PHT_STATUS;
-      L_CACHE_REQ: begin
-        if ((cache_cmd_reg == CACHE_CLOSE) || cache_sequential) begin
-          params[`MNF_PH_TYPE] = `MNF_PHT_CMD;
-          params[`MNF_PH_CMD]  = (cache_cmd_reg == CACHE_CLOSE) ? `MNF_ONFI_CACHE_END :
-                                 `MNF_ONFI_CACHE_RD;
-        end else begin
-          params[`MNF_PH_TYPE] = `MNF_PHT_RDCMD;
-          params[`MNF_PH_CMD]  = `MNF_ONFI_CACHE_RD;
-          params[`MNF_PH_ROW]  = next_row;
-          params[`MNF_PH_CW]   = next_first_cw;
-        end
-      end
-      L_SUSP_REQ: begin
-        params[`MNF_PH_TYPE] = `MNF_PHT_SUSP;
-        params[`MNF_PH_CMD]  = (susp_step_reg == SUSP_ENTER) ? suspend_opcode : resume_opcode;
-        params[`MNF_PH_ROW]  = head_data[`MNF_LOP_ROW];
-      end
-      L_OCMD_REQ: begin
-        params[`MNF_PH_TYPE] = out_plain ? `MNF_PHT_CMD : `MNF_PHT_CHGCOL;
-        params[`MNF_PH_CMD]  = `MNF_ONFI_READ1;
-      end
-      L_OUT_REQ: begin
-        if (is_read) begin
-          params[`MNF_PH_TYPE] = `MNF_PHT_DOUT;
-        end else begin
-          params[`MNF_PH_TYPE]  = `MNF_PHT_RAW;
-          params[`MNF_PH_LAND]  = is_param ? `MNF_LDK_RAW : `MNF_LDK_DATA;
-          params[`MNF_PH_BYTES] = is_param ? 15'd768 : (is_id || is_train) ? 15'd8 : 15'd4;
-        end
-      end
-      L_MODE_REQ: begin
-        params[`MNF_PH_TYPE] = `MNF_PHT_MODE;
-        params[`MNF_PH_CMD]  = {7'd0, !to_sdr_reg};
-      end
-      default: params[`MNF_PH_TYPE] = 4'd0;
-    endcase
-  end
+  mnf_seq_request #(
+      .LUN(LUN)
+  ) u_request (
+      .state           (state_reg),
+      .op_data         (op_data),
+      .op_code         (op_code),
+      .is_read         (is_read),
+      .is_param        (is_param),
+      .is_id           (is_id),
+      .is_train        (is_train),
+      .is_lun_level    (is_lun_level),
+      .cache_page      (cache_page),
+      .copyback_read   (copyback_read),
+      .copyback_prog   (copyback_prog),
+      .offset_restore  (offset_step_reg == OFFSET_RESTORE),
+      .out_plain       (out_plain),
+      .out_stored      (out_stored),
+      .out_row         (out_row),
+      .out_tag         (out_tag),
+      .out_purpose     (out_purpose),
+      .out_nocrc       (out_nocrc),
+      .out_norcv       (out_norcv),
+      .unit_addr       (unit_addr_reg),
+      .first_cw        (first_cw),
+      .next_cw         (next_cw),
+      .chain_count     (chain_count),
+      .target_count    (target_count_reg),
+      .to_sdr          (to_sdr_reg),
+      .mode_faddr      (mode_faddr),
+      .mode_fdata      (mode_fdata),
+      .cache_close     (cache_cmd_reg == CACHE_CLOSE),
+      .cache_sequential(cache_sequential),
+      .next_row        (next_row),
+      .next_first_cw   (next_first_cw),
+      .cprog_finish    (cprog_finish_reg),
+      .cprog_row       (cprog_row_reg),
+      .susp_enter      (susp_step_reg == SUSP_ENTER),
+      .head_row        (head_data[`MNF_LOP_ROW]),
+      .suspend_opcode  (suspend_opcode),
+      .resume_opcode   (resume_opcode),
+      .params          (params)
+  );
 
   assign ua_req = alloc_on_reg && (need_units != 4'd0);
 
-  // Report of one tag
-  // Group members are reported only with the operation that closes the group
-  wire [1:0] rep_group = (suspended_reg || (susp_step_reg == SUSP_ENTER)) ? 2'd0 : group_count_reg;
-  wire rep_is_head = (rep_index_reg == {1'b0, rep_group});
-  wire [8:0] head_tag = rep_next_reg ? next_data[`MNF_LOP_TAG] : op_tag;
-  wire [8:0] rep_tag = rep_is_head ? head_tag : group_tags_reg[9*rep_index_reg[1:0]+:9];
-  // A read member whose codewords all went out is finished by buf's parts,
-  // whatever ended the rest of the group
-  wire [3:0] member_mask = group_masks_reg[4*rep_index_reg[1:0]+:4];
-  wire member_current = (rep_index_reg[1:0] == out_member_reg) && alloc_on_reg;
-  wire [2:0] member_left = member_current ? left_count :
-                           {2'd0, member_mask[0]} + {2'd0, member_mask[1]} +
-                           {2'd0, member_mask[2]} + {2'd0, member_mask[3]};
-  wire member_out = group_read_reg && (member_left == 3'd0);
-  wire rep_part = rep_is_head ? rep_part_reg : !member_out;
-  wire [2:0] rep_count = rep_is_head ? rep_count_reg : group_read_reg ? member_left : 3'd1;
-  wire [3:0] rep_event = (!rep_is_head && member_out) ? `MNF_EVT_DONE : rep_event_reg;
-  wire [7:0] rep_code = (!rep_is_head && member_out) ? `MNF_ST_OK : rep_code_reg;
-  wire       rep_active = (state_reg == L_REPORT) &&
-                          ((rep_index_reg < {1'b0, rep_group}) || (rep_is_head && rep_head_reg));
-  // The array-busy event of a program or erase confirm goes ahead of any report
-  wire conf_ack = lev_ack && conf_pend_reg;
-  wire rep_ack = lev_ack && !conf_pend_reg;
-  wire lev_done = lev_sent_reg || rep_ack;
-  wire prt_done = !rep_part || prt_sent_reg || prt_ack;
+  // Events and parts
+  wire rep_active;
+  wire conf_ack;
+  wire rep_ack;
+  wire lev_done;
+  wire prt_done;
+  wire crep_done;
 
-  // The cache page in the array is reported on its own, ahead of the head
-  wire crep = (state_reg == L_CREP);
-  wire crep_done = lev_done && (prt_sent_reg || prt_ack);
-
-  assign lev_req = conf_pend_reg || ((rep_active || crep) && !lev_sent_reg);
-  assign prt_req = ((rep_active && rep_part) || crep) && !prt_sent_reg;
-
-  reg [`MNF_LEV_W-1:0] lev_word;
-  reg [`MNF_PRT_W-1:0] prt_word;
-  always @* begin
-    lev_word                  = {`MNF_LEV_W{1'b0}};
-    lev_word[`MNF_LEV_TAG]    = rep_tag;
-    lev_word[`MNF_LEV_LUN]    = LUN[3:0];
-    lev_word[`MNF_LEV_EVT]    = rep_event;
-    lev_word[`MNF_LEV_STATUS] = status_reg;
-    lev_word[`MNF_LEV_CLOSE]  = rep_close_reg;
-    if (crep) begin
-      lev_word[`MNF_LEV_TAG]   = cprog_tag_reg;
-      lev_word[`MNF_LEV_EVT]   = cprog_event_reg;
-      lev_word[`MNF_LEV_CLOSE] = 1'b0;
-    end
-    if (conf_pend_reg) begin
-      lev_word               = {`MNF_LEV_W{1'b0}};
-      lev_word[`MNF_LEV_TAG] = op_tag;
-      lev_word[`MNF_LEV_LUN] = LUN[3:0];
-      lev_word[`MNF_LEV_EVT] = `MNF_EVT_BUSY;
-    end
-    prt_word                  = {`MNF_PRT_W{1'b0}};
-    prt_word[`MNF_PRT_TAG]    = rep_tag;
-    prt_word[`MNF_PRT_STATUS] = rep_code;
-    prt_word[`MNF_PRT_COUNT]  = rep_count;
-    prt_word[`MNF_PRT_DATA]   = data_reg;
-    if (crep) begin
-      prt_word[`MNF_PRT_TAG]    = cprog_tag_reg;
-      prt_word[`MNF_PRT_STATUS] = cprog_code_reg;
-      prt_word[`MNF_PRT_COUNT]  = 3'd1;
-    end
-  end
-
-  assign lev_data = lev_word;
-  assign prt_data = prt_word;
+  mnf_seq_report #(
+      .LUN(LUN)
+  ) u_report (
+      .reporting   (state_reg == L_REPORT),
+      .cache_report(state_reg == L_CREP),
+      .group_hidden(suspended_reg || (susp_step_reg == SUSP_ENTER)),
+      .group_count (group_count_reg),
+      .group_read  (group_read_reg),
+      .rep_index   (rep_index_reg),
+      .head_tag    (rep_next_reg ? next_data[`MNF_LOP_TAG] : op_tag),
+      .member_tag  (member_tag),
+      .member_mask (member_mask),
+      .out_member  (out_member),
+      .alloc_on    (alloc_on_reg),
+      .left_count  (left_count),
+      .head        (rep_head_reg),
+      .part        (rep_part_reg),
+      .count       (rep_count_reg),
+      .evt         (rep_event_reg),
+      .code        (rep_code_reg),
+      .close       (rep_close_reg),
+      .status      (status_reg),
+      .data        (data_reg),
+      .cprog_tag   (cprog_tag_reg),
+      .cprog_event (cprog_event_reg),
+      .cprog_code  (cprog_code_reg),
+      .conf_pend   (conf_pend_reg),
+      .conf_tag    (op_tag),
+      .lev_sent    (lev_sent_reg),
+      .prt_sent    (prt_sent_reg),
+      .lev_req     (lev_req),
+      .lev_data    (lev_data),
+      .lev_ack     (lev_ack),
+      .prt_req     (prt_req),
+      .prt_data    (prt_data),
+      .prt_ack     (prt_ack),
+      .rep_active  (rep_active),
+      .conf_ack    (conf_ack),
+      .rep_ack     (rep_ack),
+      .lev_done    (lev_done),
+      .prt_done    (prt_done),
+      .crep_done   (crep_done)
+  );
 
   // Dispatch of the head operation
   reg       start_ok;
@@ -602,12 +507,63 @@ cache_page ? `MNF_ONFI_PROG_CACHE : `MNF_ONFI_PROG2;
                      (susp_step_reg != SUSP_ENTER));
   assign next_pop = report_end && rep_head_reg && from_next;
 
+  // Group members, with the strobes of the steps that store and walk them
+  wire stat_done = (state_reg == L_STAT_WAIT) && mine_stat && sr_ready && !cprog_finish_reg &&
+                   (susp_step_reg != SUSP_ENTER) && !close_poll_reg && !(chain_ok && !cache_step_reg);
+  wire group_out_start = stat_done && is_read && op_last && group_read_reg;
+  wire group_store = stat_done && !(is_read && op_last) && !is_param && !is_getf &&
+                     (offset_step_reg != OFFSET_SET) && plane_step;
+  wire group_out_next = (state_reg == L_OUT_INFL) && mine_done && is_read && (left_reg == 4'd0) &&
+                        out_stored;
+  wire group_out_clear = report_end && !rep_next_reg && (susp_step_reg != SUSP_LEAVE) && !suspended_reg;
+
+  mnf_seq_group u_group (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .store        (group_store),
+      .store_read   (is_read),
+      .store_tag    (op_tag),
+      .store_row    (op_row),
+      .store_mask   (op_mask),
+      .store_units  (op_units),
+      .store_preset (move_op),
+      .store_purpose(op_data[`MNF_LOP_PURPOSE]),
+      .store_nocrc  (op_data[`MNF_LOP_NOCRC]),
+      .store_norcv  (op_data[`MNF_LOP_NORCV]),
+      .count        (group_count_reg),
+      .group_read   (group_read_reg),
+      .alloc_on     (alloc_on_reg),
+      .out_start    (group_out_start),
+      .out_next     (group_out_next),
+      .out_clear    (group_out_clear),
+      .out_member   (out_member),
+      .out_stored   (out_stored),
+      .out_row      (out_row),
+      .out_tag      (out_tag),
+      .out_purpose  (out_purpose),
+      .out_nocrc    (out_nocrc),
+      .out_norcv    (out_norcv),
+      .first_mask   (first_mask),
+      .first_preset (first_preset),
+      .first_units  (first_units),
+      .after_mask   (after_mask),
+      .after_preset (after_preset),
+      .after_units  (after_units),
+      .head_row     (op_row),
+      .head_tag     (op_tag),
+      .head_mask    (op_mask),
+      .head_units   (op_units),
+      .head_preset  (move_op),
+      .member       (rep_index_reg[1:0]),
+      .member_tag   (member_tag),
+      .member_mask  (member_mask)
+  );
+
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg         <= L_IDLE;
       timer_reg         <= 32'd0;
       elapsed_reg       <= 32'd0;
-      group_tags_reg    <= 36'd0;
       group_count_reg   <= 2'd0;
       group_lock_reg    <= 1'b0;
       left_reg          <= 4'd0;
@@ -646,14 +602,6 @@ cache_page ? `MNF_ONFI_PROG_CACHE : `MNF_ONFI_PROG2;
       close_poll_reg    <= 1'b0;
       cache_cmd_reg     <= CACHE_SEQUENTIAL;
       group_read_reg    <= 1'b0;
-      group_rows_reg    <= 60'd0;
-      group_masks_reg   <= 12'd0;
-      group_units_reg   <= 168'd0;
-      group_preset_reg  <= 3'd0;
-      group_purpose_reg <= 6'd0;
-      group_nocrc_reg   <= 3'd0;
-      group_norcv_reg   <= 3'd0;
-      out_member_reg    <= 2'd0;
       cprog_pend_reg    <= 1'b0;
       cprog_tag_reg     <= 9'd0;
       cprog_row_reg     <= 20'd0;
@@ -873,10 +821,9 @@ cache_page ? `MNF_ONFI_PROG_CACHE : `MNF_ONFI_PROG2;
               state_reg      <= L_CACHE_REQ;
             end else if (is_read && op_last && group_read_reg) begin
               // first plane of the group comes out first
-              out_member_reg <= 2'd0;
-              left_reg       <= group_masks_reg[3:0];
-              unit_valid_reg <= group_preset_reg[0] ? group_masks_reg[3:0] : 4'd0;
-              unit_addr_reg  <= group_units_reg[55:0];
+              left_reg       <= first_mask;
+              unit_valid_reg <= first_preset ? first_mask : 4'd0;
+              unit_addr_reg  <= first_units;
               alloc_on_reg   <= 1'b1;
               state_reg      <= L_ALLOC;
             end else if ((is_read && op_last) || is_param) begin
@@ -889,18 +836,8 @@ cache_page ? `MNF_ONFI_PROG_CACHE : `MNF_ONFI_PROG2;
               offset_step_reg <= OFFSET_READ;
               state_reg       <= L_CMD_REQ;
             end else if (plane_step) begin
-              group_tags_reg[9*group_count_reg+:9] <= op_tag;
               group_count_reg <= group_count_reg + 2'd1;
-              if (is_read) begin
-                group_read_reg                          <= 1'b1;
-                group_rows_reg[20*group_count_reg+:20]  <= op_row;
-                group_masks_reg[4*group_count_reg+:4]   <= op_mask;
-                group_units_reg[56*group_count_reg+:56] <= op_units;
-                group_preset_reg[group_count_reg]       <= move_op;
-                group_purpose_reg[2*group_count_reg+:2] <= op_data[`MNF_LOP_PURPOSE];
-                group_nocrc_reg[group_count_reg]        <= op_data[`MNF_LOP_NOCRC];
-                group_norcv_reg[group_count_reg]        <= op_data[`MNF_LOP_NORCV];
-              end
+              if (is_read) group_read_reg <= 1'b1;
               state_reg <= L_GROUP;
             end else if (cache_page) begin
               // RDY is back, so the page before this one has left the array
@@ -1028,13 +965,11 @@ cache_page ? `MNF_ONFI_PROG_CACHE : `MNF_ONFI_PROG2;
               state_reg <= L_ALLOC;
             end else if (is_read && out_stored) begin
               // next plane of the group
-              group_masks_reg[4*out_member_reg+:4] <= 4'd0;
-              out_member_reg                       <= after_member;
-              left_reg                             <= after_mask;
-              unit_valid_reg                       <= after_preset ? after_mask : 4'd0;
-              unit_addr_reg                        <= after_units;
-              first_out_reg                        <= 1'b1;
-              state_reg                            <= L_ALLOC;
+              left_reg       <= after_mask;
+              unit_valid_reg <= after_preset ? after_mask : 4'd0;
+              unit_addr_reg  <= after_units;
+              first_out_reg  <= 1'b1;
+              state_reg      <= L_ALLOC;
             end else if (is_read && offset_op) begin
               // default offset back before the LUN is released
               alloc_on_reg    <= 1'b0;
@@ -1127,7 +1062,6 @@ cache_page ? `MNF_ONFI_PROG_CACHE : `MNF_ONFI_PROG2;
               group_count_reg <= 2'd0;
               group_lock_reg  <= 1'b0;
               group_read_reg  <= 1'b0;
-              out_member_reg  <= 2'd0;
               susp_step_reg   <= SUSP_NONE;
               cache_head_reg  <= chain_next_reg;
               chain_next_reg  <= 1'b0;
