@@ -37,9 +37,13 @@
     nfc_cmd read;
     susp_entry_t start;
     susp_windows windows;
+    longint posted;
+    // Every LUN but the victim had an erase in the first case, so we look for
+    // this erase's confirm only from its own post on.
+    posted = longint'(sb.cycle);
     erase = fw.new_cmd(OP_ERASE, ch, tgt, lunsel, 20'h33100, 4'h0);
     fw.submit(erase);
-    susp_wait_for(mnf_nand_pkg::TR_ERASE, ch, tgt, lunsel, 0, 40_000, start);
+    susp_wait_for(mnf_nand_pkg::TR_ERASE, ch, tgt, lunsel, posted, 40_000, start);
     if (start == null) return;
     $display("sched_deadline_full: %s erase confirmed at %0d, %0d confirms on all dies and %0d on its LUN in the %0d cycles before",
              what, start.cycle, sched_confirms(start.cycle), sched_confirms(start.cycle, ch, tgt, lunsel),
