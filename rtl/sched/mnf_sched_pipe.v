@@ -657,11 +657,16 @@ module mnf_sched_pipe (
   end
 
   assign lev_ready = take_lev ? lev_grant : {NCH{1'b0}};
+  // The suspend table takes its LUN straight from the event word rather than
+  // from lun0, whose mux also carries the dispatch LUN and would put the whole
+  // pick in front of the table.
+  wire [LUN_W-1:0] lev_lun = {lev_ch, lev_word[`MNF_LEV_LUN]};
+
   assign ans_valid = take_lev && ((lev_evt == `MNF_EVT_SUSPENDED) || (lev_evt == `MNF_EVT_RESUMED));
   assign ans_resumed = (lev_evt == `MNF_EVT_RESUMED);
-  assign ans_lun = lun0;
+  assign ans_lun = lev_lun;
   assign conf_valid = take_lev && (lev_evt == `MNF_EVT_BUSY);
-  assign conf_lun = lun0;
+  assign conf_lun = lev_lun;
   assign std_ready = take_std;
   assign disp_take = take_disp;
   assign tok_ready = take_tok;
