@@ -7,7 +7,9 @@ const
   NCMD: 3;
   QLEN: 4;
   SUSP_READS: 1;
-  SUSP_MAX: 1;
+  SUSP_MAX: 2;
+  -- false gives counterexample P6
+  ENDED_RULE: true;
 
 type
   lun_t: 0..NLUN-1;
@@ -34,6 +36,7 @@ type
     minver: ver_t;
     rver: ver_t;
     nsusp: cnt_t;
+    nlate: cnt_t;
     aborted: boolean;
   end;
 
@@ -46,6 +49,7 @@ type
   evt_rec: record
     kind: evt_t;
     tag: tag_t;
+    held: boolean;
   end;
 
   -- sched's view of one LUN
@@ -56,6 +60,7 @@ type
     mode: smode_t;
     susp_reads: cnt_t;
     copen: boolean;
+    ended: boolean;
   end;
 
   -- seq and die of one LUN
@@ -68,6 +73,7 @@ type
     susp: tagx_t;
     suspended: boolean;
     out: tagx_t;
+    pdone: tagx_t;
   end;
 
 var
@@ -106,7 +112,7 @@ begin
   down_n[l] := down_n[l] - 1;
 end;
 
-procedure send_up(l: lun_t; k: evt_t; t: tag_t);
+procedure send_up_held(l: lun_t; k: evt_t; t: tag_t; h: boolean);
 begin
   if rst = R_SEQ & k = E_FINAL then
     cmd[t].aborted := true;
@@ -114,7 +120,13 @@ begin
   assert up_n[l] < QLEN "seq to sched queue overflow";
   up[l][up_n[l]].kind := k;
   up[l][up_n[l]].tag := t;
+  up[l][up_n[l]].held := h;
   up_n[l] := up_n[l] + 1;
+end;
+
+procedure send_up(l: lun_t; k: evt_t; t: tag_t);
+begin
+  send_up_held(l, k, t, false);
 end;
 
 procedure pop_up(l: lun_t);
@@ -193,6 +205,7 @@ ruleset k: kind_t; l: lun_t; p: page_t do
     cmd[nfetched].lun := l;
     cmd[nfetched].page := p;
     cmd[nfetched].nsusp := 0;
+    cmd[nfetched].nlate := 0;
     cmd[nfetched].aborted := false;
     if k = K_READ then
       cmd[nfetched].minver := minv;
@@ -257,13 +270,13 @@ ruleset l: lun_t do
   rule "sched suspend"
     rst != R_SEQ & susp_en & slun[l].prog != NCMD & slun[l].mode = S_NONE
     & slun[l].rd = NCMD & !slun[l].copen & read_issuable(l)
-    & cmd[slun[l].prog].nsusp < SUSP_MAX
+    & cmd[slun[l].prog].nsusp < SUSP_MAX & !slun[l].ended
   ==>
   begin
     cmd[slun[l].prog].nsusp := cmd[slun[l].prog].nsusp + 1;
     slun[l].mode := S_SENT;
     slun[l].susp_reads := 0;
-    send_down(l, M_SUSPEND, 0, false);
+    send_down(l, M_SUSPEND, slun[l].prog, false);
   end;
 
   rule "sched resume"
@@ -302,12 +315,18 @@ ruleset l: lun_t do
         slun[l].rd_next := NCMD;
       elsif slun[l].prog = e.tag then
         slun[l].prog := NCMD;
+        slun[l].ended := false;
       else
         error "final event for a tag sched did not send";
       end;
     case E_SUSPENDED:
       assert slun[l].mode = S_SENT "unexpected SUSPENDED";
       slun[l].mode := S_ON;
+      -- Nothing was suspended, so the program has ended and only its final
+      -- event is still to come.
+      if ENDED_RULE & !e.held & slun[l].prog != NCMD then
+        slun[l].ended := true;
+      end;
     case E_RESUMED:
       assert slun[l].mode = S_RES_SENT "unexpected RESUMED";
       slun[l].mode := S_NONE;
@@ -329,7 +348,7 @@ ruleset l: lun_t do
     case M_OP:
       if cmd[m.tag].kind = K_PROG then
         assert dlun[l].arr = AR_IDLE & dlun[l].preg = NCMD & dlun[l].creg = NCMD
-          & !dlun[l].copen & !dlun[l].suspended "program while the LUN is busy";
+          & !dlun[l].copen & !dlun[l].suspended & dlun[l].pdone = NCMD "program while the LUN is busy";
         dlun[l].arr := AR_PROG;
         dlun[l].arr_tag := m.tag;
       elsif !m.cache then
@@ -370,17 +389,23 @@ ruleset l: lun_t do
     case M_SUSPEND:
       assert !dlun[l].suspended & !dlun[l].copen "suspend of a suspended or cache-reading LUN";
       -- A program that finished while the SUSPEND was on its way leaves
-      -- nothing to suspend, but the answer still goes back.
+      -- nothing to suspend, but the answer still goes back, with the die's
+      -- SUSP status bit clear. One such SUSPEND per program is the race;
+      -- a second one means sched kept suspending a program that had ended.
       if dlun[l].arr = AR_PROG then
         dlun[l].susp := dlun[l].arr_tag;
         dlun[l].arr := AR_IDLE;
         dlun[l].arr_tag := NCMD;
+        dlun[l].suspended := true;
+        send_up_held(l, E_SUSPENDED, 0, true);
       else
         assert dlun[l].arr = AR_IDLE & dlun[l].preg = NCMD & dlun[l].creg = NCMD
           & dlun[l].out = NCMD "suspend during a read";
+        assert cmd[m.tag].nlate = 0 "second SUSPEND for a program that has ended";
+        cmd[m.tag].nlate := cmd[m.tag].nlate + 1;
+        dlun[l].suspended := true;
+        send_up_held(l, E_SUSPENDED, 0, false);
       end;
-      dlun[l].suspended := true;
-      send_up(l, E_SUSPENDED, 0);
     case M_RESUME:
       -- After a channel reset the die is no longer suspended, but the
       -- RESUME is answered all the same.
@@ -414,6 +439,7 @@ ruleset l: lun_t do
     dlun[l].arr_tag := NCMD;
   end;
 
+  -- seq learns of the end only at its next poll, and polls no suspended LUN
   rule "die program done"
     dlun[l].arr = AR_PROG
   ==>
@@ -423,7 +449,15 @@ ruleset l: lun_t do
     ver[l][cmd[t].page] := t + 1;
     dlun[l].arr := AR_IDLE;
     dlun[l].arr_tag := NCMD;
-    send_up(l, E_FINAL, t);
+    dlun[l].pdone := t;
+  end;
+
+  rule "seq program poll"
+    dlun[l].pdone != NCMD & !dlun[l].suspended
+  ==>
+  begin
+    send_up(l, E_FINAL, dlun[l].pdone);
+    dlun[l].pdone := NCMD;
   end;
 
   rule "seq output start"
@@ -491,6 +525,10 @@ begin
     if dlun[l].susp != NCMD then
       send_up(l, E_FINAL, dlun[l].susp);
     end;
+    if dlun[l].pdone != NCMD then
+      send_up(l, E_FINAL, dlun[l].pdone);
+    end;
+    dlun[l].pdone := NCMD;
     dlun[l].arr := AR_IDLE;
     dlun[l].arr_tag := NCMD;
     dlun[l].preg := NCMD;
@@ -512,6 +550,7 @@ begin
     cmd[t].minver := 0;
     cmd[t].rver := NCMD;
     cmd[t].nsusp := 0;
+    cmd[t].nlate := 0;
     cmd[t].aborted := false;
   end;
   nfetched := 0;
@@ -525,6 +564,7 @@ begin
     slun[l].mode := S_NONE;
     slun[l].susp_reads := 0;
     slun[l].copen := false;
+    slun[l].ended := false;
     dlun[l].arr := AR_IDLE;
     dlun[l].arr_tag := NCMD;
     dlun[l].preg := NCMD;
@@ -533,6 +573,7 @@ begin
     dlun[l].susp := NCMD;
     dlun[l].suspended := false;
     dlun[l].out := NCMD;
+    dlun[l].pdone := NCMD;
     for i: qidx_t do
       undefine down[l][i];
       undefine up[l][i];
