@@ -154,6 +154,7 @@ module mnf_sched (
   wire                  lop_push;
   wire [      CH_W-1:0] lop_push_ch;
   wire [`MNF_LOP_W-1:0] lop_push_data;
+  wire                  lop_write_last;
   wire [           1:0] stg_count;
   wire                  stg_push;
   reg  [`MNF_STG_W-1:0] stg_push_data;
@@ -165,6 +166,7 @@ module mnf_sched (
   wire [    NLUN*3-1:0] lun_rdy;
   wire [    NLUN*2-1:0] lun_ne;
   wire [      NLUN-1:0] lun_wprog;
+  wire [      NLUN-1:0] lun_wmore;
   wire [      NLUN-1:0] lun_bar;
   wire [      NLUN-1:0] lun_barch;
   wire [      NLUN-1:0] lun_claim;
@@ -174,7 +176,6 @@ module mnf_sched (
   wire [      NLUN-1:0] lun_chain;
   wire [      NLUN-1:0] lun_cache;
   wire [      NLUN-1:0] lun_cprog;
-  wire [      NLUN-1:0] lun_cprog_open;
   wire                  conf_valid;
   wire [     LUN_W-1:0] conf_lun;
   wire [      NLUN-1:0] lun_pair_wait;
@@ -191,6 +192,7 @@ module mnf_sched (
   wire [     LUN_W-1:0] fin_lun;
   wire                  ans_valid;
   wire                  ans_resumed;
+  wire                  ans_held;
   wire [     LUN_W-1:0] ans_lun;
   wire                  disp_ctl;
   wire [`MNF_TAG_W-1:0] disp_tag;
@@ -240,6 +242,7 @@ module mnf_sched (
       .lop_push     (lop_push),
       .lop_push_ch  (lop_push_ch),
       .lop_push_data(lop_push_data),
+      .lop_write_last(lop_write_last),
       .stg_count    (stg_count),
       .stg_push     (stg_push),
       .stg_push_data(stg_pipe_data),
@@ -257,6 +260,7 @@ module mnf_sched (
       .lun_rdy      (lun_rdy),
       .lun_ne       (lun_ne),
       .lun_wprog    (lun_wprog),
+      .lun_wmore    (lun_wmore),
       .lun_bar      (lun_bar),
       .lun_barch    (lun_barch),
       .lun_claim    (lun_claim),
@@ -267,7 +271,6 @@ module mnf_sched (
       .lun_chain    (lun_chain),
       .lun_cache    (lun_cache),
       .lun_cprog    (lun_cprog),
-      .lun_cprog_open(lun_cprog_open),
       .lun_wmove    (lun_wmove),
       .lun_pair_wait(lun_pair_wait),
       .ch_reset_req (ch_reset_req),
@@ -282,6 +285,7 @@ module mnf_sched (
       .fin_evt      (fin_evt),
       .ans_valid    (ans_valid),
       .ans_resumed  (ans_resumed),
+      .ans_held     (ans_held),
       .ans_lun      (ans_lun),
       .conf_valid   (conf_valid),
       .conf_lun     (conf_lun),
@@ -440,8 +444,9 @@ module mnf_sched (
       .push          (lop_push),
       .push_lun      ({lop_push_ch, lop_push_data[`MNF_LOP_TGT], lop_push_data[`MNF_LOP_LUNSEL]}),
       .push_op       (lop_push_data[`MNF_LOP_OP]),
-      .push_last     (lop_push_data[`MNF_LOP_LAST]),
+      .push_last     (lop_write_last),
       .push_tag      (lop_push_data[`MNF_LOP_TAG]),
+      .push_cache    (lop_push_data[`MNF_LOP_CACHE]),
       .confirm_valid (conf_valid),
       .confirm_lun   (conf_lun),
       .final_valid   (fin_valid),
@@ -453,8 +458,9 @@ module mnf_sched (
       .answer_valid  (ans_valid),
       .answer_lun    (ans_lun),
       .answer_resumed(ans_resumed),
+      .answer_held   (ans_held),
       .read_ready    (lun_read_ready),
-      .no_stage      (~lun_slot & ~lun_cprog_open),
+      .no_stage      (~lun_slot),
       .barrier       (in_scope),
       .suspend_ok    (suspend_ok),
       .resume_ok     (resume_ok),
@@ -707,10 +713,14 @@ module mnf_sched (
       assign elig_close[gl] = base && lun_cache[gl] && (lun_ops[gl*3+:3] <= 3'd1) &&
                               !(chain && lun_rdy[gl*3]);
       // The next cache page is staged while the page before it is the
-      // LUN's only operation in seq and no read waits (design review 14)
+      // LUN's only operation in seq and no read waits (design review 14).
+      // The last program of a chain waits for the cache page before it to
+      // finish and then goes with 10h on an idle LUN. Behind a 15h it could
+      // not be suspended, because seq reports the page before it only when
+      // both have left the array.
       wire cache_next = lun_cprog[gl] && !lun_grp[gl] && !lun_slot[gl] && !susp_busy[gl] &&
                         !lun_cache[gl] && !in_scope[gl] && !other_wait[gl] && !lun_ne[gl*2] &&
-                        lun_wprog[gl];
+                        lun_wprog[gl] && lun_wmore[gl];
       // a move program waits at the head until its slot is decoded
       assign elig_write[gl] = base && (!lun_wprog[gl] || stg_room) &&
                               (!lun_wmove[gl] || move_go[gl] || move_drop[gl]) &&

@@ -50,6 +50,7 @@ module mnf_sched_pipe (
     output reg                   lop_push,
     output reg  [ `MNF_CH_W-1:0] lop_push_ch,
     output reg  [`MNF_LOP_W-1:0] lop_push_data,
+    output wire                  lop_write_last,
     input  wire [           1:0] stg_count,
     output reg                   stg_push,
     output reg  [`MNF_STG_W-1:0] stg_push_data,
@@ -75,6 +76,7 @@ module mnf_sched_pipe (
     output wire [`MNF_NLUN*3-1:0] lun_rdy,
     output wire [`MNF_NLUN*2-1:0] lun_ne,
     output wire [  `MNF_NLUN-1:0] lun_wprog,
+    output wire [  `MNF_NLUN-1:0] lun_wmore,
     output wire [  `MNF_NLUN-1:0] lun_bar,
     output wire [  `MNF_NLUN-1:0] lun_barch,
     output wire [  `MNF_NLUN-1:0] lun_claim,
@@ -85,7 +87,6 @@ module mnf_sched_pipe (
     output wire [  `MNF_NLUN-1:0] lun_chain,
     output wire [  `MNF_NLUN-1:0] lun_cache,
     output wire [  `MNF_NLUN-1:0] lun_cprog,
-    output wire [  `MNF_NLUN-1:0] lun_cprog_open,
     output wire [  `MNF_NLUN-1:0] lun_wmove,
     output wire [  `MNF_NLUN-1:0] lun_pair_wait,
     output wire [   `MNF_NCH-1:0] ch_room,
@@ -101,6 +102,7 @@ module mnf_sched_pipe (
     output wire [`MNF_EVT_W-1:0] fin_evt,
     output wire ans_valid,
     output wire ans_resumed,
+    output wire ans_held,
     output wire [`MNF_LUN_W-1:0] ans_lun,
     output wire conf_valid,
     output wire [`MNF_LUN_W-1:0] conf_lun,
@@ -244,6 +246,7 @@ module mnf_sched_pipe (
   reg [NLUN-1:0] stg_reg;
   reg [NLUN-1:0] sel_reg;
   reg [NLUN-1:0] wprog_reg;
+  reg [NLUN-1:0] wmore_reg;
   reg [NLUN-1:0] bar_reg;
   reg [NLUN-1:0] barch_reg;
   reg [NLUN-1:0] claim_reg;
@@ -255,7 +258,6 @@ module mnf_sched_pipe (
   reg [NLUN-1:0] pair_wait_reg;
   reg [NLUN-1:0] rcv_held_reg;
   reg [NLUN-1:0] cprog_last_reg;
-  reg [NLUN-1:0] cprog_open_reg;
 
   generate
     for (gc = 0; gc < NLUN; gc = gc + 1) begin : g_lun_out
@@ -272,13 +274,13 @@ module mnf_sched_pipe (
   assign lun_stg = stg_reg;
   assign lun_sel = sel_reg;
   assign lun_wprog = wprog_reg;
+  assign lun_wmore = wmore_reg;
   assign lun_bar = bar_reg;
   assign lun_barch = barch_reg;
   assign lun_claim = claim_reg;
   assign lun_open  = open_reg;
   assign lun_aged  = aged_reg;
   assign lun_cache = cache_reg;
-  assign lun_cprog_open = cprog_open_reg;
   assign lun_wmove = wmove_reg;
   assign lun_pair_wait = pair_wait_reg;
   assign lun_rcv_held = rcv_held_reg;
@@ -475,7 +477,7 @@ module mnf_sched_pipe (
   wire [NCH-1:0] lev_grant;
   reg [`MNF_CH_W-1:0] lev_ch;
   /* verilator lint_off UNUSEDSIGNAL */
-  // status byte and reserved bits are for the checker only
+  // the status byte matters only with SUSPENDED, the reserved bits not at all
   reg [`MNF_LEV_W-1:0] lev_word;
   /* verilator lint_on UNUSEDSIGNAL */
   wire lev_any = |lev_valid;
@@ -664,6 +666,11 @@ module mnf_sched_pipe (
 
   assign ans_valid = take_lev && ((lev_evt == `MNF_EVT_SUSPENDED) || (lev_evt == `MNF_EVT_RESUMED));
   assign ans_resumed = (lev_evt == `MNF_EVT_RESUMED);
+  /* verilator lint_off UNUSEDSIGNAL */
+  // only the SUSP bit is taken
+  wire [7:0] lev_status = lev_word[`MNF_LEV_STATUS];
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign ans_held = lev_status[`MNF_SR_SUSP];
   assign ans_lun = lev_lun;
   assign conf_valid = take_lev && (lev_evt == `MNF_EVT_BUSY);
   assign conf_lun = lev_lun;
@@ -1044,7 +1051,8 @@ module mnf_sched_pipe (
   assign pair_defer = ev_disp && s2_mk_stg_reg && (s2_cls_reg == CLS_WRITE) && !opd[OP_ERASE] &&
                       cfg_mplane && !no_group[s2_lun_reg] && (cur_tail_write != s2_tag_reg) &&
                       same_block_group && program_joins && no_program_group[s2_lun_reg] &&
-                      !grp_reg[s2_lun_reg] && !pair_wait_reg[{s2_lun_reg[LUN_W-1:1], !s2_lun_reg[0]}];
+                      !grp_reg[s2_lun_reg] && (ops_reg[s2_lun_reg] == 3'd0) &&
+                      !pair_wait_reg[{s2_lun_reg[LUN_W-1:1], !s2_lun_reg[0]}];
   reg group_more;
   reg [LS_W-1:0] nxt;
 
@@ -1066,8 +1074,11 @@ module mnf_sched_pipe (
         group_more = same_page && !read_held && (grp_reg[s2_lun_reg] || (ops_reg[s2_lun_reg] == 3'd0));
       else if (s2_cls_reg == CLS_WRITE && opd[OP_ERASE])
         group_more = link2[LK_NERASE] && !link2[LK_NNOENT];
+      // A program behind a cache page in seq goes alone, because seq and the
+      // die take no multi-plane group behind a 15h.
       else if (s2_cls_reg == CLS_WRITE)
-        group_more = program_joins && !(no_program_group[s2_lun_reg] && !grp_reg[s2_lun_reg]);
+        group_more = program_joins && (grp_reg[s2_lun_reg] ||
+                                       (!no_program_group[s2_lun_reg] && (ops_reg[s2_lun_reg] == 3'd0)));
     end
     nxt = mid;
     nxt[LS_WAGED] = write_aged;
@@ -1086,9 +1097,23 @@ module mnf_sched_pipe (
   wire staged_push = std_send_held || std_send_self || ev_flush;
   wire staged_last = ev_flush || std_send_self || s2_std_err_reg;
   // A lone program goes as a cache page (15h) when the next write of its LUN
-  // is a program and no read waits, so that page can follow at once
+  // is a program and no read waits, so that page can follow at once. It goes
+  // with 10h when that program is another plane of its page, which would
+  // rather wait and go with the other planes as a group.
+  wire [ROW_W-1:0] head_write_row = mid[LS_WROW+:ROW_W];
+  wire cprog_partner = cfg_mplane && (head_write_row[ROW_W-1:HZ_GROUP_LO] == op_row[ROW_W-1:HZ_GROUP_LO]) &&
+                       (head_write_row[HZ_PLANE_LO-1:0] == op_row[HZ_PLANE_LO-1:0]) &&
+                       (head_write_row[HZ_PLANE_LO+:2] != op_row[HZ_PLANE_LO+:2]);
   wire cprog_push = std_send_self && cfg_cache_prog && !open_reg[s2_lun_reg] && mid_ne_write &&
-                    !mid[LS_WERASE] && !mid_ne_read;
+                    !mid[LS_WERASE] && !mid_ne_read && !cprog_partner;
+
+  // LAST of a pushed program or erase for the suspend table. It leaves out
+  // the read group term, whose path through the hazard row and the read
+  // lookup is the longest in the unit, because only writes need it there.
+  wire erase_group_more = ev_disp_go && cfg_mplane && !no_group[s2_lun_reg] && !pop_last &&
+                          same_block_group && (s2_cls_reg == CLS_WRITE) && opd[OP_ERASE] &&
+                          link2[LK_NERASE] && !link2[LK_NNOENT];
+  assign lop_write_last = staged_push ? staged_last : !erase_group_more;
 
   assign rd_slot = std_send_held ? s2_held_slot_reg : s2_std_slot_reg;
   assign slot_alloc = stg_push;
@@ -1296,6 +1321,7 @@ module mnf_sched_pipe (
       stg_reg <= {NLUN{1'b0}};
       sel_reg <= {NLUN{1'b0}};
       wprog_reg <= {NLUN{1'b0}};
+      wmore_reg <= {NLUN{1'b0}};
       bar_reg <= {NLUN{1'b0}};
       barch_reg <= {NLUN{1'b0}};
       claim_reg <= {NLUN{1'b0}};
@@ -1308,7 +1334,6 @@ module mnf_sched_pipe (
       chain_reg <= {NLUN{1'b0}};
       cache_reg <= {NLUN{1'b0}};
       cprog_last_reg <= {NLUN{1'b0}};
-      cprog_open_reg <= {NLUN{1'b0}};
       move_run_reg <= {NLUN{1'b0}};
     end else begin
       if (ev_lev_cmd) rcv_run_reg[s2_lun_reg] <= 1'b0;
@@ -1321,6 +1346,7 @@ module mnf_sched_pipe (
         };
         ne_reg[s2_lun_reg] <= {mid_ne_write, mid_ne_read};
         wprog_reg[s2_lun_reg] <= mid_ne_write && !mid[LS_WERASE];
+        wmore_reg[s2_lun_reg] <= mid_ne_write && (mid[LS_WHEAD+:TAG_W] != mid[LS_WTAIL+:TAG_W]);
         wmove_reg[s2_lun_reg] <= mid_ne_write && mid[LS_WMOVE];
         bar_reg[s2_lun_reg] <= mid_ne_other && mid[LS_OBAR];
         barch_reg[s2_lun_reg] <= mid[LS_OBARCH];
@@ -1333,8 +1359,6 @@ module mnf_sched_pipe (
       if (lop_push && !ev_ctl_only) ops_reg[s2_lun_reg] <= ops_reg[s2_lun_reg] + 1'b1;
       if (ev_lev && ops_reg[s2_lun_reg] != 3'd0) ops_reg[s2_lun_reg] <= ops_reg[s2_lun_reg] - 1'b1;
       if (lop_push && !ev_ctl_only) cprog_last_reg[s2_lun_reg] <= cprog_push;
-      if (cprog_push) cprog_open_reg[s2_lun_reg] <= 1'b1;
-      if (ev_lev && ops_reg[s2_lun_reg] == 3'd1) cprog_open_reg[s2_lun_reg] <= 1'b0;
       if (ev_disp_go) begin
         grp_reg[s2_lun_reg] <= group_more;
         grp_cls_reg[s2_lun_reg] <= s2_cls_reg;

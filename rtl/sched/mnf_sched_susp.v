@@ -29,6 +29,7 @@ module mnf_sched_susp (
     input wire [`MNF_LOP_OP_W-1:0] push_op,
     input wire                     push_last,
     input wire [   `MNF_TAG_W-1:0] push_tag,
+    input wire                     push_cache,
 
     // confirm of a write on the die, stage 0
     input wire                  confirm_valid,
@@ -48,6 +49,7 @@ module mnf_sched_susp (
     input wire                  answer_valid,
     input wire [`MNF_LUN_W-1:0] answer_lun,
     input wire                  answer_resumed,
+    input wire                  answer_held,
 
     // per-LUN conditions
     input wire [`MNF_NLUN-1:0] read_ready,
@@ -84,6 +86,8 @@ module mnf_sched_susp (
   reg [NLUN-1:0] rd_busy_reg;
   reg [NLUN-1:0] aged_reg;
   reg [NLUN-1:0] confirm_wait_reg;
+  reg [NLUN-1:0] cache_run_reg;
+  reg [NLUN-1:0] behind_reg;
 
   wire push_write = (push_op == `MNF_LOPC_PROGRAM) || (push_op == `MNF_LOPC_ERASE);
   wire push_read = (push_op == `MNF_LOPC_READ);
@@ -111,7 +115,8 @@ module mnf_sched_susp (
     for (gl = 0; gl < NLUN; gl = gl + 1) begin : g_lun
       wire idle_state = (state_reg[gl] == ST_NONE);
       wire on_state = (state_reg[gl] == ST_ON);
-      assign suspend_ok[gl] = enable && idle_state && run_reg[gl] && read_ready[gl] &&
+      assign suspend_ok[gl] = enable && idle_state && run_reg[gl] && !cache_run_reg[gl] &&
+                              !behind_reg[gl] && read_ready[gl] &&
                               no_stage[gl] && !barrier[gl] && ripe_reg[gl] &&
                               (count_reg[gl] < max_count) && !aged_reg[gl];
       assign resume_ok[gl] = on_state && !rd_busy_reg[gl] &&
@@ -135,6 +140,8 @@ module mnf_sched_susp (
       rd_busy_reg <= {NLUN{1'b0}};
       aged_reg <= {NLUN{1'b0}};
       confirm_wait_reg <= {NLUN{1'b0}};
+      cache_run_reg <= {NLUN{1'b0}};
+      behind_reg <= {NLUN{1'b0}};
       for (i = 0; i < NLUN; i = i + 1) begin
         state_reg[i] <= ST_NONE;
         count_reg[i] <= 4'd0;
@@ -158,8 +165,16 @@ module mnf_sched_susp (
       end
 
       // operations sent
+      //
+      // A page sent behind a cache page (15h) that is still in seq leaves one
+      // final event of the page before it to come. That event must not end
+      // the new page, which only starts in the array once the page before it
+      // has left. A cache page itself is never suspended, because the next
+      // page may already sit in the die's cache register.
       if (push && push_write && push_last) begin
         run_reg[push_lun] <= 1'b1;
+        cache_run_reg[push_lun] <= push_cache;
+        behind_reg[push_lun] <= run_reg[push_lun];
         ripe_reg[push_lun] <= 1'b0;
         count_reg[push_lun] <= 4'd0;
         confirm_wait_reg[push_lun] <= 1'b1;
@@ -180,7 +195,8 @@ module mnf_sched_susp (
       if (take_write) aged_reg[take_lun] <= take_aged;
 
       // final events
-      if (final_valid && final_write) begin
+      if (final_valid && final_write && behind_reg[final_lun]) behind_reg[final_lun] <= 1'b0;
+      if (final_valid && final_write && !behind_reg[final_lun]) begin
         run_reg[final_lun] <= 1'b0;
         ripe_reg[final_lun] <= 1'b0;
         confirm_wait_reg[final_lun] <= 1'b0;
@@ -189,8 +205,19 @@ module mnf_sched_susp (
       if (final_valid && !final_write) rd_busy_reg[final_lun] <= 1'b0;
 
       // answers
+      //
+      // A SUSPEND can reach the die after its write has ended, because seq
+      // sees the end only at its next poll. The die then shows the SUSP bit
+      // clear with SUSPENDED, and we take the write as ended, so that no
+      // further SUSPEND goes out for it before its final event.
       if (answer_valid && !answer_resumed && (state_reg[answer_lun] == ST_SENT))
         state_reg[answer_lun] <= ST_ON;
+      if (answer_valid && !answer_resumed && !answer_held) begin
+        run_reg[answer_lun] <= 1'b0;
+        ripe_reg[answer_lun] <= 1'b0;
+        armed_reg[answer_lun] <= 1'b0;
+        confirm_wait_reg[answer_lun] <= 1'b0;
+      end
       if (answer_valid && answer_resumed && (state_reg[answer_lun] == ST_RES_SENT))
         state_reg[answer_lun] <= ST_NONE;
     end

@@ -716,25 +716,35 @@ module tb_sched;
   endfunction
 
   function automatic void seq_suspend(int c, int l, int tag);
+    bit ended;
+    ended = 0;
     if (hold_suspend) begin
       push_event(c, now + 1000000, tag, l % 16, `MNF_EVT_SUSPENDED, 0);
       return;
     end
     for (int i = 0; i < lev_pend[c].size(); i++)
       if (lev_pend[c][i].tag == tag && lev_pend[c][i].final_evt) begin
-        if (u2_mode != 0) begin
+        if (u2_mode == 1) begin
           lev_pend[c][i].due = now + 1;
           u2_mode = 0;
           push_event(c, now + susp_lat, tag, l % 16, `MNF_EVT_SUSPENDED, 0);
           return;
         end
+        // With u2_mode 2 the write has just ended on the die, and seq reports
+        // its final event only at the poll after the RESUME
+        if (u2_mode == 2) begin
+          ended = 1;
+          u2_mode = 0;
+        end
         sv_valid[l] = 1;
         sv_tag[l] = tag;
-        sv_rem[l] = (lev_pend[c][i].due > now) ? lev_pend[c][i].due - now : 1;
+        sv_rem[l] = ended ? 400 : (lev_pend[c][i].due > now) ? lev_pend[c][i].due - now : 1;
         lev_pend[c].delete(i);
         break;
       end
     push_event(c, now + susp_lat, tag, l % 16, `MNF_EVT_SUSPENDED, 0);
+    // the die's status shows SUSP only when a write was suspended
+    if (sv_valid[l] && !ended) lev_pend[c][$].word[`MNF_LEV_STATUS] = 8'he4;
   endfunction
 
   function automatic void seq_resume(int c, int l, int tag);
@@ -1679,6 +1689,40 @@ module tb_sched;
     end_test(name);
   endtask
 
+  // The SUSPEND finds the program already ended on the die, before seq has
+  // seen it. Reads served then are fine, but no second SUSPEND may follow.
+  task automatic test_u6();
+    int p, r[5];
+    int suspends, resumes;
+    longint t_resume;
+    begin_test("u6_suspend_after_end", 56);
+    cfg_ctrl <= 32'h3;
+    set_sched(512, 2, 1, 32'h7fff_ffff, 1);
+    prog_min = 3000;
+    prog_max = 3000;
+    p = send(`MNF_OP_PROGRAM, 12, 20'h40000);
+    wait_cycles(700);
+    u2_mode = 2;
+    for (int i = 0; i < 5; i++) r[i] = send(`MNF_OP_READ, 12, 20'h05000 + (i << 8));
+    drain(40000);
+    suspends = 0;
+    resumes = 0;
+    t_resume = -1;
+    foreach (lop_log[i]) begin
+      if (lop_log[i].lun != 12) continue;
+      if (lop_log[i].op == `MNF_LOPC_SUSPEND) suspends++;
+      if (lop_log[i].op == `MNF_LOPC_RESUME) begin
+        resumes++;
+        if (t_resume < 0) t_resume = lop_log[i].t;
+      end
+    end
+    if (suspends != 1 || resumes != 1)
+      fail($sformatf("U6: %0d SUSPEND and %0d RESUME, expected one each", suspends, resumes));
+    if (t_resume < 0 || final_time[p] < t_resume)
+      fail($sformatf("U6: the program's final event at %0d came before the RESUME at %0d", final_time[p], t_resume));
+    end_test("u6_suspend_after_end");
+  endtask
+
   // First SUSPEND of a LUN, or -1
   function automatic longint first_ctl(int lun, int op, longint after = 0);
     foreach (lop_log[i])
@@ -2065,6 +2109,7 @@ module tb_sched;
     if (want("u3")) test_u3();
     if (want("u4")) test_u4();
     if (want("u5")) test_u5();
+    if (want("u6")) test_u6();
     if (want("a2")) test_a2();
     if (want("b1")) test_b1();
     if (want("p3")) test_p3();
