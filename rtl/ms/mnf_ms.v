@@ -276,21 +276,27 @@ module mnf_ms (
     end
   endgenerate
 
-  // Posterior memory
+  // Posterior memory. dec_p_re is the exact read for the bound checker, the
+  // memory itself reads ahead on every decode cycle.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire dec_p_re;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire dec_p_read_ahead;
+  wire [7:0] dec_p_raddr_ahead;
   wire dec_p_we;
   wire [7:0] dec_p_waddr;
   wire [WORD_W-1:0] dec_p_wdata;
   wire [WORD_W-1:0] p_rdata;
 
   mnf_ram_1r1w #(
-      .DEPTH (COLS),
-      .WIDTH (WORD_W),
-      .ADDR_W(8)
+      .DEPTH     (COLS),
+      .WIDTH     (WORD_W),
+      .ADDR_W    (8),
+      .EARLY_READ(1)
   ) u_p_ram (
       .clk  (clk),
-      .re   (dec_p_re),
-      .raddr(dec_p_raddr),
+      .re   (dec_p_read_ahead),
+      .raddr(dec_p_raddr_ahead),
       .rdata(p_rdata),
       .we   (dec_p_we),
       .waddr(dec_p_waddr),
@@ -344,6 +350,8 @@ module mnf_ms (
       .ch_posterior  (ch_posterior),
       .p_re          (dec_p_re),
       .p_raddr       (dec_p_raddr),
+      .p_read_ahead  (dec_p_read_ahead),
+      .p_raddr_ahead (dec_p_raddr_ahead),
       .p_rdata       (p_rdata),
       .p_we          (dec_p_we),
       .p_waddr       (dec_p_waddr),

@@ -16,27 +16,29 @@ module mnf_ms_dec (
     input wire rst_n,
 
     // Control
-    input  wire       start,
-    input  wire [4:0] start_max_iter,
-    input  wire [3:0] start_norm,
-    output wire       busy,
-    output wire       done,
-    output wire [4:0] done_iter,
-    output wire       last_iter,
+    input  wire                      start,
+    input  wire [               4:0] start_max_iter,
+    input  wire [               3:0] start_norm,
+    output wire                      busy,
+    output wire                      done,
+    output wire [               4:0] done_iter,
+    output wire                      last_iter,
     output wire [`MNF_BASE_COLS-1:0] final_cols,
 
     // Channel memory, mapped to posteriors
     input  wire [`MNF_BASE_COLS-1:0] loaded,
     input  wire                      ch_blocked,
     output wire                      ch_re,
-    input  wire [`MNF_CIRC*8-1:0] ch_posterior,
+    input  wire [   `MNF_CIRC*8-1:0] ch_posterior,
 
-    // Posterior memory
-    output wire                      p_re,
-    output wire [               7:0] p_raddr,
+    // Posterior memory, with its read pins one cycle ahead
+    output wire                   p_re,
+    output wire [            7:0] p_raddr,
+    output wire                   p_read_ahead,
+    output wire [            7:0] p_raddr_ahead,
     input  wire [`MNF_CIRC*8-1:0] p_rdata,
-    output wire                      p_we,
-    output wire [               7:0] p_waddr,
+    output wire                   p_we,
+    output wire [            7:0] p_waddr,
     output wire [`MNF_CIRC*8-1:0] p_wdata
 );
 
@@ -62,8 +64,8 @@ module mnf_ms_dec (
   localparam PROD_LO = 2 * LANES * MAG_W + LANES * POS_W;
   localparam [MAG_W-1:0] MAG_MAX = 5'd31;
   localparam [POS_W-1:0] LAST_POS = ENTRIES - 1;
-  localparam [P_W:0] P_MAX = 9'sd127;
-  localparam [P_W:0] P_MIN = -9'sd127;
+  localparam signed [P_W:0] P_MAX = 9'sd127;
+  localparam signed [P_W:0] P_MIN = -9'sd127;
 
   localparam [1:0] ST_IDLE = 2'd0;
   localparam [1:0] ST_RUN = 2'd1;
@@ -223,9 +225,9 @@ module mnf_ms_dec (
       rd_column_reg <= rd_lookup[15:8];
       rd_shift_reg  <= rd_lookup[7:0];
       if (rd_last) begin
-        rd_pos_reg <= {POS_W{1'b0}};
+        rd_pos_reg   <= {POS_W{1'b0}};
         rd_layer_reg <= (rd_layer_reg == LAYERS - 1) ? 4'd0 : rd_layer_reg + 4'd1;
-        rd_slot_reg <= (rd_slot_reg == 2'd2) ? 2'd0 : rd_slot_reg + 2'd1;
+        rd_slot_reg  <= (rd_slot_reg == 2'd2) ? 2'd0 : rd_slot_reg + 2'd1;
         if (rd_layer_reg == LAYERS - 1) rd_iter_reg <= rd_iter_reg + 5'd1;
       end else begin
         rd_pos_reg <= rd_pos_reg + 1'b1;
@@ -237,18 +239,32 @@ module mnf_ms_dec (
   assign ch_re = rd_issue && rd_channel;
   assign p_raddr = rd_column_reg;
 
+  // The posterior and sign memories read in every cycle of a decode, a
+  // superset of the issued reads, and get their pins a cycle ahead from
+  // flops. The issue test has a deep cone, and the posterior memory alone
+  // has 64 macros on the read enable. An unissued read is never used.
+  wire read_ahead = (start && start_max_iter != 5'd0) || running;
+  wire [7:0] rd_column_ahead = start ? MS_READ_ORDER[15:8] : rd_issue ? rd_lookup[15:8] :
+      rd_column_reg;
+  wire [ENTRY_W-1:0] rd_entry_ahead = start ? {ENTRY_W{1'b0}} : rd_issue ? rd_entry_next :
+      rd_entry_reg;
+
+  assign p_read_ahead  = read_ahead;
+  assign p_raddr_ahead = rd_column_ahead;
+
   // Sign memory, sign of Q per entry from the iteration before
   wire [LANES-1:0] sign_rdata;
   wire [LANES-1:0] r3_qsign;
 
   mnf_ram_1r1w #(
-      .DEPTH (TOTAL),
-      .WIDTH (LANES),
-      .ADDR_W(ENTRY_W)
+      .DEPTH     (TOTAL),
+      .WIDTH     (LANES),
+      .ADDR_W    (ENTRY_W),
+      .EARLY_READ(1)
   ) u_sign_ram (
       .clk  (clk),
-      .re   (rd_issue),
-      .raddr(rd_entry_reg),
+      .re   (read_ahead),
+      .raddr(rd_entry_ahead),
       .rdata(sign_rdata),
       .we   (r3_valid_reg),
       .waddr(r3_entry_reg),
@@ -320,8 +336,7 @@ module mnf_ms_dec (
       wire signed [P_W:0] r_old = negative ? -$signed({4'd0, mag}) : $signed({4'd0, mag});
       wire signed [P_W:0] q_full = {p[P_W-1], p} - r_old;
       /* verilator lint_off UNUSEDSIGNAL */
-      wire signed [P_W:0] q_sat = (q_full > $signed(P_MAX)) ? $signed(P_MAX) :
-          (q_full < $signed(P_MIN)) ? $signed(P_MIN) : q_full;
+      wire signed [P_W:0] q_sat = (q_full > P_MAX) ? P_MAX : (q_full < P_MIN) ? P_MIN : q_full;
       /* verilator lint_on UNUSEDSIGNAL */
 
       always @(posedge clk) begin
@@ -578,8 +593,7 @@ module mnf_ms_dec (
       wire signed [P_W:0] r_new = negative ? -$signed({4'd0, mag}) : $signed({4'd0, mag});
       wire signed [P_W:0] p_full = {q[P_W-1], q} + r_new;
       /* verilator lint_off UNUSEDSIGNAL */
-      wire signed [P_W:0] p_sat = (p_full > $signed(P_MAX)) ? $signed(P_MAX) :
-          (p_full < $signed(P_MIN)) ? $signed(P_MIN) : p_full;
+      wire signed [P_W:0] p_sat = (p_full > P_MAX) ? P_MAX : (p_full < P_MIN) ? P_MIN : p_full;
       /* verilator lint_on UNUSEDSIGNAL */
 
       always @(posedge clk) begin
@@ -591,7 +605,7 @@ module mnf_ms_dec (
 
   // W2, decision change and rotation back to column order
   wire [WORD_W-1:0] p_unrotated;
-  wire [LANES-1:0] w2_sign;
+  wire [ LANES-1:0] w2_sign;
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_sign_lane
