@@ -290,6 +290,11 @@ sta-%:
 	@grep -E "^(cells|macros?|worst slack|tns) " $(SYN_DIR)/$*.timing.rpt
 	@$(if $(call syn_missing,$*),echo "sta: no netlist for $(call syn_missing,$*)"; exit 1)
 
+# Layout. Every block is past 40,000 cells and no reduced-size build of one
+# exists yet, so the target stops rather than pass without a layout.
+pnr:
+	@echo "pnr: layout is not set up (every block is past 40,000 cells and there is no reduced-size build)"; exit 1
+
 # Murphi models, outside CI
 model:
 	mkdir -p $(BUILD)/model

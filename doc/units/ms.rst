@@ -378,16 +378,26 @@ error rate at 1.1e-2 does not compare with the figures below.
 Synthesis
 =========
 
-``make synth SYN_TOP=mnf_ms SYN_F=rtl/ms/mnf_ms.f`` passes the flow's memory
-check. The only memory Yosys infers is the write-back FIFO, and the other
-memories are the macros listed under `Memories`_. The unit has not been
-synthesized to gates or timed. Three runs had their Yosys process killed for
-lack of memory on the shared machine: once in ABC on ``mnf_ms_dec``, once in
-the techmap before it, and once, of the design before the decision memory
-was added, after 7 minutes in the optimization that follows the techmap,
-with Yosys holding 1.9 GB while other builds held the rest of the machine.
-Cell count and worst slack at 400 MHz are therefore open, and so is any
-pipelining they call for.
+``make syn-mnf_ms`` synthesizes the unit alone with the ASAP7 flow and times
+it at the slow corner before placement, and ``make synth`` runs it for every
+block. The unit has 434,169 cells including the 184 macros listed under
+`Memories`_, and its worst slack at 400 MHz is +647 ps, register to register
+as well. Yosys took 18 minutes and 2.3 GB.
+
+The posterior memory has 64 macros. Its read enable used to be the issue test
+of the read engine, whose cone runs through the scoreboard bit selects on the
+column register, and one gate after that cone drove the ``ren_in`` pins of 32
+macros, so the unit missed by 82 ps. The posterior and sign memories now read
+in every cycle of a decode, which is a superset of the issued reads, and
+their wrappers are built with ``EARLY_READ``, which takes the enable and
+address a cycle ahead and registers them once per macro column. A read that
+was not issued is never used, so results and cycle counts are unchanged, and
+little power is lost because the read engine issues in nearly every cycle
+after the load.
+
+The worst path now starts at the posterior write address, which drives the
+``waddr_in`` pins of all 64 macros and reaches the final-column flags through
+the column's layer table. Its slew of 1.3 ns is left for placement to buffer.
 
 Use case 4
 ==========
