@@ -74,12 +74,15 @@ be granted no earlier than t+1 (both need group 5), so it reaches the macro
 in t+2 at the earliest and sees the new data. Two requests in one cycle can
 never meet on one word, since a group grants one port per cycle.
 
-Synthesized alone (``make synth SYN_TOP=mnf_buf_xbar SYN_F=rtl/buf/mnf_buf.f``)
-the crossbar has 201,017 cells including its 64 macros and meets 400 MHz at
-the slow corner before placement. Its worst path is combinational from a
-port's request address through the group arbiter to ``req_ready``, with
-406 ps of slack under the shared constraints (30 % of the period at each
-port). Register to register the worst slack is 1,119 ps.
+The crossbar was last synthesized on its own by an earlier form of the
+synthesis target, which took any module as its top. It had 201,017 cells
+including its 64 macros and met 400 MHz at the slow corner before placement.
+Its worst path is combinational from a port's request address through the
+group arbiter to ``req_ready``, with 406 ps of slack under the shared
+constraints (30 % of the period at each port). Register to register the
+worst slack is 1,119 ps. The synthesis targets now take whole blocks only.
+``make syn-mnf_buf`` gives the figure of the whole buffer, and ``make synth``
+runs it with every other block (see the README).
 
 Channel gearboxes
 =================

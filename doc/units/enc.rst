@@ -159,9 +159,9 @@ about 12.4 GB/s, above the 11.02 GB/s write bus bound.
 Synthesis and timing
 ====================
 
-``make synth SYN_TOP=mnf_enc SYN_F=rtl/enc/mnf_enc.f`` synthesizes the unit
-alone with the ASAP7 flow and times it at the slow corner before placement,
-with ideal clocks and the port delays of the shared constraints. It gives
+``make syn-mnf_enc`` synthesizes the unit alone with the ASAP7 flow and
+times it at the slow corner before placement, with ideal clocks and the port
+delays of the shared constraints, and ``make synth`` runs it for every block. It gives
 218,642 cells (26,500 square microns), and the accumulator, the solver and
 the dense block hold most of the logic. Every path meets the 2,500 ps period.
 The worst one runs from the solver's source index register through source
