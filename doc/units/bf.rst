@@ -291,8 +291,12 @@ RBER            Codewords Frame errors Mean ITER Cycles per codeword
 2e-3            1,000     5            3.42      167.2
 =============== ========= ============ ========= ===================
 
-Synthesized alone (``make synth SYN_TOP=mnf_bf SYN_F=rtl/bf/mnf_bf.f``), one
-decoder has 479,084 cells including its 20 macros and meets 400 MHz at the
-slow corner before placement with 1,097 ps of slack to spare. That figure
-has no wire load and no buffering of the wide select and shift nets, so it
-says little about timing after placement.
+One decoder was synthesized alone by an earlier form of the synthesis
+target, which took any module as its top, before the column table moved into
+the shared ``mnf_const_table``. It had 479,084 cells including its 20 macros
+and met 400 MHz at the slow corner before placement with 1,097 ps of slack.
+That figure has no wire load and no buffering of the wide select and shift
+nets, so it says little about timing after placement. Today
+``make syn-mnf_bf`` gives the decoder's figure, and ``make synth`` runs it
+last of the blocks. It has not yet been run on the current tree (see the
+README).
