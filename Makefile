@@ -14,9 +14,14 @@ TB_BIN := $(TB_DIR)/Vtb_top
 TOP_TESTS := $(shell sed -e 's/\#.*//' dv/tests/cases/top_tests.list 2>/dev/null)
 UNIT_TBS := $(basename $(notdir $(wildcard dv/unit/*/tb_*.sv)))
 
-VERILATOR_TB_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal \
-	--x-initial unique --x-assign unique -O2 --output-groups 0 \
-	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" -LDFLAGS "-lz"
+VERILATOR_SIM_FLAGS := --timing --assert -j $(JOBS) -Wno-fatal \
+	--x-initial unique --x-assign unique -O2 --output-groups 0 -LDFLAGS "-lz"
+TB_CXX_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+VERILATOR_TB_FLAGS := --binary $(VERILATOR_SIM_FLAGS) -MAKEFLAGS "$(TB_CXX_OPT)"
+
+# Compiler cache for every Verilator build, when the machine has one
+OBJCACHE ?= $(if $(shell command -v ccache),ccache)
+export OBJCACHE
 
 # The unit and top-level testbenches carry line and cover-point coverage, and
 # each run writes its own data file for make coverage
@@ -88,11 +93,32 @@ unit-%: unit-build-%
 
 TB_DEPS := $(wildcard rtl/*/*.v rtl/*/*.vh rtl/common/models/*.v dv/tb/* dv/checkers/*.sv dv/models/nand/*.sv dv/c/*)
 
+# The top-level testbench is verilated and compiled in two steps, so that the
+# build log shows the time of each. Verilator cannot split the coroutine of
+# tb_top's initial block, which holds every test inlined, and gcc -O1 needs a
+# quarter of an hour for that one file against two minutes at -O0. Any
+# generated file past TB_HUGE_BYTES is therefore compiled at -O0, without the
+# precompiled header, which was built at the other level.
+TB_HUGE_BYTES := 4000000
+
 $(TB_BIN): $(TB_DEPS) $(TB_F) $(RTL_F)
-	mkdir -p $(TB_DIR)
-	verilator $(VERILATOR_TB_FLAGS) $(COVERAGE_FLAGS) --Mdir $(TB_DIR) -o Vtb_top \
+	@mkdir -p $(TB_DIR); rm -f $(TB_BIN)
+	@start=$$(date +%s); \
+	verilator --main --exe $(VERILATOR_SIM_FLAGS) $(COVERAGE_FLAGS) --Mdir $(TB_DIR) -o Vtb_top \
 		-f $(TB_F) --top-module tb_top > $(TB_DIR)/build.log 2>&1 \
-		|| { tail -60 $(TB_DIR)/build.log; exit 1; }
+		|| { tail -60 $(TB_DIR)/build.log; exit 1; }; \
+	middle=$$(date +%s); \
+	huge=$$(cd $(TB_DIR) && find . -maxdepth 1 -name 'Vtb_top_*.cpp' ! -name '*__Slow.cpp' \
+		-size +$(TB_HUGE_BYTES)c -printf '%f\n' | sed 's/cpp$$/o/' | tr '\n' ' '); \
+	echo "tb_top: compiled at -O0: $${huge:-none}" | tee -a $(TB_DIR)/build.log; \
+	$(MAKE) --no-print-directory -C $(TB_DIR) -f Vtb_top.mk -j $(JOBS) $(TB_CXX_OPT) \
+		$${huge:+--eval="$$huge: private override OPT_FAST := -O0"} \
+		$${huge:+--eval="$$huge: private VK_PCH_I_FAST := -include Vtb_top__pch.h"} \
+		Vtb_top >> $(TB_DIR)/build.log 2>&1 \
+		|| { tail -60 $(TB_DIR)/build.log; exit 1; }; \
+	end=$$(date +%s); \
+	echo "tb_top: verilator $$((middle - start)) s, C++ compile and link $$((end - middle)) s" \
+		| tee -a $(TB_DIR)/build.log
 
 # One top-level test: name and seed, result in its own .res file
 top-one-%:
@@ -172,9 +198,19 @@ uc6: $(TB_BIN)
 		grep -q "^TEST uc6 PASS" $$log && grep -Eq "^UC6 seed $$seed: .*PASS$$" $$log || ok=0; \
 	done; [ $$ok -eq 1 ]
 
+# The longest runs of the list start first, so that none is left alone at
+# the end. The order is taken from the wall-clock times of a whole run and
+# changes no result.
+TOP_LONG := rec_unc:403 rec_ctrl:404 global_reset:107 rec_soft:402 dr7_parity_erase:707 \
+	read_latency:211 susp_dr6_cache_program:412 dr18_rebuild_units:718 susp_dr14_cache_suspend:413 \
+	chan_global_reset_ddr:234 erase_read:104 uc1_short:205 dr5_alloc_mixed:705 channel_reset:221 \
+	random_mix:201 random_mix:202 random_mix:203 random_mix:204 random_mix:205 random_mix:206 \
+	mp_pair:401 holes_susp_cache_cw:706 chan_feat_reselect:232 rec_fail_status:405
+TOP_ORDER := $(filter $(TOP_TESTS),$(TOP_LONG)) $(filter-out $(TOP_LONG),$(TOP_TESTS))
+
 test-top: $(TB_BIN)
 	@rm -f $(TB_DIR)/*.res $(TB_DIR)/*.dat
-	@echo $(TOP_TESTS) | tr ' ' '\n' | xargs -P $(JOBS) -I{} $(MAKE) --no-print-directory top-one-{}
+	@echo $(TOP_ORDER) | tr ' ' '\n' | xargs -P $(JOBS) -I{} $(MAKE) --no-print-directory top-one-{}
 	@pass=$$(cat $(TB_DIR)/*.res | grep -c "^PASS"); \
 	fail=$$(cat $(TB_DIR)/*.res | grep -c "^FAIL"); \
 	known=$$(cat $(TB_DIR)/*.res | grep -c "^KNOWN"); \
@@ -185,7 +221,7 @@ test-top: $(TB_BIN)
 
 # Elaboration: no latch, loop, undriven or multiply driven net
 elab:
-	mkdir -p $(BUILD)/elab
+	mkdir -p $(BUILD)/elab; rm -f $(BUILD)/elab/stat.txt
 	yosys -q -l $(BUILD)/elab/elab.log syn/elab.ys
 	@grep -Eq "^ +[0-9]+ +cells$$" $(BUILD)/elab/stat.txt
 	@echo "elab: clean"
@@ -217,11 +253,12 @@ formal:
 
 # Coverage of rtl/ merged from the runs of the last make test, which runs
 # first when there is no data. A failing test writes no data, so only passing
-# runs count.
-coverage: $(if $(wildcard $(TB_DIR)/*.dat),,test-units test-top)
-	@ls $(TB_DIR)/*.dat > /dev/null 2>&1 || { echo "coverage: no top-level data"; exit 1; }
+# runs count, and every one of them must have left its data file.
+coverage: $(if $(wildcard $(TB_DIR)/*.res),,test-units test-top)
+	@ls $(TB_DIR)/*.res > /dev/null 2>&1 || { echo "coverage: no top-level results"; exit 1; }
 	python3 scripts/coverage.py --report $(BUILD)/coverage/report.txt \
-		$(wildcard $(BUILD)/unit/*/coverage.dat) $(wildcard $(TB_DIR)/*.dat)
+		$(foreach tb,$(UNIT_TBS),$(BUILD)/unit/$(tb)/coverage.dat) \
+		$$(grep -l "^PASS" $(TB_DIR)/*.res | sed 's/\.log\.res$$/.dat/')
 
 # Mutants of the enabled units. The top-level rows share one build of a copy
 # of the tree in which each mutated line holds both versions, picked at run
