@@ -32,6 +32,9 @@ def main():
     if not summary:
         print(f"{bench}: no closing count line, counted as failed")
         return 1
+    if int(summary.group(1)) + int(summary.group(2)) == 0:
+        print(f"{bench}: nothing was run, counted as failed")
+        return 1
     unexpected = [name for name in failed if f"{bench}:{name}" not in known]
     for name in failed:
         tag = "KNOWN FAIL" if f"{bench}:{name}" in known else "FAIL"

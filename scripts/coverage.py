@@ -15,11 +15,14 @@ TARGET = 90.0
 
 
 def points(path):
-    """Yield (fields, count) for every point of one coverage.dat."""
-    for line in pathlib.Path(path).read_text(errors="replace").splitlines():
+    """Yield (fields, count) for every point of one coverage.dat. A line that
+    is neither a comment nor a point stops the script."""
+    for number, line in enumerate(pathlib.Path(path).read_text(errors="replace").splitlines(), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
         match = re.match(r"C '(.*)' (\d+)$", line)
         if not match:
-            continue
+            sys.exit(f"coverage: {path} line {number} is not a coverage point")
         fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if "\x02" in item)
         yield fields, int(match.group(2))
 
@@ -92,7 +95,9 @@ def main():
     spans = {}
     covers = collections.Counter()
     for name in args.data:
+        found = 0
         for fields, count in points(name):
+            found += 1
             kind, file = fields.get("t", ""), fields.get("f", "")
             if kind == "user":
                 covers[f"{fields.get('o', '')} ({file}:{fields['l']})"] += count
@@ -100,6 +105,9 @@ def main():
                 key = (kind, file, int(fields["l"]), fields.get("n", ""), fields.get("o", ""))
                 counts[key] += count
                 spans[key] = span_lines(fields)
+        if not found:
+            print(f"coverage: {name} holds no coverage points")
+            return 1
     rules = read_exclusions()
 
     lines = collections.defaultdict(collections.Counter)
