@@ -411,7 +411,10 @@ def run_top(rows, args, work):
         return results
 
     start = time.time()
-    build = subprocess.run(["make", "-C", str(tree), "build/tb_top/Vtb_top", f"JOBS={args.build_jobs}"],
+    # No coverage in the copy: nothing reads it, and it adds a third to the
+    # compile and to every run
+    build = subprocess.run(["make", "-C", str(tree), "build/tb_top/Vtb_top", f"JOBS={args.build_jobs}",
+                            "COVERAGE_FLAGS="],
                            capture_output=True, text=True, env=build_env())
     print(f"mutants: top-level schemata build took {time.time() - start:.0f} s", flush=True)
     if build.returncode != 0:
@@ -430,10 +433,8 @@ def run_rows(live, args, work, binary, results):
         seed = seed or "1"
         log = work / f"{name}.{seed}.M{number:02d}.log"
         command = [str(binary), f"+test={name}", f"+seed={seed}", f"+mutant={number}",
-                   "+verilator+rand+reset+2", f"+verilator+seed+{seed}",
-                   f"+verilator+coverage+file+{log}.dat"] + budgets.get(test, [])
+                   "+verilator+rand+reset+2", f"+verilator+seed+{seed}"] + budgets.get(test, [])
         code, seconds = run_log(command, log, args.timeout)
-        pathlib.Path(f"{log}.dat").unlink(missing_ok=True)
         return judge_top(name, log, code), seconds
 
     # Each test first runs with no mutant, and must pass for its rows to count
@@ -461,6 +462,8 @@ def run_rows(live, args, work, binary, results):
         print(f"{row['id']} {state.upper()} {row['test']} {seconds:.0f} s", flush=True)
         return state
 
+    # Rows of the longest clean runs start first, so no long run is left for the end
+    judged.sort(key=lambda row: -baseline[row["test"]][1])
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         for row, state in zip(judged, pool.map(one, judged)):
             results[row["id"]] = state
@@ -483,10 +486,14 @@ def run_unit(row, args, work):
                f"+verilator+coverage+file+{tree}/coverage.dat"]
     code, seconds = run_log(command, log, args.timeout)
     shutil.rmtree(tree)
+    text = log.read_text(errors="replace")
     if code is None:
         state = "timeout"
+    elif code == 0:
+        state = "survived"
     else:
-        state = "killed" if code != 0 else "survived"
+        # A crash without a failure message is no kill
+        state = "killed" if re.search(r"%Error|%Fatal|\bFAIL\b", text) else "error"
     print(f"{row['id']} {state.upper()} {row['test']} {seconds:.0f} s", flush=True)
     return state
 
@@ -523,14 +530,16 @@ def cmd_run(args):
     work.mkdir(parents=True, exist_ok=True)
     unit_rows = [r for r in active if r["test"].startswith("tb_")]
     top_rows = [r for r in active if not r["test"].startswith("tb_")]
-    args.unit_jobs = max(1, args.jobs // max(1, min(len(unit_rows), args.jobs // 2)))
-    if unit_rows:
-        workers = max(1, min(len(unit_rows), args.jobs // 2))
-        with concurrent.futures.ThreadPoolExecutor(workers) as pool:
-            for row, state in zip(unit_rows, pool.map(lambda r: run_unit(r, args, work), unit_rows)):
-                results[row["id"]] = state
-    if top_rows:
-        results.update(run_top(top_rows, args, work))
+    # The unit copies build and run while the top-level copy is verilated,
+    # which takes one core for several minutes
+    args.unit_jobs = 1
+    with concurrent.futures.ThreadPoolExecutor(1 + max(1, args.jobs // 2)) as pool:
+        top = pool.submit(run_top, top_rows, args, work) if top_rows else None
+        units = [pool.submit(run_unit, row, args, work) for row in unit_rows]
+        for row, future in zip(unit_rows, units):
+            results[row["id"]] = future.result()
+        if top:
+            results.update(top.result())
 
     with (work / "results.tsv").open("w") as handle:
         for row in rows:
@@ -539,6 +548,15 @@ def cmd_run(args):
     counts = {state: list(results.values()).count(state) for state in sorted(set(results.values()))}
     print("mutants: " + ", ".join(f"{count} {state}" for state, count in counts.items()))
     bad = [state for state in results.values() if state not in ("killed", "waived", "equivalent", "gone")]
+    table = read_table()
+    live = [r for r in table if not r["note"].startswith(("gone", "does not build"))]
+    waived = [r["id"] for r in table if r["note"].startswith("waived")]
+    if len(live) < 30:
+        print(f"mutants: the table holds {len(live)} live rows, fewer than 30")
+        bad.append("table")
+    if len(waived) > 2:
+        print(f"mutants: {len(waived)} rows are waived ({' '.join(waived)}), more than two")
+        bad.append("waivers")
     return 1 if bad else 0
 
 
