@@ -1043,7 +1043,8 @@
         entry = entries[i];
         if (keep_trace) kept_trace.push_back(entry);
         case (entry.kind)
-          mnf_nand_pkg::TR_PROGRAM, mnf_nand_pkg::TR_PROGRAM_MP, mnf_nand_pkg::TR_CACHE_PROGRAM: begin
+          mnf_nand_pkg::TR_PROGRAM, mnf_nand_pkg::TR_PROGRAM_MP, mnf_nand_pkg::TR_CACHE_PROGRAM,
+          mnf_nand_pkg::TR_COPYBACK_PROGRAM: begin
             traced_programs++;
             key = mnf_nand_pkg::page_key(entry.channel, entry.target, entry.lun, entry.row);
             if (!allowed_program.exists(key) || allowed_program[key] == 0)

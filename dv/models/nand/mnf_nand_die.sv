@@ -79,6 +79,9 @@ package mnf_nand_die_pkg;
     bit [19:0]   cache_read_row;
     int          cache_read_plane;
 
+    // Planes whose page register holds a copy-back read
+    bit [3:0]    copyback_planes;
+
     // Suspend
     longint      sus_at = -1;
     array_op_e   s_aop;
@@ -220,7 +223,6 @@ package mnf_nand_die_pkg;
             for (int p = 0; p < MAX_PLANES; p++) if (aop_planes[p])
               store_page(page_key(channel, target, lun, aop_row[p]), prog_data[p].b);
           end
-          failc = fail;
           fail = failed;
           log_done(t, aop_cache ? 8'h15 : 8'h10);
           if (cp_pending) begin
@@ -241,7 +243,6 @@ package mnf_nand_die_pkg;
           if (!failed) begin
             for (int p = 0; p < MAX_PLANES; p++) if (aop_planes[p]) erase_block(channel, target, lun, aop_row[p]);
           end
-          failc = fail;
           fail = failed;
           log_done(t, 8'hd0);
           if (!rdy && rdy_at < 0) set_ready(t);
@@ -318,7 +319,15 @@ package mnf_nand_die_pkg;
       end
     endfunction
 
+    // FAIL belongs to the operation now started and FAILC to the one before,
+    // so a cache page's result moves to FAILC when the next page enters the array.
+    function void start_status();
+      failc = fail;
+      fail = 0;
+    endfunction
+
     function void start_program(longint t, bit [3:0] planes, bit [19:0] rows[MAX_PLANES], bit cache);
+      start_status();
       aop = A_PROG;
       aop_start = t;
       aop_end = t + 4 * cfg.t_prog;
@@ -351,6 +360,7 @@ package mnf_nand_die_pkg;
     endfunction
 
     function void erase(longint t, bit [3:0] planes, bit [19:0] rows[MAX_PLANES]);
+      start_status();
       erase_queued = 0;
       aop = A_ERASE;
       aop_start = t;
@@ -405,6 +415,7 @@ package mnf_nand_die_pkg;
       cp_pending = 0;
       cr_pending = 0;
       cache_read_open = 0;
+      copyback_planes = 0;
       susp = 0;
       sus_at = -1;
       prog_queued = 0;
@@ -490,6 +501,7 @@ package mnf_nand_die_pkg;
     bit [19:0]    in_row;
     bit           in_first;
     bit           in_lun_level;
+    bit           in_copyback;
     bit [7:0]     in_faddr;
     bit [7:0]     in_feat[$];
     bit           prog_open;
@@ -1331,6 +1343,7 @@ package mnf_nand_die_pkg;
       t_wb_ref = t;
       out_kind = OUT_DATA;
       out_lun = lun;
+      target_lun.copyback_planes = 0;
       case (op)
         8'h30, 8'h35, 8'h32: begin
           if (target_lun.aop != A_IDLE) begin
@@ -1350,6 +1363,7 @@ package mnf_nand_die_pkg;
           end else begin
             entry = log_cmd(op == 8'h35 ? TR_COPYBACK_READ : TR_READ, lun, op);
             entry.plane_mask = target_lun.read_queued;
+            if (op == 8'h35) target_lun.copyback_planes = target_lun.read_queued;
             target_lun.start_read(t, target_lun.read_queued, target_lun.queued_row, target_lun.queued_col);
             target_lun.out_plane = plane;
             target_lun.out_col = col;
@@ -1392,6 +1406,7 @@ package mnf_nand_die_pkg;
         return;
       end
       if (!lun_ready(sel_lun, "3Fh")) return;
+      target_lun.copyback_planes = 0;
       target_lun.cache_end(t);
       out_kind = OUT_DATA;
       out_lun = sel_lun;
@@ -1437,6 +1452,7 @@ package mnf_nand_die_pkg;
       bit [15:0] col;
       int lun;
       int plane;
+      bit copyback;
       mnf_nand_lun target_lun;
       col = {addr[1], addr[0]};
       row = row_at(2);
@@ -1446,6 +1462,20 @@ package mnf_nand_die_pkg;
       guard(lun);
       target_lun = luns[lun];
       target_lun.update(t);
+      copyback = cmd == 8'h85 && !prog_open;
+      // Copy-back stays within the LUN and plane of its 35h read. A program to
+      // another plane is flagged and then takes whatever that plane's register holds.
+      if (copyback) begin
+        if (target_lun.copyback_planes == 0)
+          fail("copyback", $sformatf("85h copy-back program of row %05h with no 35h read on the LUN", row[19:0]));
+        else if (!target_lun.copyback_planes[plane])
+          fail("copyback_plane", $sformatf("85h copy-back program to plane %0d, 35h read planes %b", plane,
+                                           target_lun.copyback_planes));
+        in_copyback = 1;
+      end else if (cmd == 8'h80) begin
+        in_copyback = 0;
+        target_lun.copyback_planes[plane] = 0;
+      end
       if (lun_ready(lun, "program")) begin
         if (target_lun.susp) fail("suspended", "program while suspended");
         else if (target_lun.aop != A_IDLE && target_lun.aop != A_PROG) fail("busy_lun", "program while the array is busy");
@@ -1517,7 +1547,10 @@ package mnf_nand_die_pkg;
           fail("program_over", $sformatf("row %05h programmed again without an erase", rows[p]));
       end
       mp_lun = -1;
-      entry = log_cmd(op == 8'h15 ? TR_CACHE_PROGRAM : TR_PROGRAM, in_lun, op);
+      if (in_copyback) entry = log_cmd(TR_COPYBACK_PROGRAM, in_lun, op);
+      else entry = log_cmd(op == 8'h15 ? TR_CACHE_PROGRAM : TR_PROGRAM, in_lun, op);
+      in_copyback = 0;
+      target_lun.copyback_planes &= ~planes;
       entry.row = in_row;
       entry.plane_mask = planes;
       target_lun.program_page(t, planes, rows, op == 8'h15);
@@ -1613,6 +1646,7 @@ package mnf_nand_die_pkg;
       pend_res = 0;
       pend_train = 0;
       prog_open = 0;
+      in_copyback = 0;
       in_kind = IN_NONE;
       out_kind = OUT_STATUS;
       mp_lun = -1;

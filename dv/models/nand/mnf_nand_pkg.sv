@@ -64,6 +64,7 @@ package mnf_nand_pkg;
     TR_PROGRAM,
     TR_PROGRAM_MP,
     TR_CACHE_PROGRAM,
+    TR_COPYBACK_PROGRAM,
     TR_ERASE,
     TR_ERASE_MP,
     TR_STATUS,

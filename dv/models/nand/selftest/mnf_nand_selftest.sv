@@ -566,6 +566,93 @@ module mnf_nand_selftest;
     check(reads_checked > 0, "interleaving read nothing back");
   endtask
 
+  // FAIL holds the page now in the array, FAILC the one before it
+  task automatic cache_chain(bit [19:0] first_row, int failing, output bit [7:0] middle,
+                             output bit [7:0] last);
+    byte unsigned data[];
+    bit [7:0] status;
+    inject_program_fail(CH, 0, 0, first_row + 20'(failing));
+    for (int page = 0; page < 3; page++) begin
+      random_page(data);
+      program_start(0, 0, first_row + 20'(page), data, page == 2 ? 8'h10 : 8'h15);
+      wait_ready(0, 0, status);
+      if (page == 1) middle = status;
+    end
+    last = status;
+  endtask
+
+  task automatic test_cache_status();
+    bit [7:0] middle;
+    bit [7:0] last;
+
+    // The array time outlasts a page of data input, so each 15h waits for the page before it
+    cfg.t_prog = 8000;
+    cache_chain(20'h08000, 0, middle, last);
+    check(middle[1] == 1 && middle[0] == 0 && middle[5] == 0,
+          $sformatf("status %02h at RDY after the second 15h, first page failed", middle));
+    check(last[1:0] == 2'b00 && last[5] == 1, $sformatf("status %02h after the 10h", last));
+    check(!page_programmed(CH, 0, 0, 20'h08000) && page_programmed(CH, 0, 0, 20'h08001) &&
+          page_programmed(CH, 0, 0, 20'h08002), "only the failed cache page is left erased");
+
+    cache_chain(20'h08100, 1, middle, last);
+    check(middle[1:0] == 2'b00, $sformatf("status %02h at RDY after the second 15h, second page failing", middle));
+    check(last[1] == 1 && last[0] == 0 && last[5] == 1,
+          $sformatf("status %02h after the 10h, second page failed", last));
+    cfg.t_prog = 400;
+  endtask
+
+  // Copy-back within one plane, with new bytes at a changed column
+  task automatic test_copyback();
+    mnf_nand_trace entries[$];
+    byte unsigned data[];
+    byte unsigned patch[];
+    byte unsigned bytes[];
+    byte unsigned stored[];
+    bit [7:0] status;
+    int copyback_reads;
+    int copyback_programs;
+    copyback_reads = 0;
+    copyback_programs = 0;
+    random_page(data);
+    preload_page(CH, 0, 1, 20'h09000, data);
+    get_trace(entries);
+
+    use_target(0);
+    drv.select(0);
+    drv.cmd(8'h00);
+    drv.addr5(16'h0, lun_row(1, 20'h09000));
+    confirm(8'h35);
+    drv.deselect();
+    wait_ready(0, 1, status);
+    read_out(0, 64, bytes);
+    for (int i = 0; i < 64; i++) check(bytes[i] == data[i], $sformatf("copy-back read byte %0d", i));
+
+    patch = '{8'h11, 8'h22, 8'h33, 8'h44};
+    use_target(0);
+    drv.select(0);
+    drv.cmd(8'h85);
+    drv.addr5(16'h0, lun_row(1, 20'h09400));
+    drv.cmd(8'h85);
+    drv.addr(8'd100);
+    drv.addr(8'd0);
+    drv.gap(T_CCS);
+    drv.data_in(patch);
+    confirm(8'h10);
+    drv.deselect();
+    wait_ready(0, 1, status);
+    check(status[0] == 0, "copy-back program status");
+    for (int i = 0; i < 4; i++) data[100 + i] = patch[i];
+    check(peek_page(CH, 0, 1, 20'h09400, stored) && stored == data, "copy-back page with the changed column");
+
+    get_trace(entries);
+    foreach (entries[i]) begin
+      if (entries[i].kind == TR_COPYBACK_READ && entries[i].row == 20'h09000) copyback_reads++;
+      if (entries[i].kind == TR_COPYBACK_PROGRAM && entries[i].row == 20'h09400) copyback_programs++;
+    end
+    check(copyback_reads == 1 && copyback_programs == 1,
+          $sformatf("trace holds %0d copy-back reads and %0d copy-back programs", copyback_reads, copyback_programs));
+  endtask
+
   // Each violation must raise its own check
   task automatic expect_fire(string name, int unsigned count_before);
     check(error_count(name) > count_before, $sformatf("check %s did not fire", name));
@@ -824,6 +911,35 @@ module mnf_nand_selftest;
     drv.deselect();
     wait_ready(0, 0, status);
     expect_fire("cache_hazard", count_before);
+
+    // Copy-back to another plane, and with no 35h read
+    count_before = error_count("copyback_plane");
+    random_page(data);
+    preload_page(CH, 0, 1, 20'h09800, data);
+    use_target(0);
+    drv.select(0);
+    drv.cmd(8'h00);
+    drv.addr5(16'h0, lun_row(1, 20'h09800));
+    confirm(8'h35);
+    drv.deselect();
+    wait_ready(0, 1, status);
+    use_target(0);
+    drv.select(0);
+    drv.cmd(8'h85);
+    drv.addr5(16'h0, lun_row(1, 20'h09900));
+    confirm(8'h10);
+    drv.deselect();
+    wait_ready(0, 1, status);
+    expect_fire("copyback_plane", count_before);
+    count_before = error_count("copyback");
+    use_target(0);
+    drv.select(0);
+    drv.cmd(8'h85);
+    drv.addr5(16'h0, lun_row(0, 20'h09a00));
+    confirm(8'h10);
+    drv.deselect();
+    wait_ready(0, 0, status);
+    expect_fire("copyback", count_before);
 
     // Confirm without a setup, unknown opcode, page programmed twice
     count_before = error_count("sequence");
@@ -1153,6 +1269,8 @@ module mnf_nand_selftest;
     test_ddr_paths();
     test_trace();
     test_interleave();
+    test_cache_status();
+    test_copyback();
     drv.drain();
     check(error_total() == 0, $sformatf("legal sequences raised %0d model checks", error_total()));
 
