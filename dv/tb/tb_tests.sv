@@ -112,6 +112,8 @@
   `include "tests_sched.svh"
   `include "tests_data.svh"
   `include "tests_cache.svh"
+  `include "tests_cb.svh"
+  `include "tests_fail.svh"
 
   // Cycle budget and bus mode of each test, overridden by +max_cycles, +ddr and +scale
   function automatic void test_defaults();
@@ -136,6 +138,8 @@
     if (sched_defaults(test_name)) return;
     if (data_defaults(test_name)) return;
     if (cache_defaults(test_name)) return;
+    if (cb_defaults(test_name)) return;
+    if (fail_defaults(test_name)) return;
   endfunction
 
   task automatic run_test();
@@ -175,6 +179,10 @@
     data_run(test_name, found);
     if (found) return;
     cache_run(test_name, found);
+    if (found) return;
+    cb_run(test_name, found);
+    if (found) return;
+    fail_run(test_name, found);
     if (found) return;
     $display("TEST %s FAIL: unknown test", test_name);
     $fatal(1, "unknown test %s", test_name);
