@@ -122,7 +122,8 @@ Sequence                     Effect                                  Busy
 ============================ ======================================= ====================================
 00h, 5 addr, 30h             page read into data and cache register  ``t_r``
 00h, 5 addr, 32h             queue a multi-plane read                ``t_dbsy``
-00h, 5 addr, 35h             copy-back read (same as 30h)            ``t_r``
+00h, 5 addr, 35h             copy-back read, as 30h, and marks the   ``t_r``
+                             page register as a copy-back source
 00h, 5 addr, 31h             random cache read: previous page to     ``t_rcbsy``, or until the array is
                              the cache register, sense this row      free, then ``t_rcbsy``
 31h                          sequential cache read of row + 1        as above
@@ -135,7 +136,7 @@ Sequence                     Effect                                  Busy
 80h, 5 addr, data, 11h       queue a multi-plane program             ``t_dbsy``
 80h, 5 addr, data, 15h       cache program                           ``t_cbsy`` (array keeps ``t_prog``)
 85h, 2 addr                  change write column                     none, then ``tCCS``
-85h, 5 addr, data, 10h       copy-back program of the cache register ``t_prog``
+85h, 5 addr, [data], 10h     copy-back program of the cache register ``t_prog``
 60h, 3 addr, D0h or D1h      erase, or queue a multi-plane erase     ``t_bers`` or ``t_dbsy``
 70h                          status of the selected LUN              none
 78h, 3 addr                  select a LUN and read its status        none
@@ -164,8 +165,23 @@ suspension returns the old content.
 Cache program keeps one page in the array and one in the cache register. A
 15h or 10h that arrives while the previous page still programs leaves R/B_n
 low until that page is done. After a final 10h R/B_n stays low until the last
-page is programmed. SR[0] is the status of the last completed program and
-SR[1] that of the one before it.
+page is programmed. As in ONFI, FAIL (SR[0]) belongs to the last program or
+erase that entered the array and FAILC (SR[1]) to the one before it. A page
+moves FAIL into FAILC when it enters the array and puts its own result in
+FAIL when it ends. So at the RDY that follows a 15h the previous page's
+result is in FAILC, and after the final 10h FAIL holds the last page and
+FAILC the page before it. While a page is in the array its FAIL reads 0.
+
+Copy-back follows ONFI. 00h-35h senses a page like 30h, and its data can be
+read out in the usual ways. 85h with five address cycles, opened while no
+program is open, starts a copy-back program of the page register, and 85h
+with two column cycles inside it changes the column for new data. The
+program must stay within the LUN and plane of the 35h (row bits 9:8 equal).
+An 85h program on a LUN whose last read was not a 35h raises ``copyback``,
+and one on another plane raises ``copyback_plane``. Either is then
+programmed from whatever that plane's register holds, as a real die would.
+Any other read, an 80h on the plane, the program itself and a Reset end
+the copy-back source. The trace logs the program as ``TR_COPYBACK_PROGRAM``.
 
 A failed program (see `Testbench interface`_) leaves every page of its
 multi-plane group as it was, and a failed erase leaves the block as it was,
@@ -525,6 +541,8 @@ closest to ONFI, and these are the choices a controller must agree with.
    last page. Cache reads use one plane.
 #. The delay-line skew applies only in NV-DDR3 capture mode.
 #. A failed program or erase leaves the array unchanged.
+#. A copy-back program needs a 35h read of its own LUN and plane, with no
+   other read of that LUN in between.
 
 Self-test
 =========
@@ -545,12 +563,18 @@ result is an immediate assertion. It checks, in this order:
   bursts counted, timestamps in order, the hash of a page burst,
 * 24 programs across three targets, each overlapped with a read of the
   other LUN of its target that is read out after Read Status Enhanced,
+* cache program status: two chains of 15h, 15h and 10h with the first or
+  the second page failing, FAILC and FAIL at the RDY after the second 15h
+  and after the 10h, and only the failed page left erased,
+* copy-back of a page with four bytes changed at column 100, with one
+  ``TR_COPYBACK_READ`` and one ``TR_COPYBACK_PROGRAM`` in the trace,
 * that all of the above raised no model check,
 * one deliberate violation for each of tWP (above the mode minimum but below
   the programmed value, then below both), tWH, tCS, tCH, tWHR, tRHW, tADL,
   tCCS, tWB, tRR, tRPRE, tRPST, tWPRE, tWPST, tRP, tREH and tITC, and for
-  busy_lun, multi_lun, cache_hazard, sequence, opcode, program_over,
-  ce_multi and cycle_hold, each asserting that its own check fired,
+  busy_lun, multi_lun, cache_hazard, copyback_plane, copyback, sequence,
+  opcode, program_over, ce_multi and cycle_hold, each asserting that its
+  own check fired,
 * a legal read after the violations that raises nothing,
 * the error model: 40 pages at RBER 1e-3 for each of five model seeds within
   five standard deviations, and again for the fixed seed, the erased-cell
