@@ -689,7 +689,7 @@ xor_stripe             NV-DDR3, eight programs with the XOR flag on eight    XOR
                        the parity page (``NO_CRC``) and of every member      die against the XOR of the members from the model,
                                                                              IN_PARITY of every program, read-back data
 xor_reuse              NV-DDR3, three rounds over all eight contexts, each   as xor_stripe for every round, and the mean time of
-                       round four members per context (two per LUN) and     an ACC into an open context, printed
+                       round four members per context (two per LUN) and      an ACC into an open context, printed
                        the eight parity pages in one batch, and in the
                        first round a program naming each closing context;
                        then reads of all 24 parity pages
@@ -729,6 +729,100 @@ chan_global_reset_ddr  global_reset from NV-DDR3, with the dies power        as 
                        TRAIN again and new traffic
 chan_phase_unknown     a phase request of type 0 forced for one cycle on     the phase generator idle again, then reads and a
                        channel 3 (no context asks for it)                    program on that channel complete with their data
+move_channels          NV-DDR3, two moves of preloaded pages to LUNs of      no AXI beat beyond two per descriptor and one per
+                       other channels                                        completion entry, status OK, each destination on the
+                                                                             die against the decoded source (information, CRCs, C
+                                                                             encoder parity), every destination read back
+move_within_channel    as move_channels with two moves within channel 3, one as move_channels
+                       of them to the other LUN of the source's target
+move_crossed_luns      six moves alternating between two LUNs of channel 4,  as move_channels
+                       more than there are relocation slots
+move_crossed_channels  the same between LUNs of channels 0 and 7             as move_channels
+move_host_writes       eight pages of one block: moves from another channel  the die programs the block's pages in fetch order,
+                       to pages 1, 4 and 7 and host programs to the rest,    every status OK, every page read back
+                       each posted once the one before has been fetched
+move_uncorrectable     RBER 1e-3, a move of a source page at 40 times the    UNCORR with the model's mask, no AXI data beat,
+                       error rate, then a good move to the same destination  destination left erased, then as move_channels
+axi_write_stall        32 full-page reads over all LUNs, AXI W ready held    every read as the model predicts, the block stalled
+                       low for 40,000 cycles after 40 W beats, the wait      on W for at least half of the hold
+                       checker's host latency raised by the hold
+xor_ctx_release        four members of context 3 on four LUNs, then its      XOR_CTX_FREE against the model with the stripe open
+                       PROG_PARITY with XOR_CTX_FREE polled throughout       and after the parity page, and the context read free
+                                                                             no earlier than the start of the parity page's last
+                                                                             data burst on the die
+xor_member_failed      LTIM_TIMEOUT 40,000 and a program that times out on   TIMEOUT, then LUN_FAILED with IN_PARITY set, the
+                       LUN 0 of target 4 of channel 6, then four members of  parity page OK and holding every member, the context
+                       context 3 and one for that LUN, PROG_PARITY and a     free after it
+                       read of the parity page with NO_CRC
+xor_member_reset       three members of context 2, AXI W held so that eight  the reset ends, the member ABORTED without IN_PARITY,
+                       reads hold the units of channel 2, a member of        the parity page OK without it, the context free after
+                       channel 2 staging behind them, a soft reset of the    it
+                       channel, then PROG_PARITY and a parity read
+xor_parity_fail        a stripe of members and an injected program failure   PARITY_FAIL, parity page left erased, the context
+                       on its parity page                                    free afterwards
+xor_regen              RBER 1e-3, ladder levels +2 and -2, a stripe whose    INV_CTX for the open context, the regeneration OK and
+                       parity page fails, REGEN_PARITY naming an open        the context free after it and after the new parity
+                       context and then context 6, a PROG_PARITY of it on    page, the parity page as the model predicts, four
+                       another die, then a killed member read naming the     codewords rebuilt through it
+                       stripe
+dr3_cq_burst_wrap      a completion ring of eight with coalescing 2 and 200  CQ_TAIL settles at 4 with six completions held, the
+                       cycles, the tail brought to slot 5, then 13 single-   first bursts after the ring frees cover slots 4 to 7
+                       codeword reads with firmware away until the ring is   and 0 to 1, no burst crosses the ring's end
+                       full
+dr5_alloc_mixed        three waves of 32 single-codeword reads of random     seq waited for a unit, reads got units while staging
+                       LUNs of channel 5 and eight page programs, AXI W      was open, staged programs went while a read waited,
+                       ready 35 % with write latency 100 to 600 and read     then every program read back
+                       latency 200 to 1,200
+dr7_parity_erase       RBER 1e-3, tBERS 160,000, an erase on one member's    INV_CTX for the late member, neither the member of
+                       LUN, a stripe of six members with its PROG_PARITY and the erasing LUN nor the parity page programmed during
+                       a late member naming the closing context, then a      the erase, the context free only after the parity
+                       second stripe in the freed context, then every member page, 12 codewords rebuilt as the model predicts
+                       killed and read
+dr12_reset_staging     RBER 1e-3, 16 members of context 6 (eight on channel  IN_PARITY of every member against its status, aborted
+                       2) with slow AXI reads and three AXI error ranges, a  pages not on the die, CH_TRAIN after the new
+                       soft reset of channel 2 while one of its members is   training, every chosen member rebuilt as the model
+                       accumulated and another stages, a new mode switch and predicts
+                       training, aborted members in the parity programmed
+                       again, then PROG_PARITY and one member of each kind
+                       killed and read
+dr16_move_order        tBERS 40,000, an erase on the first move's source     only descriptor and completion beats on AXI, the
+                       LUN, then three moves from three channels to pages 0  second source read before the first, the block
+                       to 2 of one block                                     programmed in fetch order, destinations read back
+dr18_rebuild_units     RBER 1e-3, eight ladder levels, two stripes with      each parity page programmed while its dead page is in
+                       their parity pages on channel 4 and dead member pages recovery, the dead reads OK, eight codewords rebuilt
+                       on channel 4, an erase on the parity LUN, both
+                       PROG_PARITY, full-page reads of the dead pages and
+                       six reads of other targets of channel 4
+sched_deadline_full    SUSP_MIN_TIME 60,000, tBERS 160,000, long erases on   each erase started with the earlier confirms its case
+                       127 LUNs and a program on the last, then an erase of  needs, was suspended 60,000 to 62,000 cycles after
+                       that LUN with a read behind it, later three programs  its confirm, and the read completed before it
+                       on another LUN followed by an erase with a read
+                       behind it
+sched_rebuild_queued   RBER 1e-3, RR_CTRL 4, tBERS 160,000, a stripe with    the codeword rebuilt, the first member read before
+                       one member killed, an erase and PROG_PARITY on the    the parity program, the parity page read after its
+                       parity LUN, and the dead codeword read 2,000 cycles   program ended
+                       later
+chan_reset_mode_switch channel 5 reset back to SDR, a MODE_SWITCH with a     reset between the first and last of the eight Set
+                       soft reset after its first Set Features, a second     Features, channel and every target in SDR after it,
+                       MODE_SWITCH and TRAIN, then a program and a read on   the first switch OK, NV-DDR3 and trained after the
+                       every target                                          second, traffic data
+cb_move                RBER 1e-3, a move within one LUN and plane whose      as move_channels, one 35h read of the source and one
+                       source reads with bit errors, then a move of the same 85h-10h program of the destination on the die with
+                       LUN to another plane                                  nothing else on the LUN between them, the move to
+                                                                             another plane as 30h and 80h-10h, no copy-back check
+                                                                             of the die raised
+fail_cache_program     three chains of four consecutive page programs on     at least three 15h per chain, the failing page
+                       three channels, with a program failure injected into  confirmed in the chain and failed by the die,
+                       page 1, 2 or 3 of a chain                             PROG_FAIL for exactly that page and OK for the
+                                                                             others, the good pages read back
+fail_staged_lun        LTIM_TIMEOUT 40,000 and a program that times out on   TIMEOUT, LUN_FAILED for both programs, then every
+                       LUN 0 of target 6 of channel 4, two programs for that other command OK without a hang and the programs read
+                       LUN, then four full-page reads and two programs on    back
+                       other targets of the channel
+fail_susp_cache_last   tPROG 20,000, SUSP_MIN_TIME 2,000, three programs of  the first two pages went with 15h, a suspend on the
+                       consecutive pages of one LUN, and a read of that LUN  die after the last page entered the array, the read
+                       posted when the die ends the second page              confirmed before that page ended and completed before
+                                                                             its program
 ====================== ===================================================== =====================================================
 
 Hole tests
