@@ -201,21 +201,43 @@ module mnf_buf_stager #(
 
   assign stg_ready = |idle_slot;
 
-  // Unit grants, lowest waiting slot of each channel
+  // Unit grants
+  //
+  // Each channel grants its waiting slots in turn, starting above the slot it
+  // granted last. A fixed lowest-slot-first order let new jobs, which take
+  // the lowest idle slot, pass a job in a higher slot for good under steady
+  // program traffic.
   reg [SLOTS-1:0] alloc_hit;
-  reg [  NCH-1:0] chan_taken;
   reg [  NCH-1:0] alloc_req;
+  reg [SLOTS-1:0] chan_alloc [0:NCH-1];
+  reg [SLOTS-1:0] chan_pick  [0:NCH-1];
+  reg [SLOTS-1:0] alloc_above[0:NCH-1];
 
   always @(*) begin : unit_grant
+    integer c;
     integer s;
-    chan_taken = {NCH{1'b0}};
-    alloc_req  = {NCH{1'b0}};
-    for (s = 0; s < SLOTS; s = s + 1) begin
-      alloc_hit[s] = in_alloc[s] && !ch_reset_req[chan_reg[s]] && stage_grant[chan_reg[s]] &&
-          !chan_taken[chan_reg[s]];
-      if (in_alloc[s]) begin
-        chan_taken[chan_reg[s]] = 1'b1;
-        alloc_req[chan_reg[s]]  = !ch_reset_req[chan_reg[s]];
+    reg [SLOTS-1:0] upper;
+    reg [SLOTS-1:0] pool;
+    alloc_hit = {SLOTS{1'b0}};
+    for (c = 0; c < NCH; c = c + 1) begin
+      for (s = 0; s < SLOTS; s = s + 1) begin
+        chan_alloc[c][s] = in_alloc[s] && (chan_reg[s] == c[2:0]);
+      end
+      upper = chan_alloc[c] & alloc_above[c];
+      pool = (|upper) ? upper : chan_alloc[c];
+      chan_pick[c] = pool & ~(pool - 1'b1);
+      alloc_req[c] = (|chan_alloc[c]) && !ch_reset_req[c];
+      if (stage_grant[c] && !ch_reset_req[c]) alloc_hit = alloc_hit | chan_pick[c];
+    end
+  end
+
+  always @(posedge clk) begin : unit_turn
+    integer c;
+    for (c = 0; c < NCH; c = c + 1) begin
+      if (!rst_n) begin
+        alloc_above[c] <= {SLOTS{1'b1}};
+      end else if (stage_grant[c] && !ch_reset_req[c] && (|chan_alloc[c])) begin
+        alloc_above[c] <= ~(chan_pick[c] | (chan_pick[c] - 1'b1));
       end
     end
   end
