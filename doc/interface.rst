@@ -692,7 +692,13 @@ program whose data is staged in channel units but not yet taken by seq keeps
 those units through the reset and is programmed after it, so it completes
 normally. A program whose staging is still waiting for units completes
 ABORTED without IN_PARITY, and a program that seq aborts completes ABORTED
-with IN_PARITY as accumulated.
+with IN_PARITY as accumulated. A PROG_PARITY completes ABORTED in both
+cases as well. When seq had taken it, its context reads free in
+``XOR_CTX_FREE`` again by the end of the reset. When it was still waiting
+for its members or for units, the context reads free at the latest when
+every member fetched before the PROG_PARITY has completed. Programs naming
+the context complete with INV_CTX until then, and firmware regenerates the
+stripe's parity with REGEN_PARITY.
 
 Units and internal streams
 ==========================
@@ -1094,7 +1100,8 @@ finished and holds it while the request stays high.
   ``ch_reset_done_buf``, ``ch_reset_done_rr`` (8 each) in; status in:
   ``ch_ddr`` (8), ``ch_lun_failed`` (16 x8), ``ch_train_result`` (24 x8),
   ``xor_ctx_free`` (8), ``xor_ctx_release`` (8); ``xmb_valid`` and
-  ``xmb_ctx`` (3) out.
+  ``xmb_ctx`` (3) out; ``xdrop_valid`` and ``xdrop_ctx`` (3) out, a
+  PROG_PARITY that completed while its context was still closing.
 
 ``mnf_sched``
   ``tok`` in; ``lop`` out (x8, ``MNF_LOP_W``); ``lev`` in (x8,
@@ -1137,7 +1144,8 @@ finished and holds it while the request stays high.
 
 ``mnf_xor``
   ``xj`` in, ``xjd`` out; ``xor_rd``, ``xor_src`` and ``xor_wr`` buffer
-  ports; ``xmb_valid``, ``xmb_ctx`` (3) and ``unit_freed`` (64) in;
+  ports; ``xmb_valid``, ``xmb_ctx`` (3), ``xdrop_valid``, ``xdrop_ctx`` (3)
+  and ``unit_freed`` (64) in;
   ``xor_ctx_free``, ``xor_ctx_pending`` and ``xor_ctx_release`` (8 each)
   out; ``xrg_take_valid``, ``xrg_take_ctx`` (3), ``xrg_end_valid``,
   ``xrg_end_fill`` and ``xrg_end_ctx`` (3) in.

@@ -240,6 +240,23 @@ the write until then. A request written while some unit still holds its done
 bit from the previous reset waits until every done bit is low, so a stale
 done bit cannot end the new reset at once.
 
+Closing contexts
+================
+
+Retire keeps a closing bit for each of the eight XOR contexts. A PROG_PARITY
+sets the bit of its context, a PROGRAM with the XOR flag that names a
+closing context completes with INV_CTX without a token, and every other
+member is announced to ``mnf_xor`` on ``xmb``. The bit clears on
+``xor_ctx_release``.
+
+Retire also keeps the tag of the PROG_PARITY that set each bit. When that tag
+completes while the bit is still set, the parity page never had its data
+copied out of the context (a channel reset aborted it before it had
+units), so no release would ever come. q then pulses ``xdrop`` with the
+context, and ``mnf_xor`` releases it once its last member is in. The tag is
+compared because a released context may already be closing again for the
+next stripe when an older parity page completes.
+
 Internal state
 ==============
 
@@ -253,6 +270,7 @@ tags of queued entries         512 x 9 bits            ``mnf_ram_1r1w``
 tag free list                  512 x 9 bits            ``mnf_ram_1r1w``
 fetch pointer, head, credit    4 x (12 + 12 + 8) bits  flops
 tag lists of the two fetches   2 x 16 x 9 bits         flops
+closing bits and their tags    8 x (1 + 9) bits        flops
 even-beat holders              2 x 256 bits            flops
 retire FIFOs                   4 x 168 and 4 x 128     flops
 burst records                  2 x (length, flags)     flops

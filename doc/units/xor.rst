@@ -64,6 +64,10 @@ Port                     Width Direction Meaning
                                          ``xrg_end_ctx`` has ended
 ``xrg_end_fill``         1     in        it ended with the context filled
 ``xrg_end_ctx``          3     in
+``xdrop_valid``          1     in        from q, the PROG_PARITY of context
+                                         ``xdrop_ctx`` completed before its
+                                         COPY
+``xdrop_ctx``            3     in
 ======================== ===== ========= =======================================
 
 Modes
@@ -123,11 +127,22 @@ When a COPY is accepted, its four codeword addresses are matched against the
 ``unit_freed`` pulse of the page's channel clears its unit, and when all four
 are clear the context is emptied and ``xor_ctx_release`` pulses. A unit is
 freed when seq has sent its codeword to the NAND, so XOR_CTX_FREE shows the
-context free before the parity page's tPROG ends. A channel reset frees the
-units of a parity page that seq aborted, which also releases its context.
-Firmware sees the ABORTED completion and regenerates the parity with
-REGEN_PARITY. A parity page that is staged but not yet taken by seq keeps
-its units through the reset and is programmed after it.
+context free before the parity page's tPROG ends.
+
+A channel reset can end a parity page in three places. Once seq has taken
+it, the reset frees its units, which releases the context as above. A parity
+page that is staged but not yet taken by seq keeps its units through the
+reset and is programmed after it. A parity page still waiting in the stager
+for its members or for units completes ABORTED without a COPY, so no unit
+free will ever release its context. For that case q keeps the tag of the
+PROG_PARITY that closed each context, and when that tag completes while the
+context is still closing, q pulses ``xdrop``. The context then waits until
+its count is zero and no job is running, and is emptied and released like
+any other. Members fetched before the parity page are still accumulated
+meanwhile and complete with IN_PARITY. Waiting for running jobs keeps a late
+ACC write from landing in a context that rr has meanwhile taken for a
+regeneration. In every case firmware sees the ABORTED completion and
+regenerates the parity with REGEN_PARITY.
 
 The release needs no job. No ACC of the context can be in flight at that
 point, because the count was zero when the parity page was staged and every

@@ -94,7 +94,9 @@ module mnf_q (
     input  wire [                    7:0] xor_ctx_free,
     input  wire [                    7:0] xor_ctx_release,
     output wire                           xmb_valid,
-    output wire [                    2:0] xmb_ctx
+    output wire [                    2:0] xmb_ctx,
+    output wire                           xdrop_valid,
+    output wire [                    2:0] xdrop_ctx
 );
 
   localparam TAG_W = `MNF_TAG_W;
@@ -162,6 +164,8 @@ module mnf_q (
   wire [          63:0] cq_data;
   wire [           6:0] cq_iter;
   wire                  cq_irq;
+  wire                  cq_parity;
+  wire                  parity_done = cq_valid && cq_parity;
 
   // A tag freed by a dropped descriptor goes first, and the completion
   // writer waits a cycle.
@@ -292,7 +296,11 @@ module mnf_q (
       .init_parity    (init_parity),
       .xmb_valid      (xmb_valid),
       .xmb_ctx        (xmb_ctx),
-      .xor_ctx_release(xor_ctx_release)
+      .xor_ctx_release(xor_ctx_release),
+      .parity_done    (parity_done),
+      .parity_tag     (cq_tag),
+      .xdrop_valid    (xdrop_valid),
+      .xdrop_ctx      (xdrop_ctx)
   );
 
   mnf_q_ctab u_ctab (
@@ -348,7 +356,8 @@ module mnf_q (
       .cq_unc       (cq_unc),
       .cq_data      (cq_data),
       .cq_iter      (cq_iter),
-      .cq_irq       (cq_irq)
+      .cq_irq       (cq_irq),
+      .cq_parity    (cq_parity)
   );
 
   mnf_q_cpl u_cpl (

@@ -61,7 +61,11 @@ module mnf_q_fetch (
     // Stripe members and closing contexts
     output wire                   xmb_valid,
     output wire [            2:0] xmb_ctx,
-    input  wire [            7:0] xor_ctx_release
+    input  wire [            7:0] xor_ctx_release,
+    input  wire                   parity_done,
+    input  wire [ `MNF_TAG_W-1:0] parity_tag,
+    output wire                   xdrop_valid,
+    output wire [            2:0] xdrop_ctx
 );
 
   localparam NRING = 4;
@@ -296,6 +300,42 @@ module mnf_q_fetch (
 
   assign xmb_valid = xmb_valid_reg;
   assign xmb_ctx   = xmb_ctx_reg;
+
+  // A PROG_PARITY that completes while its context is still closing was
+  // aborted before its COPY, so no unit free will release the context and
+  // we ask mnf_xor to drop it. The tag keeps an older parity page from
+  // dropping a context that is already closing for the next stripe.
+  reg [TAG_W-1:0] closer_reg      [0:7];
+  reg [      7:0] closer_hit;
+  reg [      2:0] closer_ctx;
+  reg             xdrop_valid_reg;
+  reg [      2:0] xdrop_ctx_reg;
+
+  always @(posedge clk) begin
+    if (r2_good && dsc_closes) closer_reg[dsc_ctx] <= r2_tag_reg;
+  end
+
+  always @* begin : closer_match
+    integer x;
+    closer_ctx = 3'd0;
+    for (x = 0; x < 8; x = x + 1) begin
+      closer_hit[x] = closing_reg[x] && !xor_ctx_release[x] && (closer_reg[x] == parity_tag);
+      if (closer_hit[x]) closer_ctx = x[2:0];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      xdrop_valid_reg <= 1'b0;
+      xdrop_ctx_reg   <= 3'd0;
+    end else begin
+      xdrop_valid_reg <= parity_done && (|closer_hit);
+      xdrop_ctx_reg   <= closer_ctx;
+    end
+  end
+
+  assign xdrop_valid = xdrop_valid_reg;
+  assign xdrop_ctx   = xdrop_ctx_reg;
 
   // Token
   reg [`MNF_TOK_W-1:0] tok_next;

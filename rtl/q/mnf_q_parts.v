@@ -38,7 +38,8 @@ module mnf_q_parts (
     output wire [                    3:0] cq_unc,
     output wire [                   63:0] cq_data,
     output wire [                    6:0] cq_iter,
-    output wire                           cq_irq
+    output wire                           cq_irq,
+    output wire                           cq_parity
 );
 
   localparam NSRC = `MNF_NCH + 3;
@@ -226,5 +227,6 @@ module mnf_q_parts (
   assign cq_data = cq_rec_reg[REC_DATA+:64];
   assign cq_iter = cq_rec_reg[REC_ITER+:7];
   assign cq_irq = cq_rec_reg[REC_IRQ];
+  assign cq_parity = cq_rec_reg[REC_PARITY];
 
 endmodule

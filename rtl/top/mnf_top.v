@@ -278,6 +278,8 @@ module mnf_top (
   wire [               7:0] xor_ctx_release;
   wire                      xmb_valid;
   wire [               2:0] xmb_ctx;
+  wire                      xdrop_valid;
+  wire [               2:0] xdrop_ctx;
   wire [`MNF_NCH*`MNF_UNITS_CH-1:0] unit_freed;
   wire                      rr_req_valid;
   wire                      rr_req_ready;
@@ -395,7 +397,9 @@ module mnf_top (
       .xor_ctx_free       (xor_ctx_free),
       .xor_ctx_release    (xor_ctx_release),
       .xmb_valid          (xmb_valid),
-      .xmb_ctx            (xmb_ctx)
+      .xmb_ctx            (xmb_ctx),
+      .xdrop_valid        (xdrop_valid),
+      .xdrop_ctx          (xdrop_ctx)
   );
 
   // Scheduler
@@ -770,7 +774,9 @@ module mnf_top (
       .xrg_take_ctx    (xrg_take_ctx),
       .xrg_end_valid   (xrg_end_valid),
       .xrg_end_fill    (xrg_end_fill),
-      .xrg_end_ctx     (xrg_end_ctx)
+      .xrg_end_ctx     (xrg_end_ctx),
+      .xdrop_valid     (xdrop_valid),
+      .xdrop_ctx       (xdrop_ctx)
   );
 
   // Bit-flipping decoders

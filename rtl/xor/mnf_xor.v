@@ -49,7 +49,10 @@ module mnf_xor (
     input  wire [                           2:0] xrg_take_ctx,
     input  wire                                  xrg_end_valid,
     input  wire                                  xrg_end_fill,
-    input  wire [                           2:0] xrg_end_ctx
+    input  wire [                           2:0] xrg_end_ctx,
+    // From q, a context whose parity page ended before its COPY
+    input  wire                                  xdrop_valid,
+    input  wire [                           2:0] xdrop_ctx
 );
 
   localparam ADDR_W = `MNF_BADDR_W;
@@ -239,10 +242,30 @@ module mnf_xor (
     end
   end
 
+  // Dropped contexts
+  //
+  // A drop waits for the context's last member and for every running job,
+  // so that no late ACC write lands in a context that rr has meanwhile taken
+  // for a regeneration. A context whose COPY has been accepted ignores the
+  // drop and waits for its units as usual.
+  reg  [CONTEXTS-1:0] drop_reg;
+  wire [CONTEXTS-1:0] drop_take = xdrop_valid ?
+      (({{(CONTEXTS - 1) {1'b0}}, 1'b1} << xdrop_ctx) & ~wait_reg) : {CONTEXTS{1'b0}};
+  wire                jobs_idle = (active_reg == {JOB_CNT_W{1'b0}});
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drop_reg <= {CONTEXTS{1'b0}};
+    end else begin
+      drop_reg <= (drop_reg | drop_take) & ~release_now;
+    end
+  end
+
   always @(*) begin : release_view
     integer x;
     for (x = 0; x < CONTEXTS; x = x + 1) begin
-      release_now[x] = wait_reg[x] && (wait_units_reg[x] == {UNITS{1'b0}});
+      release_now[x] = (wait_reg[x] && (wait_units_reg[x] == {UNITS{1'b0}})) ||
+          (drop_reg[x] && !pending[x] && jobs_idle);
     end
   end
 
