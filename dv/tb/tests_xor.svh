@@ -163,10 +163,177 @@
                xor_acc_jobs, real'(xor_acc_cycles) / xor_acc_jobs);
   endtask
 
+  // Waits for the staging job of a channel to be taken by buf
+  task automatic xor_wait_staging(int ch, string what);
+    bit seen;
+    seen = 0;
+    for (int waited = 0; !seen && waited < 50_000; waited++) begin
+      @(posedge clk);
+      seen = u_dut.stg_valid && u_dut.stg_ready && int'(u_dut.stg_data[11:9]) == ch;
+    end
+    sb.check(seen, $sformatf("%s never reached the buffer", what));
+  endtask
+
+  // Waits until seq of a channel takes a PROGRAM from sched
+  task automatic xor_wait_program_taken(int ch, string what);
+    bit seen;
+    seen = 0;
+    for (int waited = 0; !seen && waited < 50_000; waited++) begin
+      logic [`MNF_LOP_W-1:0] op;
+      @(posedge clk);
+      op = u_dut.lop_data[ch*`MNF_LOP_W+:`MNF_LOP_W];
+      seen = u_dut.lop_valid[ch] && u_dut.lop_ready[ch] && op[`MNF_LOP_OP] == `MNF_LOPC_PROGRAM;
+    end
+    sb.check(seen, $sformatf("seq never took %s", what));
+  endtask
+
+  // A parity page waits in buf for a member queued behind an erase on its
+  // LUN when the parity page's channel is reset. The erase outlasts the
+  // reset, so the parity page is still waiting when buf's share of the reset
+  // begins. The parity page completes
+  // ABORTED, the member is still accumulated with IN_PARITY, and the
+  // context must then come free, so that the next stripe can use it.
+  task automatic test_xor_parity_wait_reset();
+    localparam int CTX = 4;
+    localparam int PARITY_CH = 5;
+    nfc_cmd blocker;
+    nfc_cmd late;
+    nfc_cmd parity;
+    nfc_cmd members[$];
+    bit [31:0] value;
+    bring_up();
+
+    for (int i = 0; i < 2; i++) begin
+      nfc_cmd cmd;
+      cmd = make_member(i, 3, 0, CTX);
+      fw.post(cmd);
+      members.push_back(cmd);
+    end
+    fw.doorbell(1);
+    fw.wait_idle(400_000);
+
+    blocker = fw.new_cmd(OP_ERASE, 1, 2, 0, 20'h0b000, 4'h0);
+    fw.post(blocker);
+    late = make_member(1, 2, 0, CTX);
+    fw.post(late);
+    parity = make_parity(PARITY_CH, 4, 1, CTX);
+    fw.post(parity);
+    parity.status_set = 0;
+    parity.status_set[ST_ABORTED] = 1;
+    fw.doorbell(1);
+    xor_wait_staging(PARITY_CH, "the parity page's staging job");
+    fw.wait_cycles(500);
+    sb.check(u_dut.xor_ctx_pending[CTX], "the parity page is not waiting for its member");
+
+    $display("[%0d] xor_parity_wait_reset: soft reset of channel %0d", cycle, PARITY_CH);
+    fw.write_reg(R_CH0 + 16'(16 * PARITY_CH), 32'h1);
+    holes_wait_channel_reset(PARITY_CH);
+    fw.wait_idle(600_000);
+    sb.check(parity.got_status == ST_ABORTED && !parity.got_inpar,
+             $sformatf("%s: status %02h IN_PARITY %0d after the reset", parity.describe(), parity.got_status,
+                       parity.got_inpar));
+    sb.check(late.got_status == ST_OK && late.got_inpar,
+             $sformatf("%s: status %02h IN_PARITY %0d", late.describe(), late.got_status, late.got_inpar));
+    model.forget_page(parity.lun(), parity.row);
+    model.release_ctx(CTX);
+    expect_ctx_free("after the aborted parity page and its last member");
+
+    // The context takes a new stripe, and the new parity page holds it alone
+    holes_retrain(PARITY_CH);
+    members.delete();
+    for (int i = 0; i < 3; i++) begin
+      nfc_cmd cmd;
+      cmd = make_member(i + 2, 6, 1, CTX);
+      fw.post(cmd);
+      members.push_back(cmd);
+    end
+    parity = make_parity(PARITY_CH, 5, 0, CTX);
+    fw.post(parity);
+    fw.doorbell(1);
+    fw.wait_idle(600_000);
+    model.release_ctx(CTX);
+    expect_ctx_free("after the second parity page");
+    fw.submit(make_parity_check(parity));
+    foreach (members[i]) fw.post(make_read(members[i].ch, members[i].tgt, members[i].lunsel, members[i].row, 4'hf));
+    fw.doorbell(0);
+    fw.wait_idle(600_000);
+  endtask
+
+  // A channel reset aborts a parity page that seq has taken. Its units are
+  // freed, which releases the context, and firmware regenerates the parity
+  // with REGEN_PARITY into another context and programs it on another die.
+  // A dead member page is then rebuilt through the new parity page.
+  task automatic test_xor_parity_reset_regen();
+    rec_stripe stripe;
+    nfc_cmd parity;
+    nfc_cmd regen;
+    int planned[int];
+    int parity_ch;
+    rec_model rec;
+    rec = rec_model::get();
+    mnf_nand_pkg::set_rber(1.0e-3);
+    bring_up();
+    rec_configure(32'h7, '{2, -2}, 8'h89);
+
+    stripe = rec_make_stripe(3, 5, 60, 0, 20'h05400, 4);
+    parity_ch = stripe.parity_die / 8;
+    rec_program_members(stripe);
+    parity = rec_parity_cmd(stripe);
+    fw.post(parity);
+    parity.status_set = 0;
+    parity.status_set[ST_ABORTED] = 1;
+    fw.doorbell(1);
+    xor_wait_program_taken(parity_ch, "the parity page");
+    $display("[%0d] xor_parity_reset_regen: soft reset of channel %0d", cycle, parity_ch);
+    fw.write_reg(R_CH0 + 16'(16 * parity_ch), 32'h1);
+    holes_wait_channel_reset(parity_ch);
+    fw.wait_idle(400_000);
+    sb.check(parity.got_status == ST_ABORTED && !parity.got_inpar,
+             $sformatf("%s: status %02h IN_PARITY %0d after the reset", parity.describe(), parity.got_status,
+                       parity.got_inpar));
+    model.forget_page(parity.lun(), parity.row);
+    model.release_ctx(stripe.ctx);
+    expect_ctx_free("after the aborted parity page");
+    holes_retrain(parity_ch);
+
+    regen = make_regen(stripe, stripe.parity_die, 6);
+    fw.submit(regen);
+    fw.wait_idle(1_000_000);
+    sb.check(regen.got_status == ST_OK, $sformatf("%s: status %02h", regen.describe(), regen.got_status));
+    stripe.parity_die = 61;
+    stripe.ctx = 6;
+    fw.post(rec_parity_cmd(stripe));
+    fw.doorbell(1);
+    fw.wait_idle(400_000);
+    model.release_ctx(6);
+    expect_ctx_free("after the new parity page");
+    fw.submit(make_parity_check(stripe.parity));
+    fw.wait_idle(400_000);
+
+    rec_kill_page(stripe.dies[1], stripe.lunsel, stripe.row);
+    rec_post_planned(rec_stripe_read(stripe, stripe.dies[1], 4'hf), planned);
+    fw.doorbell(0);
+    fw.wait_idle(2_500_000);
+    $display("xor_parity_reset_regen: planned%s", rec_plan_text(planned));
+    $display("xor_parity_reset_regen: %s", rec.summary());
+    sb.check(model.inexact_reads == 0, "a read was left without an exact prediction");
+    sb.check(rec.fixed[rec_model::STEP_REBUILD] == 4,
+             $sformatf("the rebuild fixed %0d codewords through the new parity page, the test needs 4",
+                       rec.fixed[rec_model::STEP_REBUILD]));
+  endtask
+
   function automatic bit xor_defaults(string name);
     case (name)
       "xor_stripe", "xor_reuse": begin
         max_cycles = 3_000_000;
+        use_ddr = 1;
+      end
+      "xor_parity_wait_reset": begin
+        max_cycles = 3_000_000;
+        use_ddr = 1;
+      end
+      "xor_parity_reset_regen": begin
+        max_cycles = 5_000_000;
         use_ddr = 1;
       end
       default: return 1'b0;
@@ -179,6 +346,8 @@
     case (name)
       "xor_stripe": test_xor_stripe();
       "xor_reuse": test_xor_reuse();
+      "xor_parity_wait_reset": test_xor_parity_wait_reset();
+      "xor_parity_reset_regen": test_xor_parity_reset_regen();
       default: found = 1'b0;
     endcase
   endtask
