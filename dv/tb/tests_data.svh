@@ -77,8 +77,10 @@
 
   // The channel's units are held by reads whose W beats the AXI model does
   // not take, so a member's staging waits for units when the channel is
-  // reset. The member is cancelled from its context's count and completes
-  // ABORTED without IN_PARITY, and the context's PROG_PARITY then goes.
+  // reset. The reads ask for far more codewords than the channel has units,
+  // so a unit that frees early goes straight back to a read. The member is
+  // cancelled from its context's count and completes ABORTED without
+  // IN_PARITY, and the context's PROG_PARITY then goes.
   task automatic test_xor_member_reset();
     int ch;
     int waited;
@@ -98,10 +100,14 @@
     fw.doorbell(1);
     fw.wait_idle(400_000);
 
+    // Reads that have not left their die at the reset end ABORTED
     axi_config::w_ready_pct = 0;
     for (int t = 0; t < 8; t++) begin
-      cmd = make_read(ch, t, 0, 20'h03000 | t, 4'h1);
+      if (t == 5) continue;
+      cmd = make_read(ch, t, 0, 20'h03000 | t, 4'hf);
       fw.post(cmd);
+      cmd.status_set[ST_ABORTED] = 1;
+      for (int k = 0; k < 4; k++) cmd.lenient[k] = 1;
       reads.push_back(cmd);
     end
     fw.doorbell(0);
@@ -121,6 +127,7 @@
     end
     sb.check(seen_stage, "the member's staging job never reached the buffer");
     fw.wait_cycles(2_000);
+    sb.check(u_dut.u_buf.u_alloc.stage_req[ch], "the member's staging is not waiting for units at the reset");
 
     fw.write_reg(R_CH0 + 16'(16 * ch), 32'h1);
     fw.wait_cycles(2_000);
