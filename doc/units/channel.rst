@@ -301,9 +301,12 @@ because after a 35h we do not rely on a plain 00h to select the page
 register for output. The program runs as any single-plane program except
 that its phase starts with 85h. It carries all four codewords from the
 relocation slot, scrambled for the destination row, so nothing the 35h
-sensed is kept. A copy-back read or program never joins a group, a cache
-read or a cache program, and a SUSPEND behind the program acts on it as on
-any program.
+sensed is kept. A copy-back read or program never joins a group or a cache
+read, and a SUSPEND behind the program acts on it as on any program. sched
+sends the program with ``CACHE`` set when another program of the LUN follows
+it, and we still confirm it with 10h and report it at its own end, because
+the die takes no 15h after 85h. The next page then waits in the queue behind
+it for one tPROG.
 
 For example, a move of row 0x04a10 to row 0x04e05 on target 3, LUN 0 sends
 00h 00h 00h 10h 4Ah 00h 35h, polls until RDY, sends 06h 00h 00h 10h 4Ah 00h

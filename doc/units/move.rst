@@ -164,6 +164,10 @@ Test                       Case
                            alternately, order checked on the die trace
 ``move_uncorrectable``     a source beyond recovery completes UNCORR and
                            programs nothing, then a good move to the same page
+``move_copyback``          two moves on one LUN at RBER 1e-3, one within its
+                           plane (copy-back, with the 35h and 85h counted on
+                           the pins and nothing else on the LUN between them)
+                           and one to another plane (00h-30h and 80h-10h)
 ========================== =====================================================
 
 ``make uc5`` moves two pages of every LUN to LUNs of other channels at RBER

@@ -220,7 +220,8 @@ module mnf_seq_lun #(
   wire read_like = is_read || is_param || is_getf;
   wire plane_step = (is_read || is_prog || is_erase) && !op_last;
   // A cache page is confirmed with 15h and done at the die once RDY is back
-  wire cache_page = is_prog && op_cache && op_last && !internal_reg;
+  // A copy-back program is always confirmed with 10h, whatever its CACHE flag
+  wire cache_page = is_prog && op_cache && op_last && !internal_reg && !copyback_prog;
 
   // Cache read behind the head. The sequential form (31h alone) takes the
   // next row on the LUN the die selected last, so it is only used while no
