@@ -167,9 +167,8 @@ module mnf_sched_susp (
       // operations sent
       //
       // A page sent behind a cache page (15h) that is still in seq leaves one
-      // final event of the page before it to come. That event must not end
-      // the new page, which only starts in the array once the page before it
-      // has left. A cache page itself is never suspended, because the next
+      // final event of the page before it to come, which must not end the
+      // new page. A cache page itself is never suspended, because the next
       // page may already sit in the die's cache register.
       if (push && push_write && push_last) begin
         run_reg[push_lun] <= 1'b1;
@@ -195,9 +194,12 @@ module mnf_sched_susp (
       if (take_write) aged_reg[take_lun] <= take_aged;
 
       // final events
-      if (final_valid && final_write && behind_reg[final_lun]) behind_reg[final_lun] <= 1'b0;
-      if (final_valid && final_write && !behind_reg[final_lun]) begin
-        run_reg[final_lun] <= 1'b0;
+      // The final event of the page before a page behind a cache page ends
+      // the minimum time of both, so such a page is never suspended. It only
+      // goes behind a cache page when a read arrived while it was staged.
+      if (final_valid && final_write) begin
+        if (behind_reg[final_lun]) behind_reg[final_lun] <= 1'b0;
+        else run_reg[final_lun] <= 1'b0;
         ripe_reg[final_lun] <= 1'b0;
         confirm_wait_reg[final_lun] <= 1'b0;
         armed_reg[final_lun] <= 1'b0;
