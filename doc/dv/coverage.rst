@@ -136,7 +136,8 @@ into
 
 ``mnf_mutant_pkg`` (``dv/mutants/mnf_mutant_pkg.sv``) is put in front of the
 copy's file list, and the copy's ``tb_top`` sets ``active`` from
-``+mutant=N``. The script picks the smallest expression that holds the
+``+mutant=N``. The copy is built without coverage, which nothing reads there
+and which makes the C++ about a third larger. The script picks the smallest expression that holds the
 change: the innermost parenthesized group, narrowed to the comma or semicolon
 separated item, then to the right side of an assignment, and otherwise the
 whole right side of the statement. The pick never takes the ``if`` of a
@@ -158,57 +159,59 @@ Rows run ``JOBS`` at a time (``MUTANT_JOBS`` overrides it). The results go to
 Results
 -------
 
-In this revision the top-level rows of buf, rr and xor were run on one
-schemata build of the tree, which also holds the q and chan rows, and the
-``tb_ms`` rows on their own copies. The q and chan rows were not run again,
-so their outcomes below are those of the previous revision. The bf, enc and
-sched rows were not run in this revision either.
-
-The schemata build took 3,804 s (63 minutes) with two jobs, on a machine
-whose load average stood at about 25, and 1,734 s of user time. The build
-goes through ccache, and how many of its objects came from the cache was not
-measured. A clean run of a test took 44 s (``xor_ctx_release``) to 180 s
-(``read_preload``), and a killed row took 2 s (an assertion in the first
-cycles) to 325 s (the watchdog).
-
-A hang is stopped by the cycle watchdog at four times the clean run's cycle
-count (at least 100,000 cycles), passed as ``+max_cycles``. The test's own
-budget (1,500,000 cycles for ``program_read``) would outlast the wall-clock
-limit at the speed of a loaded machine, and a wall-clock time-out is no kill.
+In this revision every row of the table was run on one schemata build and
+on the unit copies. The rows of all nine units are killed, except M03, M10,
+M11 and M28, which eqy proves equivalent, and the two waived rows M39 and
+M40. The times are wall-clock times on the shared machine, with a load
+average between 17 and 20, and a clean run of a test took 17 s
+(``xor_stripe``) to 57 s (``read_preload``) there.
 
 ==== ===== ========================== ====== ==========================================================
 Row  Unit  Test                       Time   Outcome
 ==== ===== ========================== ====== ==========================================================
-M06  rr    axi_write_stall:601        36 s   killed, ``a_jobs_bounded`` in ``mnf_rr_chk``
-M07  rr    read_preload:102           2 s    killed, ``a_reset_done_needs_request`` in ``mnf_rr_chk``
-M41  rr    read_preload:102                  not run, see below
-M08  q     program_read:103                  killed in the previous revision, die model: PHY in
-                                             NV-DDR3 while the die is in SDR
-M09  q     program_read:103                  killed in the previous revision, ``a_once`` in
-                                             ``mnf_q_parts_prop_chk``
-M10  q                                       equivalent, proved by eqy
-M11  q                                       equivalent, proved by eqy
-M16  chan  program_read:103                  killed in the previous revision, watchdog
-M17  chan  program_read:103                  killed in the previous revision, ``a_lock_pair`` in
-                                             ``mnf_seq_chk``
-M18  chan  program_read:103                  killed in the previous revision, watchdog
-M19  chan  program_read:103                  killed in the previous revision, ``a_reset_quiet`` in
-                                             ``mnf_top_chk``
-M20  chan  chan_phase_unknown:235            killed in the previous revision, watchdog
-M21  buf   program_read:103           325 s  killed, watchdog
-M22  buf   rec_ladder:401             237 s  killed, watchdog at 334,888 cycles
-M23  buf   program_read:103           36 s   killed, scoreboard: bad codewords on the die
-M24  buf   program_read:103           55 s   killed, AXI model: early WLAST
-M25  buf   program_read:103           281 s  killed, watchdog
-M29  xor   xor_stripe:1               168 s  killed, watchdog (it survives ``program_read``, 59 s)
-M31  xor   xor_stripe:1               7 s    killed, ``a_pending_matches`` in ``mnf_xor_chk``
-M33  xor   xor_stripe:1               67 s   killed, XOR_CTX_FREE wrong after the parity page
-M34  xor   xor_stripe:1               62 s   killed, scoreboard: parity page differs on the die
-M35  xor   xor_stripe:1               9 s    killed, ``a_jobs_bounded`` in ``mnf_xor_chk``
-M36  xor   xor_ctx_release:602        68 s   killed, the context read free before the parity data
+M01  bf    tb_bf                      0 s    killed, ``a_dec_alone`` in ``mnf_bf_chk``
+M02  bf    tb_bf                      0 s    killed, ``a_dec_write_owns`` in ``mnf_bf_chk``
+M04  bf    tb_bf                      14 s   killed, the testbench's final check fails
+M06  rr    axi_write_stall:601        10 s   killed, ``a_jobs_bounded`` in ``mnf_rr_chk``
+M07  rr    read_preload:102           0 s    killed, ``a_reset_done_needs_request`` in ``mnf_rr_chk``
+M08  q     program_read:103           2 s    killed, die model: PHY in NV-DDR3 while the die is in SDR
+M09  q     program_read:103           2 s    killed, ``a_once`` in ``mnf_q_parts_prop_chk``
+M12  sched tb_sched                   33 s   killed, mismatches in ``u1_suspend_resume``
+M13  sched tb_sched                   0 s    killed, ``a_pick_interlock`` in ``mnf_sched_chk``
+M14  sched tb_sched                   131 s  killed, watchdog
+M15  sched tb_sched                   121 s  killed, watchdog with three commands left
+M16  chan  program_read:103           111 s  killed, watchdog
+M17  chan  program_read:103           1 s    killed, ``a_lock_pair`` in ``mnf_seq_chk``
+M18  chan  program_read:103           112 s  killed, watchdog
+M19  chan  program_read:103           1 s    killed, ``a_reset_quiet`` in ``mnf_top_chk``
+M20  chan  chan_phase_unknown:235     138 s  killed, watchdog
+M21  buf   program_read:103           200 s  killed, watchdog
+M22  buf   rec_ladder:401             320 s  killed, watchdog at 335,288 cycles
+M23  buf   program_read:103           20 s   killed, scoreboard: bad codewords on the die
+M24  buf   program_read:103           25 s   killed, AXI model protocol error
+M25  buf   program_read:103           222 s  killed, watchdog
+M26  enc   tb_enc                     0 s    killed, ``a_solve_rows_cleared`` in ``mnf_enc_chk``
+M27  enc   tb_enc                     0 s    killed, testbench watchdog
+M29  xor   xor_stripe:1               174 s  killed, watchdog
+M31  xor   xor_stripe:1               6 s    killed, ``a_pending_matches`` in ``mnf_xor_chk``
+M33  xor   xor_stripe:1               64 s   killed, XOR_CTX_FREE wrong after the parity page
+M34  xor   xor_stripe:1               38 s   killed, scoreboard: parity page differs on the die
+M35  xor   xor_stripe:1               8 s    killed, ``a_jobs_bounded`` in ``mnf_xor_chk``
+M36  xor   xor_ctx_release:602        48 s   killed, the context read free before the parity data
+M37  ms    tb_ms                      5 s    killed, testbench watchdog
+M38  ms    tb_ms                      18 s   killed, ``a_req_hold`` in ``mnf_ms_chk``
+M41  rr    read_preload:102           8 s    killed, ``a_contexts_match_decoders`` in ``mnf_rr_chk``
 ==== ===== ========================== ====== ==========================================================
 
-The three rows that survived the last revision are killed now.
+M41 never sets ``slot1_valid_reg``, so a job that rr assigns to the second
+BF decoder is never offered to it. ``read_preload`` decodes enough
+codewords at once to use both decoders, and ``a_contexts_match_decoders``
+in ``mnf_rr_chk`` finds rr's count of jobs on the decoders out of step with
+the decoders themselves. The same test with no mutant passes, so rr's rows
+now run in CI.
+
+The rows that survived earlier revisions are killed by tests that reach
+their lines:
 
 * M06 (``mnf_rr``, output space taken as ``dmo_in_ready || prt_in_ready``)
   matters only when one of the two output queues is full and the other is
@@ -217,39 +220,25 @@ The three rows that survived the last revision are killed now.
   reads keep landing and decoding. The DMA-out queue fills while the parts
   queue is empty. With the mutant a decode result is taken while the DMA-out
   queue is full, and ``a_jobs_bounded`` in ``mnf_rr_chk`` finds the job
-  count out of bounds. In the clean run the block waited on AXI for 39,999 of the
-  40,000 held cycles, and the test checks that it waited for at least half.
+  count out of bounds.
 * M22 (``mnf_buf``, the reset of ``dmo_in_valid_reg`` and
   ``wfree_valid_reg`` inverted) holds both registers at zero in operation.
   buf then never reports a recovery slot free after its codeword has gone
   to the host, so every recovery context that passes stays in its DMA
   state. ``rec_ladder`` recovers more codewords than there are contexts and
-  hangs once all four are held. We read this from the RTL and did not trace
-  the run. The tests tried before never wait for a context held this way.
+  hangs once all four are held.
 * M36 (``mnf_xor``, the parity page's units dropped from the release match)
   releases a context two cycles after its COPY is accepted.
-  ``xor_ctx_release`` opens a stripe, posts its PROG_PARITY and polls
-  ``XOR_CTX_FREE`` until the context reads free. It then takes the start of
-  the parity page's last data-in burst from the die trace and checks that
-  the context did not read free before it. In the clean run the context read
-  free at 66,195 ns, and the page's one data burst ran from 54,621 ns to
-  66,209 ns. With M36 it read free at 51,475 ns. Note that in the clean run
-  the bit reads 1 about 14 ns (5.5 cycles) before the die has taken the last
-  byte. The unit is freed when seq has handed its last word to the PHY, so
-  we check against the start of the burst and not its end.
+  ``xor_ctx_release`` polls ``XOR_CTX_FREE`` until the context reads free
+  and checks against the die trace that this did not happen before the
+  start of the parity page's last data-in burst. The unit is freed when seq
+  has handed its last word to the PHY, so the test checks against the start
+  of the burst and not its end.
+* M29 (``issue_busy_reg`` never set) survives ``program_read``, which has no
+  stripe members, so no ACC or COPY job is issued. ``xor_stripe`` exercises
+  the issue path and kills it.
 
-M29 (``issue_busy_reg`` never set) survived ``program_read``, which has no
-stripe members, so no ACC or COPY job is issued. The table now names
-``xor_stripe``, which exercises the issue path and kills it.
-
-M41 (``slot1_valid_reg`` never set) was not run. The script refused a
-schema for a single-line ``if`` with an ``else`` on the next line, so the
-row was left out of the build. The pick replaces only the assigned
-expression, so the script now accepts such a line, and slang reads the
-whole top with all 21 top-level schemata applied, M41 included. No
-Verilator build with it has been made yet.
-
-The ms rows M37 and M38 are killed by ``tb_ms`` in 4 s and 25 s. M39 and
+M39 and
 M40 turn ``<`` into ``<=`` at the lower saturation bound of the check-node
 update (``mnf_ms_dec``) and are equivalent, because a value of exactly -127
 saturates to -127 either way. Both are waived on that argument, the only
@@ -283,20 +272,29 @@ The other survivors are proved equivalent:
   past the end of a vector, are proved by ``make mutants-eqy``.
 
 These four proofs were made in earlier revisions and not run again in this
-one.
+one. ``make mutants`` does not run them, because the proofs of M03 and M28
+alone take about 18 minutes with two jobs. ``make mutants-eqy`` runs them.
 
 CI and its time
 ---------------
 
-``dv/mutants/enabled.list`` names the units whose rows run in CI: bf, enc,
-sched, chan and q from before, and now buf and xor, whose rows are all
-killed, and ms, whose rows are killed or waived. rr stays out until M41 has
-been run.
+``dv/mutants/enabled.list`` names the units whose rows run in CI. All nine
+units are on it: bf, enc, sched, chan, q, buf, xor and ms from before, and
+rr since M41 is killed.
 
-The ``tb_ms`` rows took 17 minutes 49 seconds, nearly all of it in the two
-copies' builds, made one after the other with one job each. A full ``make
-mutants`` was not run in this revision, so its time is not measured. The
-top-level share alone took 63 minutes for the schemata build and then, for
-example, 5.5 minutes for the three former survivors with three runs at a
-time, on the loaded machine. That is more than CI's half-hour aim for all
-its targets together, and the README lists it.
+The schemata build took 791 s: 284 s in Verilator and 507 s for the C++
+compile and link with two jobs. The 63 minutes of the revision before were
+spent mostly on one file (see ``ci.rst``) and on the coverage code, which
+the copy now leaves out. The unit copies build one job each, and the
+objects of their unchanged files come from the cache of the unit
+testbenches' own build.
+
+We ran the table in two parts, one after the other, to keep the load on the
+shared machine down. The unit rows (``python3 scripts/mutants.py run
+--units bf enc sched ms --jobs 2 --build-jobs 1``) took 15 min 1 s, with two
+copies at a time. The top-level rows (``--units rr chan q buf xor --jobs 3
+--build-jobs 2``), that is the schemata build, seven clean runs and 21
+rows, took 23 min 50 s. ``make mutants`` starts both parts together and
+runs ``JOBS`` simulations at a time, and a whole ``make mutants`` on an idle
+machine has not been timed. The script fails when the table holds fewer than
+30 live rows or more than two waived ones.
