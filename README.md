@@ -181,9 +181,8 @@ to -297 ps. OpenSTA needed 9 GB and 6 minutes for the linked top.
 | PROG_PARITY wait | a parity page that waits for members holds its LUN and a stager slot until they are accumulated, so reads of that LUN wait with it. A channel reset in that wait completes it ABORTED and leaves its context closing in q with its members, so the context is lost until a block reset. Keeping the PROG_PARITY in sched until its members are in needs a per-LUN flag in the sched pipeline, which is not built |
 | Member count | a member whose staging is still waiting for units when its channel is reset is cancelled from its context's count and completes ABORTED, but `xor_member_reset` did not bring a member into that state (its member got units), so this path has no passing test. A member on a LUN marked failed is staged and accumulated before seq answers LUN_FAILED, so it needs no cancel, and `xor_member_failed` shows its PROG_PARITY going |
 | Parity page aborted by a channel reset | a parity page that seq has taken is aborted, and the reset frees its units and so releases its context; firmware then regenerates the parity with REGEN_PARITY. No test runs this sequence. A parity page still staged in sched keeps its units and is programmed after the reset |
-| Staged program on a failed LUN | seq answers a staged program on a LUN marked failed with LUN_FAILED without sending its data, so its four channel units stay taken until the next channel reset, and two such programs leave the channel no units for a page. Found by reading mnf_seq_lun and mnf_if, not traced; `xor_member_failed` runs one such program |
-| Cache program status | seq takes the result of the page that left the array from FAILC at the RDY after the next 15h, and the die model puts that result in FAIL instead, so a failing cache page would be reported from the wrong bit. No test injects a program failure into a cache page |
-| Suspend after a cache chain | the 10h page that ends a cache program chain is never suspended, because the suspend state in sched takes the final event of the page before it as the end of the running write; reads of that LUN then wait for the whole tPROG of the last page. Found by reasoning, no test measures it |
+| Staged program on a failed LUN | seq answers a staged program on a LUN marked failed with LUN_FAILED without sending its data, so its four channel units stay taken until the next channel reset, and two such programs leave the channel no units for a page. `fail_staged_lun` (seed 523) shows the hang: both programs complete LUN_FAILED, then four full-page reads and two programs of other targets of channel 4 never complete, and `a_wait_unit` stops the run at cycle 378,304 on a unit request of channel 4 |
+| Suspend after a cache chain | the 10h page that ends a cache program chain is never suspended, because the suspend state in sched takes the final event of the page before it as the end of the running write; reads of that LUN then wait for the whole tPROG of the last page. `fail_susp_cache_last` (seed 524, tPROG 20,000 cycles) measures it: a read posted 44 cycles after the last page entered the array got no suspend and reached the die 20,193 cycles later, after that page had ended |
 | Read DQ training | a sweep waits for the whole channel to go idle |
 | Coverage cover points | c_reset_done (only channel_reset reaches it) and c_regen_fill (only xor_regen reaches it) are hit by no passing test, because both tests fail; each is on the known-failures list as `coverage:<name>` |
 | Top-level test random_mix | seeds 201 to 206 now stop on the wait-bound checker rather than the cycle watchdog: on seed 201 a staging job of channel 0 waits past its bound of 333,664 cycles, and on seed 204 a unit request of channel 6 waits past its bound of 322,688 cycles. The channel's units are therefore never freed for staging; which codewords hold them is not traced. sched now finishes a read group behind a running write instead of closing it after the second member, and chains no cache read behind a group member, which did not cure it |
@@ -202,3 +201,4 @@ to -297 ps. OpenSTA needed 9 GB and 6 minutes for the linked top.
 | Timing of mnf_ms at 400 MHz | -82 ps alone (`make syn-mnf_ms`). The read enable of the P memory in `u_p_ram` drives the `ren_in` pins of 32 fakeregfile_128x64 macros from one NOR2x1 with 1.0 ns of slew, after `u_dec` `p_raddr[3]` has already driven 70 loads. It may close once placement buffers the net. If not, the enable can be registered once per macro column |
 | Timing of the whole top at 400 MHz | -301 ps without mnf_bf (`make synth`). The path runs from `lun_reg` of a slot in `u_pipe/u_slots` through the 128-bit slot decode `lun_slot`, the channel pick and grant, the dispatch LUN mux `disp_lun` and `u_pipe` into `state_reg` of `u_susp`, about 50 cells. Registering the dispatch LUN or the slot decode before the suspend table would cut it. mnf_bf was not synthesized in the last run for lack of time on the shared machine, so the decoders are not in the figure, and mnf_rr alone misses by 13 ps on a path from its `dr0_valid` input that the top would time only with mnf_bf |
 | Mutants | 38 live rows: M05 and M30 left the table because their lines are gone, and M32 because it does not build. The rows of bf, enc, sched, chan, q, buf, xor and ms run in CI. M06 (rr) is killed by axi_write_stall, M22 (buf) by rec_ladder, M36 (xor) by xor_ctx_release and M29 (xor) by xor_stripe, which it survived as a program_read row. M41 (rr) has not been run, because the script gave it no schema until this revision, so rr is not in CI. M39 and M40 (ms) are waived as equivalent, the table's only two waivers, because their eqy proofs on mnf_ms_dec have not finished (three runs of M39 stopped after 33, 40 and 34 minutes, none with a failed partition). The top-level schemata build took 63 minutes with two jobs on the loaded machine, so `make mutants` alone is over CI's half-hour aim, and a full `make mutants` has not been timed. The bf, enc, sched, q and chan rows were not run again in this revision |
+| Top-level test cb_move | seed 521: copy-back is not built on this revision, so the move within one LUN and plane goes as 00h-30h and 80h-10h and the test's trace checks fail; both moves complete OK with their data and no AXI data beat |
