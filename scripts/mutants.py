@@ -517,7 +517,12 @@ def cmd_run(args):
     results = {}
     active = []
     for row in rows:
-        if row["note"].startswith("waived"):
+        # A waived or proved row must still point at its line, or its
+        # argument or proof no longer holds for the file as it is
+        if row["note"].startswith(("waived", "equivalent")) and \
+                locate(row, (ROOT / row["file"]).read_text().splitlines()) is None:
+            results[row["id"]] = "line not found"
+        elif row["note"].startswith("waived"):
             results[row["id"]] = "waived"
         elif row["note"].startswith("equivalent"):
             results[row["id"]] = "equivalent"
