@@ -3,6 +3,7 @@
 SHELL := /bin/bash
 BUILD ?= build
 JOBS ?= 4
+UNIT_JOBS ?= $(JOBS)
 TMPDIR := /tmp
 export TMPDIR
 
@@ -51,8 +52,15 @@ lint-checkers:
 	verilator --lint-only -Wall dv/checkers/lint.vlt -f $(RTL_F) -f $(MODELS_F) \
 		dv/checkers/*.sv --top-module mnf_top
 
-# Tests
-test: test-tables test-regs test-models test-units test-top
+# Tests. The top-level testbench is built while the models and the unit
+# testbenches build and run, because its Verilator front end holds one core
+# for several minutes. Every part runs even when another has failed.
+test: test-tables test-regs
+	@rc=0; $(MAKE) --no-print-directory -k -j$$(( $(UNIT_PARALLEL) + 2 )) --output-sync=target UNIT_JOBS=2 \
+		test-models $(addprefix unit-,$(UNIT_TBS)) $(TB_BIN) || rc=1; \
+	if [ -x $(TB_BIN) ]; then $(MAKE) --no-print-directory test-top || rc=1; \
+	else echo "test-top: not run, the testbench did not build"; rc=1; fi; \
+	exit $$rc
 
 test-tables:
 	python3 scripts/ldpc_gen.py --check
@@ -73,15 +81,17 @@ test-models:
 	rc=$$?; tail -3 $(BUILD)/models/run.log; \
 	[ $$rc -eq 0 ] && grep -q "selftest: PASS" $(BUILD)/models/run.log
 
+# The unit testbenches build side by side, each compiling with two jobs
+UNIT_PARALLEL ?= $(shell echo $$(( $(JOBS) / 2 > 1 ? $(JOBS) / 2 : 1 )))
+
 test-units:
-	@set -e; for tb in $(UNIT_TBS); do \
-		$(MAKE) --no-print-directory unit-$$tb; \
-	done
+	@$(MAKE) --no-print-directory -k -j$(UNIT_PARALLEL) --output-sync=target UNIT_JOBS=2 \
+		$(addprefix unit-,$(UNIT_TBS))
 
 unit-build-%:
 	@unit=$$(basename $$(dirname $$(ls dv/unit/*/$*.sv))); \
 	mkdir -p $(BUILD)/unit/$*; \
-	verilator $(VERILATOR_TB_FLAGS) $(COVERAGE_FLAGS) --Mdir $(BUILD)/unit/$* -o V$* \
+	verilator $(subst -j $(JOBS),-j $(UNIT_JOBS),$(VERILATOR_TB_FLAGS)) $(COVERAGE_FLAGS) --Mdir $(BUILD)/unit/$* -o V$* \
 		-f dv/unit/$$unit/$$unit.f --top-module $* > $(BUILD)/unit/$*/build.log 2>&1 \
 		|| { tail -40 $(BUILD)/unit/$*/build.log; exit 1; }
 
