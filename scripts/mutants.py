@@ -470,32 +470,73 @@ def run_rows(live, args, work, binary, results):
     return results
 
 
-def run_unit(row, args, work):
-    tree = work / row["id"]
-    copy_tree(tree)
-    state = apply_row(row, tree, schema=False)
-    if state != "applied":
-        return state
-    name = row["test"].partition(":")[0]
-    build = subprocess.run(["make", "-C", str(tree), f"unit-build-{name}", f"JOBS={args.unit_jobs}"],
-                           capture_output=True, text=True, env=build_env())
-    if build.returncode != 0:
-        return "no build"
-    log = work / f"{name}.{row['id']}.log"
-    command = [str(tree / "build" / "unit" / name / ("V" + name)), "+verilator+rand+reset+2", "+verilator+seed+1",
-               f"+verilator+coverage+file+{tree}/coverage.dat"]
-    code, seconds = run_log(command, log, args.timeout)
-    shutil.rmtree(tree)
-    text = log.read_text(errors="replace")
+def judge_unit(log, code):
+    """killed, survived or an error. A crash without a failure message is no kill."""
+    text = pathlib.Path(log).read_text(errors="replace")
     if code is None:
-        state = "timeout"
-    elif code == 0:
-        state = "survived"
-    else:
-        # A crash without a failure message is no kill
-        state = "killed" if re.search(r"%Error|%Fatal|\bFAIL\b", text) else "error"
-    print(f"{row['id']} {state.upper()} {row['test']} {seconds:.0f} s", flush=True)
-    return state
+        return "timeout"
+    if code == 0:
+        return "survived"
+    return "killed" if re.search(r"%Error|%Fatal|\bFAIL\b", text) else "error"
+
+
+def run_unit(name, rows, args, work):
+    """One schemata build of a unit testbench for all its rows, then a clean
+    run and one run per row, as for the top level."""
+    tree = work / f"unit_{name}"
+    copy_tree(tree)
+    bench = next((tree / "dv" / "unit").glob(f"*/{name}.sv"))
+    listing = bench.parent / f"{bench.parent.name}.f"
+    listing.write_text(f"{PACKAGE.relative_to(ROOT)}\n" + listing.read_text())
+    bench.write_text(re.sub(r"endmodule\s*$",
+                            "  initial void'($value$plusargs(\"mutant=%d\", mnf_mutant_pkg::active));\n\nendmodule\n",
+                            bench.read_text()))
+    results, live = {}, []
+    for row in rows:
+        state = apply_row(row, tree, schema=True)
+        if state == "applied":
+            live.append(row)
+        else:
+            results[row["id"]] = state
+    if not live:
+        return results
+
+    # No coverage here either, and no cache hits to keep: the package
+    # changes every generated file
+    start = time.time()
+    build = subprocess.run(["make", "-C", str(tree), f"unit-build-{name}", f"JOBS={args.unit_jobs}",
+                            "COVERAGE_FLAGS="],
+                           capture_output=True, text=True, env=build_env())
+    print(f"mutants: {name} schemata build took {time.time() - start:.0f} s", flush=True)
+    if build.returncode != 0:
+        print(build.stdout[-3000:])
+        for row in live:
+            results[row["id"]] = "no build"
+        return results
+    binary = tree / "build" / "unit" / name / ("V" + name)
+
+    def simulate(number):
+        log = work / f"{name}.M{number:02d}.log"
+        command = [str(binary), f"+mutant={number}", "+verilator+rand+reset+2", "+verilator+seed+1"]
+        code, seconds = run_log(command, log, args.timeout)
+        return judge_unit(log, code), seconds
+
+    state, seconds = simulate(0)
+    print(f"baseline {name}: {'PASS' if state == 'survived' else state.upper()} in {seconds:.0f} s", flush=True)
+    if state != "survived":
+        for row in live:
+            results[row["id"]] = "no baseline"
+        return results
+
+    def one(row):
+        state, seconds = simulate(int(row["id"].lstrip("M")))
+        print(f"{row['id']} {state.upper()} {name} {seconds:.0f} s", flush=True)
+        return state
+
+    with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs // 2)) as pool:
+        for row, state in zip(live, pool.map(one, live)):
+            results[row["id"]] = state
+    return results
 
 
 def cmd_run(args):
@@ -538,11 +579,13 @@ def cmd_run(args):
     # The unit copies build and run while the top-level copy is verilated,
     # which takes one core for several minutes
     args.unit_jobs = 1
+    benches = sorted({row["test"].partition(":")[0] for row in unit_rows})
     with concurrent.futures.ThreadPoolExecutor(1 + max(1, args.jobs // 2)) as pool:
         top = pool.submit(run_top, top_rows, args, work) if top_rows else None
-        units = [pool.submit(run_unit, row, args, work) for row in unit_rows]
-        for row, future in zip(unit_rows, units):
-            results[row["id"]] = future.result()
+        units = [pool.submit(run_unit, name, [r for r in unit_rows if r["test"].partition(":")[0] == name],
+                             args, work) for name in benches]
+        for future in units:
+            results.update(future.result())
         if top:
             results.update(top.result())
 
