@@ -2,6 +2,7 @@
 """Equivalence proofs of the mutants that no test can kill."""
 
 import pathlib
+import re
 import shutil
 import subprocess
 import sys
@@ -36,6 +37,8 @@ def prove(row):
         return "line not found", 0.0
     (work / "gold.f").write_text(file_list(ROOT))
     (work / "gate.f").write_text(file_list(work / "gate"))
+    if (HERE / f"{row['id']}.ys").exists():
+        return equiv(row, work)
     shutil.copy2(HERE / f"{row['id']}.eqy", work / "proof.eqy")
 
     start = time.time()
@@ -55,8 +58,25 @@ def prove(row):
     return "ERROR", seconds
 
 
+def equiv(row, work):
+    """A row whose module is too large for eqy's partitions runs Yosys's
+    equiv passes instead. Only a clean exit whose last status proves every
+    $equiv cell counts."""
+    shutil.copy2(HERE / f"{row['id']}.ys", work / "proof.ys")
+    start = time.time()
+    result = subprocess.run(["yosys", "-q", "-l", "equiv.log", "proof.ys"], cwd=work,
+                            stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT)
+    seconds = time.time() - start
+    log = (work / "equiv.log").read_text(errors="replace")
+    status = log[log.rfind("Executing EQUIV_STATUS pass"):] if "Executing EQUIV_STATUS pass" in log else ""
+    if result.returncode == 0 and re.search(r" 0 are unproven\.\n\s*Equivalence successfully proven!", status):
+        return "PASS", seconds
+    return ("FAIL" if "unproven $equiv cells" in log else "ERROR"), seconds
+
+
 def main():
-    wanted = sys.argv[1:] or sorted(path.stem for path in HERE.glob("M*.eqy"))
+    wanted = sys.argv[1:] or sorted({path.stem for path in HERE.glob("M*.eqy")} |
+                                    {path.stem for path in HERE.glob("M*.ys")})
     rows = {row["id"]: row for row in mutants.read_table()}
     failed = 0
     for name in wanted:
