@@ -7,6 +7,8 @@ module mnf_buf_alloc_fv (
     input wire [             `MNF_NCH-1:0] ualloc_valid,
     input wire [             `MNF_NCH-1:0] ufree_valid,
     input wire [`MNF_NCH*`MNF_BADDR_W-1:0] ufree_addr,
+    input wire [             `MNF_NCH-1:0] udrop_valid,
+    input wire [          `MNF_NCH*56-1:0] udrop_addr,
     input wire [             `MNF_NCH-1:0] stage_req,
     input wire                             stage_free_valid,
     input wire [            `MNF_CH_W-1:0] stage_free_chan,
@@ -34,6 +36,8 @@ module mnf_buf_alloc_fv (
       .ualloc_valid    (ualloc_valid),
       .ualloc_ready    (ualloc_ready),
       .ualloc_addr     (ualloc_addr),
+      .udrop_valid     (udrop_valid),
+      .udrop_addr      (udrop_addr),
       .ufree_valid     (ufree_valid),
       .ufree_addr      (ufree_addr),
       .stage_req       (stage_req),
@@ -63,6 +67,7 @@ module mnf_buf_alloc_fv (
   reg [ALL-1:0] seq_grant;
   reg [ALL-1:0] stage_taken;
   reg [ALL-1:0] seq_freed;
+  reg [ALL-1:0] seq_dropped;
   reg [ALL-1:0] addr_freed0;
   reg [ALL-1:0] addr_freed1;
   reg [ALL-1:0] stage_freed;
@@ -77,6 +82,7 @@ module mnf_buf_alloc_fv (
     seq_grant      = {ALL{1'b0}};
     stage_taken    = {ALL{1'b0}};
     seq_freed      = {ALL{1'b0}};
+    seq_dropped    = {ALL{1'b0}};
     addr_freed0    = {ALL{1'b0}};
     addr_freed1    = {ALL{1'b0}};
     stage_freed    = {ALL{1'b0}};
@@ -93,6 +99,12 @@ module mnf_buf_alloc_fv (
         if (ufree_valid[c] &&
             ufree_addr[c*ADDR_W+:ADDR_W] == c * `MNF_REG_CHAN_SIZE + u * `MNF_CW_WORDS) begin
           seq_freed[c*UNITS+u] = 1'b1;
+        end
+        for (k = 0; k < 4; k = k + 1) begin
+          if (udrop_valid[c] &&
+              udrop_addr[c*56+k*14+:ADDR_W] == c * `MNF_REG_CHAN_SIZE + u * `MNF_CW_WORDS) begin
+            seq_dropped[c*UNITS+u] = 1'b1;
+          end
         end
         if (addr_free_valid[0] && addr_free_addr[0+:ADDR_W] == c * `MNF_REG_CHAN_SIZE + u * `MNF_CW_WORDS) begin
           addr_freed0[c*UNITS+u] = 1'b1;
@@ -119,7 +131,7 @@ module mnf_buf_alloc_fv (
   reg  [ALL-1:0] owned_reg;
   reg  [ALL-1:0] pending_reg;
   wire [ALL-1:0] granted = seq_grant | stage_taken;
-  wire [ALL-1:0] freed_now = seq_freed | addr_freed0 | addr_freed1 | stage_freed;
+  wire [ALL-1:0] freed_now = seq_freed | seq_dropped | addr_freed0 | addr_freed1 | stage_freed;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -127,7 +139,7 @@ module mnf_buf_alloc_fv (
       pending_reg <= {ALL{1'b0}};
     end else begin
       owned_reg   <= (owned_reg | granted) & ~freed_now & ~channel_all;
-      pending_reg <= seq_freed | addr_freed0 | addr_freed1;
+      pending_reg <= seq_freed | seq_dropped | addr_freed0 | addr_freed1;
     end
   end
 
@@ -150,8 +162,9 @@ module mnf_buf_alloc_fv (
       assume ((seq_freed & addr_freed0) == 0 && (seq_freed & addr_freed1) == 0 &&
               (seq_freed & stage_freed) == 0 && (addr_freed0 & addr_freed1) == 0 &&
               (addr_freed0 & stage_freed) == 0 && (addr_freed1 & stage_freed) == 0);
+      assume ((seq_dropped & (seq_freed | addr_freed0 | addr_freed1 | stage_freed)) == {ALL{1'b0}});
       assume ((free_all & ~hold) == {NCH{1'b0}});
-      assume ((channel_all & (seq_freed | addr_freed0 | addr_freed1)) == {ALL{1'b0}});
+      assume ((channel_all & (seq_freed | seq_dropped | addr_freed0 | addr_freed1)) == {ALL{1'b0}});
     end
   end
 
@@ -179,6 +192,7 @@ module mnf_buf_alloc_fv (
   always @(posedge clk) begin
     if (checking) begin
       c_regrant : cover (dma_freed_reg && seq_grant[0] && stage_req[0]);
+      c_drop : cover (|seq_dropped);
     end
   end
 

@@ -171,7 +171,9 @@ Unit allocator
 
 The model is the set of units that owners hold, and the units freed by
 address in the cycle before, which the allocator registers before it matches
-them.
+them. The four units of a staged program that seq drops (``udrop_valid``,
+``udrop_addr``) count as seq's frees by address, and the cover point
+``c_drop`` shows that a drop is reachable.
 
 ================ ============================================================ ====================
 Property         Meaning                                                      SVA
