@@ -278,9 +278,9 @@ MUTANT_JOBS ?= $(JOBS)
 mutants:
 	python3 scripts/mutants.py run --jobs $(MUTANT_JOBS) --build-jobs $(JOBS)
 
-# Equivalence proofs of the rows no test can kill, one eqy run on a copy
-# each, outside CI (18 minutes for M03 and M28 with two jobs). M39 and M40
-# are waived, since no run of theirs has finished (EQY_ROWS="M39 M40")
+# Equivalence proofs of the rows no test can kill, one run on a copy each,
+# outside CI (18 minutes for M03 and M28 with two jobs). M39 and M40 run
+# Yosys's equiv passes instead of eqy (EQY_ROWS="M39 M40").
 EQY_ROWS ?= M03 M28
 
 mutants-eqy:

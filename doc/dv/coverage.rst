@@ -56,29 +56,50 @@ Pattern                              Lines      Reason
 Results
 -------
 
-Only the unit testbenches ``tb_bf`` and ``tb_enc`` have been run with
-coverage so far (``make test-units``). Their merged figures, which cover
-only the files those two testbenches contain, are:
+The last whole run with coverage was made on an earlier revision, after the
+first integration of the branches. It gave 97.3 % of the lines and 95.2 % of
+the branches of ``rtl/`` and hit 52 of 56 cover points. The four misses were
+named on the known-failures list of that revision as ``c_reset_done``,
+``c_raw`` and ``c_decode_synz_crc_fail``. ``c_reset_done`` is the label of
+two cover points, one in ``mnf_rr_chk`` and one in ``mnf_seq_chk``, which
+makes four:
 
-========= ==================== ====================
-Unit      Lines                Branches
-========= ==================== ====================
-bf        308 of 308, 100 %    169 of 170, 99.4 %
-enc       243 of 246, 98.8 %   104 of 105, 99.0 %
-common    14 of 34, 41.2 %     17 of 19, 89.5 %
-total     565 of 588, 96.1 %   290 of 294, 98.6 %
-========= ==================== ====================
+=============================== ================= ============================== ==========================
+Cover point                     Checker           Reason for the miss            Test meant to reach it
+=============================== ================= ============================== ==========================
+``c_reset_done``                ``mnf_rr_chk``    only ``channel_reset`` reset   ``dr12_reset_staging``
+                                                  a channel, and it failed, so   (seed 712)
+                                                  its run wrote no data
+``c_reset_done``                ``mnf_seq_chk``   as above                       ``dr12_reset_staging``
+                                                                                 (seed 712)
+``c_raw``                       ``mnf_rr_chk``    no test had rr hand a          ``holes_param_page``
+                                                  codeword to the DMA with its   (seed 705)
+                                                  RAW flag set
+``c_decode_synz_crc_fail``      ``mnf_top_cov``   no test built a codeword       ``holes_miscorrect``
+                                                  whose errors form another      (seed 704)
+                                                  codeword, so no decoder ended
+                                                  with a zero syndrome and a
+                                                  failing CRC
+=============================== ================= ============================== ==========================
 
-All six cover points of ``mnf_bf_chk`` and ``mnf_enc_chk`` were hit. The
-top-level tests have not yet run with coverage, so there is no figure for
-the whole of ``rtl/`` and no result for the cover points of
-``mnf_top_cov``. Neither is on the known-failures list.
+``holes_param_page`` and ``holes_miscorrect`` were added later, and
+``dr12_reset_staging`` passes since, so the known-failures rows were
+dropped. In this revision the three tests were run alone with
+``make top-one-<test>:<seed>`` on the coverage build, and their data merged
+with ``scripts/coverage.py``. All three passed and hit the four points:
 
-The cost of the instrumentation was measured on ``tb_enc``, one run with
-coverage and one without, side by side: 1.87 s and 1.86 s of user time
-(16.2 s and 14.9 s of wall time on a loaded machine). The top-level
-slow-down has not been measured. The test build with coverage would need
-a second top-level build to compare against, and that build did not fit.
+=============================== ================= ======================= ==========
+Cover point                     Checker           Test                    Hits
+=============================== ================= ======================= ==========
+``c_reset_done``                ``mnf_rr_chk``    dr12_reset_staging:712  3,796
+``c_reset_done``                ``mnf_seq_chk``   dr12_reset_staging:712  19
+``c_raw``                       ``mnf_rr_chk``    holes_param_page:705    8
+``c_decode_synz_crc_fail``      ``mnf_top_cov``   holes_miscorrect:704    16
+=============================== ================= ======================= ==========
+
+The checkers now hold 59 cover properties, so the count of the next whole
+run will be out of 59. A whole ``make coverage`` has not been run in this
+revision, so there is no line or branch figure for it.
 
 Mutants
 =======
@@ -115,7 +136,11 @@ history. A line that cannot be found this way is reported ``line not
 found`` and fails the run until the row leaves the table.
 
 Rows tested by a unit testbench (``tb_bf``, ``tb_enc``, ``tb_sched``,
-``tb_ms``) build one copy of the tree each, with the mutated line as drawn.
+``tb_ms``) share one copy of the tree per testbench, built the same way as
+the top-level copy below, with the package in front of the unit's file list
+and ``+mutant=N`` read by the testbench. Each testbench runs once clean with
+``+mutant=0`` and must pass before its rows count. A unit row is killed when
+its run exits with an error and prints ``FAIL``, ``%Error`` or ``%Fatal``.
 
 Top-level rows
 --------------
@@ -285,9 +310,11 @@ rr since M41 is killed.
 The schemata build took 791 s: 284 s in Verilator and 507 s for the C++
 compile and link with two jobs. The 63 minutes of the revision before were
 spent mostly on one file (see ``ci.rst``) and on the coverage code, which
-the copy now leaves out. The unit copies build one job each, and the
-objects of their unchanged files come from the cache of the unit
-testbenches' own build.
+the copy now leaves out. The unit rows now take one schemata
+copy per testbench. With ``JOBS=2`` on the loaded machine the ``tb_enc``
+copy built in 317 s, its clean run took 8 s, and M26 and M27 were killed
+within a second each (``a_solve_rows_cleared`` in ``mnf_enc_chk`` and the
+testbench's encoder watchdog), 329 s in all.
 
 We ran the table in two parts, one after the other, to keep the load on the
 shared machine down. The unit rows (``python3 scripts/mutants.py run
