@@ -112,6 +112,9 @@ one at a time
 ``tb_ms`` run                       148 s             ``make test-units``
 ``tb_enc`` mutant rows: schemata    329 s, of which   ``python3 scripts/mutants.py run --units
 build, clean run and two rows       317 s build       enc``
+Top-level mutant schemata build     4,592 s           ``python3 scripts/mutants.py run --units
+                                                      xor --only M29 M31``
+M29 and M31 with the clean run      211 s             as above
 ``holes_param_page`` (seed 705)     67 s              ``make top-one-holes_param_page:705``
 ``holes_miscorrect`` (seed 704)     1,317 s           ``make top-one-holes_miscorrect:704``
 =================================== ================= ==========================================

@@ -281,6 +281,36 @@ lanes of ``r3_q_reg``, which hold the mutated comparison, not yet reached.
 No partition failed in any run. At that pace the lane partitions alone
 would take several hours on the shared machine.
 
+Since then both saturations were rewritten as one line each
+(``(q_full < P_MIN) ? P_MIN : q_full`` inside the ``q_sat`` and ``p_sat``
+wires), so the two rows now point at lines 339 and 596 with the same
+change. ``make mutants`` also checks that a waived or proved row still finds
+its line, which these two had not. The proofs now use Yosys's equiv passes
+instead of eqy (``dv/mutants/eqy/M39.ys`` and ``M40.ys``). The macros behind
+the RAM wrappers are turned into ports on both sides, ``equiv_make`` matches
+every named wire of the flattened module, and a forward structural merge
+joins the identical cells of the two sides, so that only the cone of the
+mutated comparison is left to ``equiv_simple`` and ``equiv_induct``. The
+proof passes only when the last ``equiv_status`` finds no unproven cell.
+Before we used it on M39 we tried the same script on M13 (``mnf_sched_pick``,
+a killed row), where it failed with 25 unproven cells, and on an unchanged
+copy of that module, where it passed.
+
+On the loaded machine neither proof finished. Without the structural merge,
+``equiv_simple -seq 5`` on the 207,897 cells of M39 proved about one cell a
+second, and a run that merged only the black-box cells left 96,921 cells to
+``equiv_simple``, which proved 173 a minute. The runs with the merge
+(``python3 dv/mutants/eqy/prove.py M39`` and ``M40``, started together at
+``nice`` 10) took 70 minutes to read, prepare and merge the two sides, and
+the merge left 88,622 cells. Despite ``-fwd`` it also made 512 backward
+merges, each of which adds an ``$equiv`` cell on the inputs of a merged
+pair, and ``equiv_simple`` failed on every one of the 83 such cells it had
+tried when the runs were stopped after 74 minutes. Those cells compare mux
+inputs that need not be equal, so the script as it stands is likely to end
+in a false FAIL, and the backward merges must be kept out before it can
+prove anything. A FAIL from it is still a failure of ``make mutants-eqy``.
+Both rows stay waived on the argument above.
+
 The other survivors are proved equivalent:
 
 * M10 (``mnf_q_fetch``, ``>`` made ``>=`` in the credit update) is

@@ -25,9 +25,10 @@ design -copy-from gate -as gate gate
 equiv_make gold gate equiv
 hierarchy -top equiv
 
-# Forward merging only joins identical cells with identical inputs, which
-# leaves the cone of the mutated line to the SAT passes. eqy's partitions
-# of this module did not finish in 40 minutes.
+# The merge should leave only the cone of the mutated line to the SAT
+# passes. It still merges backward despite -fwd, and the $equiv cells that
+# adds on mux inputs do not prove, so expect a false FAIL until that is kept
+# out. eqy's partitions of this module did not finish in 40 minutes.
 equiv_struct -icells -fwd
 equiv_simple
 equiv_status

@@ -71,7 +71,7 @@ def equiv(row, work):
     status = log[log.rfind("Executing EQUIV_STATUS pass"):] if "Executing EQUIV_STATUS pass" in log else ""
     if result.returncode == 0 and re.search(r" 0 are unproven\.\n\s*Equivalence successfully proven!", status):
         return "PASS", seconds
-    return ("FAIL" if "unproven $equiv cells" in log else "ERROR"), seconds
+    return ("FAIL" if "unproven $equiv cells in 'equiv_status -assert'" in log else "ERROR"), seconds
 
 
 def main():

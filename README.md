@@ -88,7 +88,8 @@ described in `doc/dv/ci.rst`.
 | `make test` | LDPC table check, register header check, NAND model self-test, unit testbenches of mnf_bf, mnf_enc, mnf_ms and mnf_sched, and the top-level tests of `dv/tests/cases/top_tests.list` |
 | `make elab` | Yosys elaboration, failing on latches, combinational loops, and undriven or multiply driven nets |
 | `make coverage` | line and branch coverage of `rtl/` and the cover points, merged from the runs of `make test` and judged against 90 % (`doc/dv/coverage.rst`) |
-| `make mutants` | the mutants of `dv/mutants/mutants.tsv` for the units in `dv/mutants/enabled.list`, the top-level rows in one shared build of a copy |
+| `make mutants` | the mutants of `dv/mutants/mutants.tsv` for the units in `dv/mutants/enabled.list`, the top-level rows in one shared build of a copy and the rows of each unit testbench in one build of their own |
+| `make mutants-eqy` | the equivalence proofs of the mutant rows that no test can kill (outside CI; `EQY_ROWS` picks the rows) |
 | `make formal` | the SymbiYosys proofs of `formal/`, described in `doc/dv/formal.rst` |
 | `make model` | the three Murphi models of the scheduler (outside CI, needs rumur) |
 | `make uc1` | use case 1, a 2 ms run of random reads over all 128 LUNs (outside CI) |
@@ -121,9 +122,9 @@ They are listed in `dv/tests/cases/known_failures.list`, reported as
 | Use case 5, 256 moves over all LUNs at RBER 1e-3 | destination decodes to the source, no AXI data beats | every destination read back as the model predicts, 0 data beats, 0.70 GB/s relocated with the two relocation slots (measured on the revision before failed moves were completed by rr) | `make uc5` |
 | Soft decoder frame error rate | at most twice NumPy min-sum | 1.07, 1.13 and 1.06 times NumPy at RBER 1.1e-2, 1.2e-2 and 1.3e-2 | `make uc4` |
 | Use case 6, bring-up from random state, then traffic | pass on several seeds | seeds 601, 602 and 603 pass (64 parameter pages with good CRCs each, taps at the middle of every random window, no scoreboard error) | `make uc6` |
-| Line and branch coverage of `rtl/` from the unit testbenches and the passing top-level tests | at least 90 % each | 97.3 % of lines, 95.2 % of branches; 52 of 56 cover points hit | `make coverage` |
+| Line and branch coverage of `rtl/` from the unit testbenches and the passing top-level tests | at least 90 % each | 97.3 % of lines, 95.2 % of branches; 52 of 56 cover points hit, on an earlier revision (not rerun in this one) | `make coverage` |
 | Testbench speed, four top-level runs side by side | 2 ms run under 30 minutes | about 5,800 cycles a second; the 2 ms `uc1` run took 4 minutes | `make uc1` |
-| Mutant rows killed, proved equivalent or waived | every live row, at most two waived | 32 of 38 killed, 4 proved equivalent, M39 and M40 waived; 15 min 1 s for the unit rows and 23 min 50 s for the top-level rows with their 791 s schemata build, on the loaded machine | `make mutants` |
+| Mutant rows killed, proved equivalent or waived | every live row, at most two waived | 32 of 38 killed, 4 proved equivalent, M39 and M40 waived, on an earlier revision; 15 min 1 s for the unit rows and 23 min 50 s for the top-level rows with their 791 s schemata build, on the loaded machine. In this revision only the enc rows (M26 and M27 killed, 329 s with their schemata build) and M29 and M31 (`xor_stripe:1`, M29 by the cycle watchdog, after a top-level schemata build of 4,592 s with `JOBS=2`) were rerun | `make mutants` |
 
 ### Synthesis
 
@@ -201,5 +202,7 @@ to -297 ps. OpenSTA needed 9 GB and 6 minutes for the linked top.
 | Allocator free in the free_all cycle | the formal proof of `mnf_buf_alloc` needs the assumption that no unit of a channel is freed in the cycle of that channel's `free_all`; without it a unit can be granted twice. mnf_buf now ties `free_all` low and frees a reset channel's held units through the mask port after the channel has drained, so the assumption only matters for the allocator on its own |
 | Timing of mnf_ms at 400 MHz | -82 ps alone (`make syn-mnf_ms`). The read enable of the P memory in `u_p_ram` drives the `ren_in` pins of 32 fakeregfile_128x64 macros from one NOR2x1 with 1.0 ns of slew, after `u_dec` `p_raddr[3]` has already driven 70 loads. It may close once placement buffers the net. If not, the enable can be registered once per macro column |
 | Timing of the whole top at 400 MHz | -301 ps without mnf_bf (`make synth`). The path runs from `lun_reg` of a slot in `u_pipe/u_slots` through the 128-bit slot decode `lun_slot`, the channel pick and grant, the dispatch LUN mux `disp_lun` and `u_pipe` into `state_reg` of `u_susp`, about 50 cells. Registering the dispatch LUN or the slot decode before the suspend table would cut it. mnf_bf was not synthesized in the last run for lack of time on the shared machine, so the decoders are not in the figure, and mnf_rr alone misses by 13 ps on a path from its `dr0_valid` input that the top would time only with mnf_bf |
-| Mutants | M39 and M40 (ms) are waived as equivalent, the table's only two waivers, because their eqy proofs on mnf_ms_dec have not finished (three runs of M39 stopped after 33, 40 and 34 minutes, none with a failed partition). Every other live row is killed or proved equivalent, and the rows of all nine units run in CI. The proofs of M03, M10, M11 and M28 are not rerun by `make mutants` |
-| CI time | a whole `.ci/run` has not been timed on an idle machine. Its steps were timed on the shared machine (`doc/dv/ci.rst`). From those figures we expect the chain of `make test-top` alone to take about 25 minutes on eight idle cores, most of it the 95 top-level runs, so CI as a whole is likely to stay over its half-hour aim |
+| Mutants | M39 and M40 (ms) are waived as equivalent, the table's only two waivers, because no proof of theirs has finished. Their eqy runs stopped after 33 to 40 minutes with no failed partition. The Yosys equiv script that replaces them (`make mutants-eqy EQY_ROWS="M39 M40"`) was stopped after 74 minutes on the loaded machine, and its structural merge adds $equiv cells from backward merges that `equiv_simple` cannot prove, so it is likely to end in a false FAIL until those merges are kept out (`doc/dv/coverage.rst`). Every other live row was killed or proved equivalent on an earlier revision, and the rows of all nine units run in CI. The proofs of M03, M10, M11 and M28 are not rerun by `make mutants` |
+| CI time | a whole `.ci/run` has not been timed in this revision. `make test` now builds the top-level testbench beside the model self-test and the unit testbenches, and the unit mutant rows take one build per testbench (four) instead of one per row (eleven), but the two top-level builds and the top-level runs remain, so CI is likely to stay over its half-hour aim. The steps were timed with `JOBS=2` on the shared machine at load averages of 25 to 33 (`doc/dv/ci.rst`) |
+| Lint | `make lint` fails on this revision with one warning in both Verilator runs: UNOPTFLAT on `alloc_req` in `mnf_buf_stager`, a loop at vector level from the stager's unit grant through the stage grant of `mnf_buf_alloc` and back. Not fixed in this revision |
+| Coverage figures | the last whole `make coverage` (52 of 56 cover points) is from an earlier revision, and none was run in this one. Its four misses (`c_reset_done` in `mnf_rr_chk` and `mnf_seq_chk`, `c_raw`, `c_decode_synz_crc_fail`) were each hit by its own test run alone here (`doc/dv/coverage.rst`). The checkers now hold 59 cover points |
