@@ -28,7 +28,7 @@ export OBJCACHE
 # each run writes its own data file for make coverage
 COVERAGE_FLAGS := --coverage-line --coverage-user dv/coverage/coverage.vlt
 
-.PHONY: all lint lint-rtl lint-slang lint-checkers test test-tables test-regs test-models test-units test-top elab \
+.PHONY: all lint lint-rtl lint-slang lint-checkers test test-tables test-regs test-models test-units test-top elab elab-reduced \
 	coverage formal mutants mutants-eqy model synth pnr clean uc1 uc2 uc3 uc4 uc5 uc6
 
 all: lint test elab
@@ -236,6 +236,19 @@ elab:
 	@grep -Eq "^ +[0-9]+ +cells$$" $(BUILD)/elab/stat.txt
 	@echo "elab: clean"
 
+# Elaboration of mnf_bf, mnf_enc and mnf_ms at 32-bit circulants, outside
+# CI. syn/reduced.ys writes its reports to build/elab itself.
+REDUCED_BLOCKS := mnf_bf mnf_enc mnf_ms
+
+elab-reduced:
+	mkdir -p build/elab; rm -f $(foreach b,$(REDUCED_BLOCKS),build/elab/reduced_$(b).txt)
+	yosys -q -l build/elab/reduced.log syn/reduced.ys
+	@for block in $(REDUCED_BLOCKS); do \
+		grep -Eq "^ +[0-9]+ +cells$$" build/elab/reduced_$$block.txt \
+			|| { echo "elab-reduced: no cell count for $$block"; exit 1; }; \
+	done
+	@echo "elab-reduced: clean"
+
 # Formal proofs, one run per .sby file and task, two at a time. A run that
 # does not end in PASS (a counterexample, an undecided induction, an error or
 # the time limit) counts as failed unless the known-failures list names it.
@@ -334,7 +347,7 @@ sta-%:
 		MNF_NETLISTS="$(wildcard $(call syn_netlist,$*) $(if $(filter mnf_top,$*),$(foreach b,$(SYN_BLOCKS),$(call syn_netlist,$(b)))))" \
 		sta -no_init -exit $(CURDIR)/syn/sta.tcl > $(SYN_DIR)/$*.timing.rpt 2>&1 \
 		|| { tail -20 $(SYN_DIR)/$*.timing.rpt; exit 1; }
-	@grep -E "^(cells|macros?|worst slack|tns) " $(SYN_DIR)/$*.timing.rpt
+	@grep -E "^(cells|macros?|block|worst slack|tns) " $(SYN_DIR)/$*.timing.rpt
 	@$(if $(call syn_missing,$*),echo "sta: no netlist for $(call syn_missing,$*)"; exit 1)
 
 # Layout. Every block is past 40,000 cells and no reduced-size build of one

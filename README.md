@@ -87,6 +87,7 @@ described in `doc/dv/ci.rst`.
 | `make lint` | Verilator -Wall and slang on the shipped build, and Verilator -Wall with the bound checkers, the three side by side |
 | `make test` | LDPC table check, register header check, NAND model self-test, unit testbenches of mnf_bf, mnf_enc, mnf_ms and mnf_sched, and the top-level tests of `dv/tests/cases/top_tests.list` |
 | `make elab` | Yosys elaboration, failing on latches, combinational loops, and undriven or multiply driven nets |
+| `make elab-reduced` | the same elaboration checks on mnf_bf, mnf_enc and mnf_ms at 32-bit circulants (`syn/reduced.ys`, outside CI) |
 | `make coverage` | line and branch coverage of `rtl/` and the cover points, merged from the runs of `make test` and judged against 90 % (`doc/dv/coverage.rst`) |
 | `make mutants` | the mutants of `dv/mutants/mutants.tsv` for the units in `dv/mutants/enabled.list`, the top-level rows in one shared build of a copy and the rows of each unit testbench in one build of their own |
 | `make mutants-eqy` | the equivalence proofs of the mutant rows that no test can kill (outside CI; `EQY_ROWS` picks the rows) |
