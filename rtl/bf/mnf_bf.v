@@ -7,7 +7,9 @@
 // engine returns a third to the buffer and answers on dr. Five codeword
 // memories are handed between the engines from a free pool, and a decode
 // takes two of them for its alternating decision copies.
-module mnf_bf (
+module mnf_bf #(
+    parameter CIRC = `MNF_CIRC
+) (
     input wire clk,
     input wire rst_n,
 
@@ -70,7 +72,7 @@ module mnf_bf (
   // Engine handshakes
   wire load_idle;
   wire load_loaded;
-  wire [`MNF_BASE_ROWS*`MNF_CIRC-1:0] load_syndrome;
+  wire [`MNF_BASE_ROWS*CIRC-1:0] load_syndrome;
   wire load_zero;
   wire dec_idle;
   wire dec_done;
@@ -156,25 +158,26 @@ module mnf_bf (
   wire [MEM_W-1:0] load_mem;
   wire [1:0] load_lane;
   wire [5:0] load_addr;
-  wire [`MNF_CIRC-1:0] load_wdata;
+  wire [CIRC-1:0] load_wdata;
   wire dec_re;
   wire dec_x_re;
   wire [MEM_W-1:0] dec_y_sel;
   wire [MEM_W-1:0] dec_x_sel;
   wire [5:0] dec_raddr;
-  wire [4*`MNF_CIRC-1:0] dec_y_rdata;
-  wire [4*`MNF_CIRC-1:0] dec_x_rdata;
+  wire [4*CIRC-1:0] dec_y_rdata;
+  wire [4*CIRC-1:0] dec_x_rdata;
   wire dec_we;
   wire [MEM_W-1:0] dec_w_sel;
   wire [5:0] dec_waddr;
-  wire [4*`MNF_CIRC-1:0] dec_wdata;
+  wire [4*CIRC-1:0] dec_wdata;
   wire wb_re;
   wire [MEM_W-1:0] wb_sel;
   wire [1:0] wb_lane;
   wire [5:0] wb_addr;
-  wire [`MNF_CIRC-1:0] wb_rdata;
+  wire [CIRC-1:0] wb_rdata;
 
   mnf_bf_mem #(
+      .CIRC (CIRC),
       .MEMS (MEMS),
       .MEM_W(MEM_W)
   ) u_mem (
@@ -214,6 +217,7 @@ module mnf_bf (
   assign dr_valid = rst_n && dr_valid_int;
 
   mnf_bf_load #(
+      .CIRC (CIRC),
       .MEM_W(MEM_W)
   ) u_load (
       .clk          (clk),
@@ -239,6 +243,7 @@ module mnf_bf (
   );
 
   mnf_bf_dec #(
+      .CIRC (CIRC),
       .MEM_W(MEM_W)
   ) u_dec (
       .clk           (clk),
@@ -290,7 +295,7 @@ module mnf_bf (
       .mem_sel      (wb_sel),
       .mem_lane     (wb_lane),
       .mem_addr     (wb_addr),
-      .mem_rdata    (wb_rdata),
+      .mem_rdata    ({{(`MNF_WORD_W - CIRC) {1'b0}}, wb_rdata}),
       .wr_req_valid (wr_valid_int),
       .wr_req_ready (wr_req_ready),
       .wr_req_addr  (wr_req_addr),

@@ -9,20 +9,21 @@
 // one iteration to the next. A group's syndrome update lands four groups after
 // its read, so every group decides on a syndrome that lacks the three before it.
 module mnf_bf_dec #(
+    parameter CIRC  = `MNF_CIRC,
     parameter MEM_W = 3
 ) (
     input wire clk,
     input wire rst_n,
 
     // Start
-    input  wire                                start,
-    input  wire [`MNF_BASE_ROWS*`MNF_CIRC-1:0] start_syndrome,
-    input  wire                                start_zero,
-    input  wire [                         7:0] start_max_iter,
-    input  wire [                   MEM_W-1:0] start_y_mem,
-    input  wire [                   MEM_W-1:0] start_xa_mem,
-    input  wire [                   MEM_W-1:0] start_xb_mem,
-    output wire                                idle,
+    input  wire                           start,
+    input  wire [`MNF_BASE_ROWS*CIRC-1:0] start_syndrome,
+    input  wire                           start_zero,
+    input  wire [                    7:0] start_max_iter,
+    input  wire [              MEM_W-1:0] start_y_mem,
+    input  wire [              MEM_W-1:0] start_xa_mem,
+    input  wire [              MEM_W-1:0] start_xb_mem,
+    output wire                           idle,
 
     // Result
     output wire             done,
@@ -33,21 +34,20 @@ module mnf_bf_dec #(
     output wire             done_synz,
 
     // Memories
-    output wire                   mem_re,
-    output wire                   mem_x_re,
-    output wire [      MEM_W-1:0] mem_y_sel,
-    output wire [      MEM_W-1:0] mem_x_sel,
-    output wire [            5:0] mem_raddr,
-    input  wire [4*`MNF_CIRC-1:0] mem_y_rdata,
-    input  wire [4*`MNF_CIRC-1:0] mem_x_rdata,
-    output wire                   mem_we,
-    output wire [      MEM_W-1:0] mem_w_sel,
-    output wire [            5:0] mem_waddr,
-    output wire [4*`MNF_CIRC-1:0] mem_wdata
+    output wire              mem_re,
+    output wire              mem_x_re,
+    output wire [ MEM_W-1:0] mem_y_sel,
+    output wire [ MEM_W-1:0] mem_x_sel,
+    output wire [       5:0] mem_raddr,
+    input  wire [4*CIRC-1:0] mem_y_rdata,
+    input  wire [4*CIRC-1:0] mem_x_rdata,
+    output wire              mem_we,
+    output wire [ MEM_W-1:0] mem_w_sel,
+    output wire [       5:0] mem_waddr,
+    output wire [4*CIRC-1:0] mem_wdata
 );
 
   localparam ROWS = `MNF_BASE_ROWS;
-  localparam CIRC = `MNF_CIRC;
   localparam LANES = 4;
   localparam ENTRIES = 16;
   localparam ENTRY_W = 13;
@@ -392,7 +392,9 @@ module mnf_bf_dec #(
     d_entries_reg <= c_entries_reg;
   end
 
-  mnf_bf_popcount u_popcount (
+  mnf_bf_popcount #(
+      .WIDTH(LANES * CIRC)
+  ) u_popcount (
       .clk  (clk),
       .bits (c_flip_reg),
       .count(group_flips)

@@ -7,6 +7,7 @@
 // arrives. The syndrome and its zero flag are held until the decode engine
 // takes them, so only one loaded codeword waits at a time.
 module mnf_bf_load #(
+    parameter CIRC  = `MNF_CIRC,
     parameter MEM_W = 3
 ) (
     input wire clk,
@@ -19,10 +20,10 @@ module mnf_bf_load #(
     output wire                    idle,
 
     // Loaded codeword
-    output wire                                loaded,
-    output wire [`MNF_BASE_ROWS*`MNF_CIRC-1:0] syndrome,
-    output wire                                syndrome_zero,
-    input  wire                                take,
+    output wire                           loaded,
+    output wire [`MNF_BASE_ROWS*CIRC-1:0] syndrome,
+    output wire                           syndrome_zero,
+    input  wire                           take,
 
     // Buffer read port
     output wire                    rd_req_valid,
@@ -32,15 +33,14 @@ module mnf_bf_load #(
     input  wire [ `MNF_WORD_W-1:0] rd_rsp_data,
 
     // Memory write
-    output wire                 mem_we,
-    output wire [    MEM_W-1:0] mem_sel,
-    output wire [          1:0] mem_lane,
-    output wire [          5:0] mem_addr,
-    output wire [`MNF_CIRC-1:0] mem_wdata
+    output wire             mem_we,
+    output wire [MEM_W-1:0] mem_sel,
+    output wire [      1:0] mem_lane,
+    output wire [      5:0] mem_addr,
+    output wire [ CIRC-1:0] mem_wdata
 );
 
   localparam ROWS = `MNF_BASE_ROWS;
-  localparam CIRC = `MNF_CIRC;
   localparam WORDS = `MNF_CW_WORDS;
   localparam ENTRY_W = 13;
   localparam COLUMN_W = 4 * ENTRY_W;
@@ -82,7 +82,7 @@ module mnf_bf_load #(
   assign mem_sel = mem_reg;
   assign mem_lane = rsp_count_reg[1:0];
   assign mem_addr = rsp_count_reg[7:2];
-  assign mem_wdata = rd_rsp_data;
+  assign mem_wdata = rd_rsp_data[CIRC-1:0];
 
   // Column table
   wire [COLUMN_W-1:0] column_entries;
@@ -151,7 +151,7 @@ module mnf_bf_load #(
   end
 
   always @(posedge clk) begin
-    stage1_data_reg   <= rd_rsp_data;
+    stage1_data_reg   <= rd_rsp_data[CIRC-1:0];
     stage1_column_reg <= column_entries;
     stage2_column_reg <= stage1_column_reg;
   end

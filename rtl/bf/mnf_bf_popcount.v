@@ -1,14 +1,15 @@
-`include "mnf_defs.vh"
-
-// Two-stage population count of the 1,024 flip bits of one group
-module mnf_bf_popcount (
-    input  wire                   clk,
-    input  wire [4*`MNF_CIRC-1:0] bits,
-    output wire [           10:0] count
+// Two-stage population count of the flip bits of one group
+module mnf_bf_popcount #(
+    parameter WIDTH   = 1024,
+    parameter COUNT_W = 11
+) (
+    input  wire               clk,
+    input  wire [  WIDTH-1:0] bits,
+    output wire [COUNT_W-1:0] count
 );
 
-  localparam CHUNKS = 32;
   localparam CHUNK_W = 32;
+  localparam CHUNKS = WIDTH / CHUNK_W;
 
   function [3:0] count8;
     input [7:0] value;
@@ -35,31 +36,24 @@ module mnf_bf_popcount (
     end
   endgenerate
 
-  // Stage two, adder tree
-  wire [6:0] sum16[0:15];
-  wire [7:0] sum8[0:7];
-  wire [8:0] sum4[0:3];
-  wire [9:0] sum2[0:1];
-  reg [10:0] count_reg;
+  // Stage two, a balanced adder tree. Node n adds nodes 2n + 1 and 2n + 2,
+  // and the chunks are the leaves from node CHUNKS - 1 on.
+  wire [COUNT_W-1:0] node[0:2*CHUNKS-2];
+  reg [COUNT_W-1:0] count_reg;
 
-  genvar pair;
+  genvar leaf;
+  genvar inner;
   generate
-    for (pair = 0; pair < 16; pair = pair + 1) begin : g_sum16
-      assign sum16[pair] = {1'b0, chunk_reg[2*pair]} + {1'b0, chunk_reg[2*pair+1]};
+    for (leaf = 0; leaf < CHUNKS; leaf = leaf + 1) begin : g_leaf
+      assign node[CHUNKS-1+leaf] = {{(COUNT_W - 6) {1'b0}}, chunk_reg[leaf]};
     end
-    for (pair = 0; pair < 8; pair = pair + 1) begin : g_sum8
-      assign sum8[pair] = {1'b0, sum16[2*pair]} + {1'b0, sum16[2*pair+1]};
-    end
-    for (pair = 0; pair < 4; pair = pair + 1) begin : g_sum4
-      assign sum4[pair] = {1'b0, sum8[2*pair]} + {1'b0, sum8[2*pair+1]};
-    end
-    for (pair = 0; pair < 2; pair = pair + 1) begin : g_sum2
-      assign sum2[pair] = {1'b0, sum4[2*pair]} + {1'b0, sum4[2*pair+1]};
+    for (inner = 0; inner < CHUNKS - 1; inner = inner + 1) begin : g_inner
+      assign node[inner] = node[2*inner+1] + node[2*inner+2];
     end
   endgenerate
 
   always @(posedge clk) begin
-    count_reg <= {1'b0, sum2[0]} + {1'b0, sum2[1]};
+    count_reg <= node[0];
   end
 
   assign count = count_reg;
