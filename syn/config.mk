@@ -10,6 +10,10 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 
+# A reduced-size build for layout overrides top parameters, for example
+# MNF_TOP_PARAMS="CIRC 32" for mnf_bf and mnf_enc or "LANES 32" for mnf_ms
+export VERILOG_TOP_PARAMS = $(MNF_TOP_PARAMS)
+
 # The top is synthesized with its blocks as black boxes, which are then
 # linked from their own netlists for timing. Yosys cannot keep hierarchy
 # around a black box, which has no cost, so the top glue is flattened.

@@ -9,7 +9,9 @@
 // parity words while the next codeword streams in, and its words are written
 // as they become ready. ejd answers once the last parity word of the job has
 // been granted.
-module mnf_enc (
+module mnf_enc #(
+    parameter CIRC = `MNF_CIRC
+) (
     input  wire                    clk,
     input  wire                    rst_n,
     input  wire                    ej_valid,
@@ -40,7 +42,6 @@ module mnf_enc (
   localparam ADDR_W = `MNF_BADDR_W;
   localparam WORD_W = `MNF_WORD_W;
   localparam TAG_W = `MNF_TAG_W;
-  localparam CIRC = `MNF_CIRC;
   localparam ROWS = `MNF_BASE_ROWS;
   localparam COLUMN_W = 52;
   localparam INDEX_W = 8;
@@ -299,11 +300,12 @@ module mnf_enc (
 
   // Row sums
   mnf_enc_acc #(
+      .CIRC    (CIRC),
       .COLUMN_W(COLUMN_W)
   ) u_acc (
       .clk      (clk),
       .in_valid (s1_valid_reg),
-      .in_word  (s1_word),
+      .in_word  (s1_word[CIRC-1:0]),
       .in_column(s1_column_reg),
       .in_first (s1_index == {INDEX_W{1'b0}}),
       .in_last  (s1_index == LAST_INDEX),
@@ -312,7 +314,9 @@ module mnf_enc (
   );
 
   // Parity solve
-  mnf_enc_solve u_solve (
+  mnf_enc_solve #(
+      .CIRC(CIRC)
+  ) u_solve (
       .clk       (clk),
       .rst_n     (rst_n),
       .start     (acc_out_valid),
@@ -367,7 +371,7 @@ module mnf_enc (
     end else if (par_load) begin
       wr_valid_reg <= 1'b1;
       wr_addr_reg  <= writer_base_reg + {{(ADDR_W - 4) {1'b0}}, writer_index_reg};
-      wr_data_reg  <= par_word;
+      wr_data_reg  <= {{(WORD_W - CIRC) {1'b0}}, par_word};
       wr_done_reg  <= writer_job_end;
       wr_tag_reg   <= writer_tag_reg;
     end else if (enc_wr_req_ready) begin

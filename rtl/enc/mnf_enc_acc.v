@@ -7,19 +7,19 @@
 // and C s. The last word's sums leave on out_rows in the same cycle, and the
 // first word of a codeword overwrites the rows instead of adding to them.
 module mnf_enc_acc #(
+    parameter CIRC = `MNF_CIRC,
     parameter COLUMN_W = 52
 ) (
-    input  wire                                clk,
-    input  wire                                in_valid,
-    input  wire [             `MNF_WORD_W-1:0] in_word,
-    input  wire [                COLUMN_W-1:0] in_column,
-    input  wire                                in_first,
-    input  wire                                in_last,
-    output wire                                out_valid,
-    output wire [`MNF_BASE_ROWS*`MNF_CIRC-1:0] out_rows
+    input  wire                           clk,
+    input  wire                           in_valid,
+    input  wire [               CIRC-1:0] in_word,
+    input  wire [           COLUMN_W-1:0] in_column,
+    input  wire                           in_first,
+    input  wire                           in_last,
+    output wire                           out_valid,
+    output wire [`MNF_BASE_ROWS*CIRC-1:0] out_rows
 );
 
-  localparam CIRC = `MNF_CIRC;
   localparam ROWS = `MNF_BASE_ROWS;
   localparam ENTRIES = 4;
   localparam ENTRY_W = 13;

@@ -5,17 +5,18 @@
 // The module takes CHUNK_W bits of input block k, starting at bit
 // chunk_index * CHUNK_W, and returns their share of every output block i.
 // Bit n of output i is the XOR over the chunk's bits b of
-// chunk[b] & a_ik[(chunk_index * CHUNK_W + b - n) mod 256], where a_ik is the
+// chunk[b] & a_ik[(chunk_index * CHUNK_W + b - n) mod CIRC], where a_ik is the
 // first row of block (i, k). The caller walks all chunks of all k and XORs
 // the slices, so the product costs no more than a CHUNK_W-input tree per bit.
 module mnf_enc_phi #(
+    parameter CIRC = `MNF_CIRC,
     parameter CHUNK_W = 32,
     parameter CHUNK_INDEX_W = 3
 ) (
     input  wire [              1:0] block,
     input  wire [CHUNK_INDEX_W-1:0] chunk_index,
     input  wire [      CHUNK_W-1:0] chunk,
-    output wire [  3*`MNF_CIRC-1:0] product
+    output wire [       3*CIRC-1:0] product
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -23,7 +24,6 @@ module mnf_enc_phi #(
   `include "mnf_ldpc_tables.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam CIRC = `MNF_CIRC;
   localparam MAX_GAP = 3;
 
   genvar out_block;

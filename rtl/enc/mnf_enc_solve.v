@@ -9,16 +9,18 @@
 // phi^-1 block turns that into p1 a chunk at a time, and after p1 is folded
 // back through B and D, pass 2 completes p2. A correct solve leaves every
 // work row at zero.
-module mnf_enc_solve (
-    input  wire                                clk,
-    input  wire                                rst_n,
-    input  wire                                start,
-    input  wire [`MNF_BASE_ROWS*`MNF_CIRC-1:0] start_rows,
-    output wire                                idle,
-    input  wire [                         3:0] par_index,
-    output wire [               `MNF_CIRC-1:0] par_word,
-    output wire [          `MNF_BASE_ROWS-1:0] par_ready,
-    output wire                                done
+module mnf_enc_solve #(
+    parameter CIRC = `MNF_CIRC
+) (
+    input  wire                           clk,
+    input  wire                           rst_n,
+    input  wire                           start,
+    input  wire [`MNF_BASE_ROWS*CIRC-1:0] start_rows,
+    output wire                           idle,
+    input  wire [                    3:0] par_index,
+    output wire [               CIRC-1:0] par_word,
+    output wire [     `MNF_BASE_ROWS-1:0] par_ready,
+    output wire                           done
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -26,7 +28,6 @@ module mnf_enc_solve (
   `include "mnf_ldpc_tables.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam CIRC = `MNF_CIRC;
   localparam ROWS = `MNF_BASE_ROWS;
   localparam GAP = LDPC_GAP;
   localparam TRI = ROWS - GAP;
@@ -36,7 +37,7 @@ module mnf_enc_solve (
   localparam ENTRIES = 4;
   localparam ENTRY_W = 13;
   localparam ENTRY_VALID = 12;
-  localparam PHI_CHUNK_W = 32;
+  localparam PHI_CHUNK_W = CIRC / 8;
   localparam PHI_CHUNK_INDEX_W = 3;
   localparam PHI_CHUNKS = CIRC / PHI_CHUNK_W;
   localparam PHI_STEPS = GAP * PHI_CHUNKS;
@@ -242,6 +243,7 @@ module mnf_enc_solve (
   wire [3*CIRC-1:0] phi_product;
 
   mnf_enc_phi #(
+      .CIRC         (CIRC),
       .CHUNK_W      (PHI_CHUNK_W),
       .CHUNK_INDEX_W(PHI_CHUNK_INDEX_W)
   ) u_phi (
