@@ -300,3 +300,22 @@ nets, so it says little about timing after placement. Today
 ``make syn-mnf_bf`` gives the decoder's figure, and ``make synth`` runs it
 last of the blocks. It has not yet been run on the current tree (see the
 README).
+
+Reduced sizes
+=============
+
+The circulant width is the parameter ``CIRC`` of ``mnf_bf`` (256 by default).
+The codeword memories, both rotations, the syndrome registers and the flip
+count follow it, and a build with ``CIRC = 32`` is meant for layout. Its
+buffer ports stay 256 bits wide. Each circulant is the low ``CIRC`` bits of
+its buffer word, and the write-back fills the bits above with zeros. The tables stay those of the
+256-bit code and every shift is taken modulo ``CIRC``, so a reduced build does
+not decode the product's code and no test runs it. The four columns per
+cycle, the 12 by 144 base matrix, the five memories and the write-back with
+its sector CRCs are fixed.
+
+``yosys -q syn/reduced.ys`` elaborates ``mnf_bf`` with ``CIRC = 32`` and
+applies the checks of ``make elab`` (no latch, no combinational loop, no
+undriven or multiply driven net), and it passes. ``make syn-mnf_bf
+BUILD=build/reduced MNF_TOP_PARAMS="CIRC 32"`` synthesizes the reduced build
+with the same config and SDC.

@@ -169,6 +169,26 @@ select, rotation and XOR into a work row in 1,195 ps, which leaves 1,296 ps
 of slack. There is no wire load before placement, so the margin is what we
 keep for the wide select nets.
 
+Reduced sizes
+=============
+
+The circulant width is the parameter ``CIRC`` of ``mnf_enc`` (256 by
+default). The accumulator, the solver with its rotations and the dense block
+follow it, and the dense block keeps eight chunks of ``CIRC / 8`` bits, so
+the solve takes the same number of steps at any width. A build with
+``CIRC = 32`` is meant for layout. Its buffer ports and the CRC stage stay
+256 bits wide. The accumulator takes the low ``CIRC`` bits of each word, and
+the parity words are written with zeros above them. The column table and
+the first rows of the dense block stay those of the 256-bit code, with the
+shifts taken modulo ``CIRC`` and the rows cut to ``CIRC`` bits, so a reduced
+build does not produce codewords of the product's code and no test runs it.
+The encoder takes one circulant column per cycle at every width.
+
+``yosys -q syn/reduced.ys`` elaborates ``mnf_enc`` with ``CIRC = 32`` and
+applies the checks of ``make elab``, and it passes. ``make syn-mnf_enc
+BUILD=build/reduced MNF_TOP_PARAMS="CIRC 32"`` synthesizes it with the same
+config and SDC.
+
 Checker
 =======
 
