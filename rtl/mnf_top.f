@@ -50,6 +50,9 @@ rtl/rr/mnf_rr.v
 rtl/rr/mnf_rr_rbld.v
 rtl/rr/mnf_rr_rcv.v
 rtl/ms/mnf_ms_rot.v
+rtl/ms/mnf_ms_check.v
+rtl/ms/mnf_ms_norm.v
+rtl/ms/mnf_ms_update.v
 rtl/ms/mnf_ms_dec.v
 rtl/ms/mnf_ms_wb.v
 rtl/ms/mnf_ms.v

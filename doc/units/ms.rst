@@ -205,6 +205,11 @@ W2    decision change test and rotation back by ``s``
 W3    write ``P_j``, clear the scoreboard bit and the layer flags
 ===== =================================================================
 
+``mnf_ms_dec`` holds the issue logic, the pipeline control, the memories and
+the scoreboard of both engines. The per-lane arithmetic sits in three
+modules below it: ``mnf_ms_check`` for R2 and R3, ``mnf_ms_norm`` for the
+normalization and ``mnf_ms_update`` for W0 and W1.
+
 Early stop
 ==========
 
@@ -398,6 +403,28 @@ after the load.
 The worst path now starts at the posterior write address, which drives the
 ``waddr_in`` pins of all 64 macros and reaches the final-column flags through
 the column's layer table. Its slew of 1.3 ns is left for placement to buffer.
+
+Reduced sizes
+=============
+
+The lane count is the parameter ``LANES`` of ``mnf_ms`` (256 by default), and
+since a lane is a bit of a circulant it is also the circulant width. The
+read and write engines, the rotations, the posterior, Q, sign, layer state,
+channel and decision memories and the write-back syndrome follow it. A build
+with ``LANES = 32`` is meant for layout. Its buffer port stays 256 bits wide.
+The load takes the low ``LANES`` bits of each read word, and the write-back
+fills the bits above with zeros before the FIFO and the sector CRCs. The
+entry orders and the column table stay those of the 256-bit code with the
+shifts taken modulo ``LANES``, so a reduced build does not decode the
+product's code and no test runs it. The message widths (8-bit posteriors,
+5-bit magnitudes), the 12 layers of 47 entries and the write-back's CRC and
+flip count over the 256-bit word are fixed.
+
+``yosys -q syn/reduced.ys`` elaborates ``mnf_ms`` with ``LANES = 32`` and
+applies the checks of ``make elab``, and it passes. It keeps 25
+fakeregfile_128x64 and 4 fakeram7_256x256 of the 184 macros. ``make
+syn-mnf_ms BUILD=build/reduced MNF_TOP_PARAMS="LANES 32"`` synthesizes it
+with the same config and SDC.
 
 Use case 4
 ==========

@@ -5,6 +5,9 @@ rtl/common/mnf_fifo.v
 rtl/common/mnf_crc32.v
 rtl/common/mnf_const_table.v
 rtl/ms/mnf_ms_rot.v
+rtl/ms/mnf_ms_check.v
+rtl/ms/mnf_ms_norm.v
+rtl/ms/mnf_ms_update.v
 rtl/ms/mnf_ms_dec.v
 rtl/ms/mnf_ms_wb.v
 rtl/ms/mnf_ms.v

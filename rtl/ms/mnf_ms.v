@@ -10,7 +10,9 @@
 // load fetches columns in the order the first iteration reads them, and
 // decoding runs behind it. When the last iteration is known in advance, the
 // write-back starts with it and takes each column as soon as it is final.
-module mnf_ms (
+module mnf_ms #(
+    parameter LANES = `MNF_CIRC
+) (
     input wire clk,
     input wire rst_n,
 
@@ -43,7 +45,6 @@ module mnf_ms (
   `include "mnf_ms_order.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam LANES = `MNF_CIRC;
   localparam COLS = `MNF_BASE_COLS;
   localparam WORD_W = LANES * 8;
   localparam INDEX_W = LANES * 3;
@@ -333,7 +334,9 @@ module mnf_ms (
   );
 
   // Iterations
-  mnf_ms_dec u_dec (
+  mnf_ms_dec #(
+      .LANES(LANES)
+  ) u_dec (
       .clk           (clk),
       .rst_n         (rst_n),
       .start         (start_reg),
@@ -364,7 +367,9 @@ module mnf_ms (
   wire [`MNF_BADDR_W-1:0] wb_req_addr;
   wire [`MNF_WORD_W-1:0] wb_req_wdata;
 
-  mnf_ms_wb u_wb (
+  mnf_ms_wb #(
+      .LANES(LANES)
+  ) u_wb (
       .clk         (clk),
       .rst_n       (rst_n),
       .start       (wb_start),

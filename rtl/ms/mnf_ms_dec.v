@@ -11,7 +11,9 @@
 // a column that has not been written yet is read from the channel memory.
 // In an iteration known to be the last, each column is marked final after its
 // last write, so the write-back can trail the write engine.
-module mnf_ms_dec (
+module mnf_ms_dec #(
+    parameter LANES = `MNF_CIRC
+) (
     input wire clk,
     input wire rst_n,
 
@@ -29,24 +31,23 @@ module mnf_ms_dec (
     input  wire [`MNF_BASE_COLS-1:0] loaded,
     input  wire                      ch_blocked,
     output wire                      ch_re,
-    input  wire [   `MNF_CIRC*8-1:0] ch_posterior,
+    input  wire [       LANES*8-1:0] ch_posterior,
 
     // Posterior memory, with its read pins one cycle ahead
-    output wire                   p_re,
-    output wire [            7:0] p_raddr,
-    output wire                   p_read_ahead,
-    output wire [            7:0] p_raddr_ahead,
-    input  wire [`MNF_CIRC*8-1:0] p_rdata,
-    output wire                   p_we,
-    output wire [            7:0] p_waddr,
-    output wire [`MNF_CIRC*8-1:0] p_wdata
+    output wire               p_re,
+    output wire [        7:0] p_raddr,
+    output wire               p_read_ahead,
+    output wire [        7:0] p_raddr_ahead,
+    input  wire [LANES*8-1:0] p_rdata,
+    output wire               p_we,
+    output wire [        7:0] p_waddr,
+    output wire [LANES*8-1:0] p_wdata
 );
 
   /* verilator lint_off UNUSEDPARAM */
   `include "mnf_ms_order.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam LANES = `MNF_CIRC;
   localparam P_W = 8;
   localparam MAG_W = 5;
   localparam POS_W = 6;
@@ -58,14 +59,7 @@ module mnf_ms_dec (
   localparam WORD_W = LANES * P_W;
   localparam Q_W = WORD_W + LANES;
   localparam STATE_W = LANES * (2 * MAG_W + POS_W + 1);
-  localparam N1_LO = 0;
-  localparam N2_LO = LANES * MAG_W;
-  localparam IDX_LO = 2 * LANES * MAG_W;
-  localparam PROD_LO = 2 * LANES * MAG_W + LANES * POS_W;
-  localparam [MAG_W-1:0] MAG_MAX = 5'd31;
   localparam [POS_W-1:0] LAST_POS = ENTRIES - 1;
-  localparam signed [P_W:0] P_MAX = 9'sd127;
-  localparam signed [P_W:0] P_MIN = -9'sd127;
 
   localparam [1:0] ST_IDLE = 2'd0;
   localparam [1:0] ST_RUN = 2'd1;
@@ -144,14 +138,6 @@ module mnf_ms_dec (
   reg [7:0] r1_shift_reg;
   reg [WORD_W-1:0] r2_p_reg;
   reg [LANES-1:0] r2_sign_reg;
-  reg [WORD_W-1:0] r3_q_reg;
-  reg [LANES-1:0] r3_psign_reg;
-
-  // Layer accumulation
-  reg [LANES*MAG_W-1:0] min1_reg, min2_reg;
-  reg [LANES*POS_W-1:0] index_reg;
-  reg [LANES-1:0] prod_reg;
-  reg [LANES-1:0] syndrome_reg;
 
   // Finished layer, before and after normalization
   reg done_valid_reg;
@@ -187,10 +173,6 @@ module mnf_ms_dec (
   reg [3:0] w1_layer_reg, w2_layer_reg, w3_layer_reg;
   reg [7:0] w1_column_reg, w2_column_reg, w3_column_reg;
   reg [7:0] w1_shift_reg, w2_shift_reg;
-  reg [LANES*MAG_W-1:0] w1_mag_reg;
-  reg [LANES-1:0] w1_prod_reg;
-  reg [WORD_W-1:0] w2_p_reg;
-  reg [LANES-1:0] w2_old_reg;
   reg [WORD_W-1:0] w3_p_reg;
   reg w3_changed_reg;
 
@@ -322,70 +304,42 @@ module mnf_ms_dec (
     r3_entry_reg   <= r2_entry_reg;
   end
 
-  // R2, Q = P - R_old
-  genvar lane;
-  generate
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_read_lane
-      wire signed [P_W-1:0] p = r2_p_reg[lane*P_W+:P_W];
-      wire [MAG_W-1:0] n1 = cur_old_reg[N1_LO+lane*MAG_W+:MAG_W];
-      wire [MAG_W-1:0] n2 = cur_old_reg[N2_LO+lane*MAG_W+:MAG_W];
-      wire [POS_W-1:0] index = cur_old_reg[IDX_LO+lane*POS_W+:POS_W];
-      wire prod = cur_old_reg[PROD_LO+lane];
-      wire [MAG_W-1:0] mag = r2_first_reg ? {MAG_W{1'b0}} : (r2_pos_reg == index) ? n2 : n1;
-      wire negative = r2_sign_reg[lane] ^ prod;
-      wire signed [P_W:0] r_old = negative ? -$signed({4'd0, mag}) : $signed({4'd0, mag});
-      wire signed [P_W:0] q_full = {p[P_W-1], p} - r_old;
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire signed [P_W:0] q_sat = (q_full > P_MAX) ? P_MAX : (q_full < P_MIN) ? P_MIN : q_full;
-      /* verilator lint_on UNUSEDSIGNAL */
+  // R2 and R3, check-node lanes
+  wire [LANES*MAG_W-1:0] min1_next;
+  wire [LANES*MAG_W-1:0] min2_next;
+  wire [LANES*POS_W-1:0] index_next;
+  wire [LANES-1:0] prod_next;
+  wire [LANES-1:0] syndrome_next;
+  wire [WORD_W-1:0] r3_q;
+  wire [LANES-1:0] r3_psign;
 
-      always @(posedge clk) begin
-        r3_q_reg[lane*P_W+:P_W] <= q_sat[P_W-1:0];
-        r3_psign_reg[lane]      <= p[P_W-1];
-      end
-    end
-  endgenerate
+  mnf_ms_check #(
+      .LANES(LANES),
+      .P_W  (P_W),
+      .MAG_W(MAG_W),
+      .POS_W(POS_W)
+  ) u_check (
+      .clk          (clk),
+      .r2_p         (r2_p_reg),
+      .r2_sign      (r2_sign_reg),
+      .r2_first     (r2_first_reg),
+      .r2_pos       (r2_pos_reg),
+      .old_state    (cur_old_reg),
+      .r3_valid     (r3_valid_reg),
+      .r3_pos       (r3_pos_reg),
+      .r3_q         (r3_q),
+      .r3_psign     (r3_psign),
+      .r3_qsign     (r3_qsign),
+      .min1_next    (min1_next),
+      .min2_next    (min2_next),
+      .index_next   (index_next),
+      .prod_next    (prod_next),
+      .syndrome_next(syndrome_next)
+  );
 
   // Old state swaps in when a layer's first entry enters R2
   always @(posedge clk) begin
     if (r1_valid_reg && r1_pos_reg == {POS_W{1'b0}}) cur_old_reg <= next_old_reg;
-  end
-
-  // R3, two smallest magnitudes, sign product and layer syndrome
-  wire [LANES*MAG_W-1:0] min1_next, min2_next;
-  wire [LANES*POS_W-1:0] index_next;
-  wire [LANES-1:0] prod_next;
-  wire r3_start = (r3_pos_reg == {POS_W{1'b0}});
-  wire [LANES-1:0] syndrome_next = (r3_start ? {LANES{1'b0}} : syndrome_reg) ^ r3_psign_reg;
-
-  generate
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_min_lane
-      wire signed [P_W-1:0] q = r3_q_reg[lane*P_W+:P_W];
-      wire [P_W-1:0] absolute = q[P_W-1] ? -q : q;
-      wire [MAG_W-1:0] mag = (absolute > {3'd0, MAG_MAX}) ? MAG_MAX : absolute[MAG_W-1:0];
-      wire [MAG_W-1:0] min1 = r3_start ? MAG_MAX : min1_reg[lane*MAG_W+:MAG_W];
-      wire [MAG_W-1:0] min2 = r3_start ? MAG_MAX : min2_reg[lane*MAG_W+:MAG_W];
-      wire [POS_W-1:0] index = r3_start ? {POS_W{1'b0}} : index_reg[lane*POS_W+:POS_W];
-      wire prod = r3_start ? 1'b0 : prod_reg[lane];
-      wire below1 = (mag < min1);
-      wire below2 = (mag < min2);
-
-      assign r3_qsign[lane] = q[P_W-1];
-      assign min1_next[lane*MAG_W+:MAG_W] = below1 ? mag : min1;
-      assign min2_next[lane*MAG_W+:MAG_W] = below1 ? min1 : below2 ? mag : min2;
-      assign index_next[lane*POS_W+:POS_W] = below1 ? r3_pos_reg : index;
-      assign prod_next[lane] = prod ^ q[P_W-1];
-    end
-  endgenerate
-
-  always @(posedge clk) begin
-    if (r3_valid_reg) begin
-      min1_reg     <= min1_next;
-      min2_reg     <= min2_next;
-      index_reg    <= index_next;
-      prod_reg     <= prod_next;
-      syndrome_reg <= syndrome_next;
-    end
   end
 
   // Q memory, three layer slots of 64 entries
@@ -403,7 +357,7 @@ module mnf_ms_dec (
       .rdata(q_rdata),
       .we   (r3_valid_reg),
       .waddr({r3_slot_reg, r3_pos_reg}),
-      .wdata({r3_psign_reg, r3_q_reg})
+      .wdata({r3_psign, r3_q})
   );
 
   // Finished layer
@@ -420,29 +374,21 @@ module mnf_ms_dec (
     end
   end
 
-  // Normalization by shift and add, n = (min * norm) >> 4
+  // Normalization
   wire [STATE_W-1:0] norm_state_next;
 
-  generate
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_norm_lane
-      wire [MAG_W-1:0] min1 = done_min1_reg[lane*MAG_W+:MAG_W];
-      wire [MAG_W-1:0] min2 = done_min2_reg[lane*MAG_W+:MAG_W];
-      // The low four bits are the fraction dropped by the floor
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [MAG_W+3:0] product1 = (norm_reg[0] ? {4'd0, min1} : 9'd0) +
-          (norm_reg[1] ? {3'd0, min1, 1'b0} : 9'd0) + (norm_reg[2] ? {2'd0, min1, 2'd0} : 9'd0) +
-          (norm_reg[3] ? {1'd0, min1, 3'd0} : 9'd0);
-      wire [MAG_W+3:0] product2 = (norm_reg[0] ? {4'd0, min2} : 9'd0) +
-          (norm_reg[1] ? {3'd0, min2, 1'b0} : 9'd0) + (norm_reg[2] ? {2'd0, min2, 2'd0} : 9'd0) +
-          (norm_reg[3] ? {1'd0, min2, 3'd0} : 9'd0);
-      /* verilator lint_on UNUSEDSIGNAL */
-
-      assign norm_state_next[N1_LO+lane*MAG_W+:MAG_W] = product1[MAG_W+3:4];
-      assign norm_state_next[N2_LO+lane*MAG_W+:MAG_W] = product2[MAG_W+3:4];
-      assign norm_state_next[IDX_LO+lane*POS_W+:POS_W] = done_index_reg[lane*POS_W+:POS_W];
-      assign norm_state_next[PROD_LO+lane] = done_prod_reg[lane];
-    end
-  endgenerate
+  mnf_ms_norm #(
+      .LANES(LANES),
+      .MAG_W(MAG_W),
+      .POS_W(POS_W)
+  ) u_norm (
+      .norm (norm_reg),
+      .min1 (done_min1_reg),
+      .min2 (done_min2_reg),
+      .index(done_index_reg),
+      .prod (done_prod_reg),
+      .state(norm_state_next)
+  );
 
   // A layer is handed over in the cycle of the last issue of the layer
   // before, because W0 has already picked that entry's message magnitude.
@@ -570,46 +516,32 @@ module mnf_ms_dec (
     w3_column_reg <= w2_column_reg;
   end
 
-  // W0, message magnitude and sign product of the entry
-  generate
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_issue_lane
-      wire [MAG_W-1:0] n1 = wr_state_reg[N1_LO+lane*MAG_W+:MAG_W];
-      wire [MAG_W-1:0] n2 = wr_state_reg[N2_LO+lane*MAG_W+:MAG_W];
-      wire [POS_W-1:0] index = wr_state_reg[IDX_LO+lane*POS_W+:POS_W];
+  // W0 and W1, posterior lanes
+  wire [WORD_W-1:0] w2_p;
+  wire [ LANES-1:0] w2_old;
 
-      always @(posedge clk) begin
-        w1_mag_reg[lane*MAG_W+:MAG_W] <= (wr_pos_reg == index) ? n2 : n1;
-        w1_prod_reg[lane]             <= wr_state_reg[PROD_LO+lane];
-      end
-    end
-  endgenerate
-
-  // W1, P = Q + R_new
-  generate
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_write_lane
-      wire signed [P_W-1:0] q = q_rdata[lane*P_W+:P_W];
-      wire [MAG_W-1:0] mag = w1_mag_reg[lane*MAG_W+:MAG_W];
-      wire negative = q[P_W-1] ^ w1_prod_reg[lane];
-      wire signed [P_W:0] r_new = negative ? -$signed({4'd0, mag}) : $signed({4'd0, mag});
-      wire signed [P_W:0] p_full = {q[P_W-1], q} + r_new;
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire signed [P_W:0] p_sat = (p_full > P_MAX) ? P_MAX : (p_full < P_MIN) ? P_MIN : p_full;
-      /* verilator lint_on UNUSEDSIGNAL */
-
-      always @(posedge clk) begin
-        w2_p_reg[lane*P_W+:P_W] <= p_sat[P_W-1:0];
-        w2_old_reg[lane]        <= q_rdata[WORD_W+lane];
-      end
-    end
-  endgenerate
+  mnf_ms_update #(
+      .LANES(LANES),
+      .P_W  (P_W),
+      .MAG_W(MAG_W),
+      .POS_W(POS_W)
+  ) u_update (
+      .clk     (clk),
+      .w0_state(wr_state_reg),
+      .w0_pos  (wr_pos_reg),
+      .w1_q    (q_rdata),
+      .w2_p    (w2_p),
+      .w2_old  (w2_old)
+  );
 
   // W2, decision change and rotation back to column order
   wire [WORD_W-1:0] p_unrotated;
   wire [ LANES-1:0] w2_sign;
 
+  genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_sign_lane
-      assign w2_sign[lane] = w2_p_reg[lane*P_W+P_W-1];
+      assign w2_sign[lane] = w2_p[lane*P_W+P_W-1];
     end
   endgenerate
 
@@ -619,14 +551,14 @@ module mnf_ms_dec (
       .AMOUNT_W(8),
       .LEFT    (1)
   ) u_rot_write (
-      .data  (w2_p_reg),
+      .data  (w2_p),
       .amount(w2_shift_reg),
       .result(p_unrotated)
   );
 
   always @(posedge clk) begin
     w3_p_reg       <= p_unrotated;
-    w3_changed_reg <= |(w2_sign ^ w2_old_reg);
+    w3_changed_reg <= |(w2_sign ^ w2_old);
   end
 
   // W3, posterior write, scoreboard and layer flags

@@ -14,10 +14,15 @@ module mnf_ms_rot #(
 );
 
   localparam WIDTH = LANES << LANE_LOG;
+  localparam SHIFT_W = $clog2(LANES);
 
   // A shift of the doubled word is one barrel shifter in synthesis
-  wire [2*WIDTH-1:0] doubled = {data, data};
-  wire [AMOUNT_W+3:0] bits = {4'd0, amount} << LANE_LOG;
+  wire [ 2*WIDTH-1:0] doubled = {data, data};
+  // Rotations are modulo LANES, which is a power of two
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [AMOUNT_W-1:0] lane_amount = amount;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ SHIFT_W+3:0] bits = {4'd0, lane_amount[SHIFT_W-1:0]} << LANE_LOG;
 
   /* verilator lint_off UNUSEDSIGNAL */
   generate

@@ -7,7 +7,9 @@
 // yet. It writes words 0 to 131 to the buffer and, on the same stream, runs the
 // eight sector CRCs, the syndrome of all 144 columns and the count of bits that
 // differ from the channel decision. dr goes out once all of that is done.
-module mnf_ms_wb (
+module mnf_ms_wb #(
+    parameter LANES = `MNF_CIRC
+) (
     input wire clk,
     input wire rst_n,
 
@@ -23,8 +25,8 @@ module mnf_ms_wb (
     output wire                      mem_re,
     output wire [               7:0] mem_addr,
     input  wire [`MNF_BASE_COLS-1:0] final_cols,
-    input  wire [     `MNF_CIRC-1:0] p_sign,
-    input  wire [     `MNF_CIRC-1:0] hd_rdata,
+    input  wire [         LANES-1:0] p_sign,
+    input  wire [         LANES-1:0] hd_rdata,
 
     // Buffer write
     output wire                    wr_req_valid,
@@ -43,14 +45,14 @@ module mnf_ms_wb (
   `include "mnf_ms_order.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam LANES = `MNF_CIRC;
+  localparam WORD_W = `MNF_WORD_W;
   localparam COLS = `MNF_BASE_COLS;
   localparam ROWS = `MNF_BASE_ROWS;
   localparam WORDS = `MNF_CW_INFO_WORDS;
   localparam DATA_WORDS = `MNF_CW_DATA_WORDS;
   localparam SECTORS = 8;
   localparam FIFO_DEPTH = 4;
-  localparam FIFO_W = 8 + `MNF_WORD_W;
+  localparam FIFO_W = 8 + WORD_W;
   localparam CHUNKS = 8;
   localparam [31:0] CRC_INIT = 32'hffffffff;
   localparam [11:0] FLIPS_MAX = 12'd4095;
@@ -126,10 +128,14 @@ module mnf_ms_wb (
 
   assign wr_req_valid = fifo_valid;
   assign wr_req_addr = base_reg + {6'd0, fifo_data[FIFO_W-1-:8]};
-  assign wr_req_wdata = fifo_data[`MNF_WORD_W-1:0];
+  assign wr_req_wdata = fifo_data[WORD_W-1:0];
+
+  // A build with fewer lanes than the buffer word leaves the upper bits zero
+  wire [WORD_W-1:0] word_full = {{(WORD_W - LANES) {1'b0}}, word_data_reg};
+  wire [WORD_W-1:0] diff_full = {{(WORD_W - LANES) {1'b0}}, word_diff_reg};
 
   assign dr_valid = dr_valid_reg;
-  assign dr_data = dr_data_reg;
+  assign dr_data  = dr_data_reg;
 
   // Control
   always @(posedge clk) begin
@@ -265,7 +271,7 @@ module mnf_ms_wb (
   generate
     for (chunk = 0; chunk < CHUNKS; chunk = chunk + 1) begin : g_chunk
       always @(posedge clk) begin
-        chunk_reg[chunk*6+:6] <= count32(word_diff_reg[chunk*32+:32]);
+        chunk_reg[chunk*6+:6] <= count32(diff_full[chunk*32+:32]);
       end
     end
   endgenerate
@@ -319,7 +325,7 @@ module mnf_ms_wb (
       .rst_n  (rst_n),
       .s_valid(word_valid_reg && (word_index_reg < WORDS)),
       .s_ready(fifo_ready),
-      .s_data ({word_index_reg, word_data_reg}),
+      .s_data ({word_index_reg, word_full}),
       .m_valid(fifo_valid),
       .m_ready(wr_req_ready),
       .m_data (fifo_data),
@@ -342,10 +348,10 @@ module mnf_ms_wb (
   wire [31:0] meta_odd;
 
   mnf_crc32 #(
-      .DATA_W(`MNF_WORD_W)
+      .DATA_W(WORD_W)
   ) u_crc_data (
       .crc_in ((word_index_reg[3:0] == 4'd0) ? CRC_INIT : 32'd0),
-      .data   (word_data_reg),
+      .data   (word_full),
       .crc_out(crc_part)
   );
 
@@ -353,7 +359,7 @@ module mnf_ms_wb (
       .DATA_W(96)
   ) u_crc_slot_even (
       .crc_in (32'd0),
-      .data   (word_data_reg[95:0]),
+      .data   (word_full[95:0]),
       .crc_out(meta_even)
   );
 
@@ -361,7 +367,7 @@ module mnf_ms_wb (
       .DATA_W(96)
   ) u_crc_slot_odd (
       .crc_in (32'd0),
-      .data   (word_data_reg[223:128]),
+      .data   (word_full[223:128]),
       .crc_out(meta_odd)
   );
 
@@ -377,34 +383,34 @@ module mnf_ms_wb (
   wire [31:0] after1 = crc_shift_distance_reg[0] ? advance1 : after2;
 
   mnf_crc32 #(
-      .DATA_W(8 * `MNF_WORD_W)
+      .DATA_W(8 * WORD_W)
   ) u_advance8 (
       .crc_in (crc_part_reg),
-      .data   ({8 * `MNF_WORD_W{1'b0}}),
+      .data   ({8 * WORD_W{1'b0}}),
       .crc_out(advance8)
   );
 
   mnf_crc32 #(
-      .DATA_W(4 * `MNF_WORD_W)
+      .DATA_W(4 * WORD_W)
   ) u_advance4 (
       .crc_in (after8),
-      .data   ({4 * `MNF_WORD_W{1'b0}}),
+      .data   ({4 * WORD_W{1'b0}}),
       .crc_out(advance4)
   );
 
   mnf_crc32 #(
-      .DATA_W(2 * `MNF_WORD_W)
+      .DATA_W(2 * WORD_W)
   ) u_advance2 (
       .crc_in (crc_shift_reg),
-      .data   ({2 * `MNF_WORD_W{1'b0}}),
+      .data   ({2 * WORD_W{1'b0}}),
       .crc_out(advance2)
   );
 
   mnf_crc32 #(
-      .DATA_W(`MNF_WORD_W)
+      .DATA_W(WORD_W)
   ) u_advance1 (
       .crc_in (after2),
-      .data   ({`MNF_WORD_W{1'b0}}),
+      .data   ({WORD_W{1'b0}}),
       .crc_out(advance1)
   );
 
@@ -450,8 +456,8 @@ module mnf_ms_wb (
               (data_hit ? advance_meta : 32'd0) ^ (even_hit ? meta_even : 32'd0) ^
               (odd_hit ? meta_odd : 32'd0);
         end
-        if (even_hit) stored_crc_reg[sector*32+:32] <= word_data_reg[127:96];
-        if (odd_hit) stored_crc_reg[sector*32+:32] <= word_data_reg[255:224];
+        if (even_hit) stored_crc_reg[sector*32+:32] <= word_full[127:96];
+        if (odd_hit) stored_crc_reg[sector*32+:32] <= word_full[255:224];
       end
     end
   endgenerate
