@@ -298,8 +298,9 @@ and met 400 MHz at the slow corner before placement with 1,097 ps of slack.
 That figure has no wire load and no buffering of the wide select and shift
 nets, so it says little about timing after placement. Today
 ``make syn-mnf_bf`` gives the decoder's figure, and ``make synth`` runs it
-last of the blocks. It has not yet been run on the current tree (see the
-README).
+last of the blocks. A run on the current tree was stopped by the target's
+5,400 s time-out in ABC, with the shared machine at a load of about 30, so
+the full-size decoder has no figure yet (see the README).
 
 Reduced sizes
 =============
@@ -318,4 +319,12 @@ its sector CRCs are fixed.
 applies the checks of ``make elab`` (no latch, no combinational loop, no
 undriven or multiply driven net), and it passes. ``make syn-mnf_bf
 BUILD=build/reduced MNF_TOP_PARAMS="CIRC 32"`` synthesizes the reduced build
-with the same config and SDC.
+with the same config and SDC. It gives 187,445 cells and no macros, and
++1,083 ps of slack at the slow corner before placement, on a path from the
+write-back FIFO to the ``wr_req_addr`` output.
+
+That build is still past 40,000 cells. Each codeword memory lane shrinks to
+36 x 32 bits, under the 4,096-bit limit of ``mnf_ram_sp``, so the wrapper
+builds the 20 lanes from flops, and they hold about 117,000 of the cells
+against 39,707 in the decode engine. A layout of the decoder needs those
+lanes kept as macros at the reduced width, or a unit-by-unit layout.

@@ -155,7 +155,7 @@ which have not been synthesized yet.
 | mnf_ms | 1 | 432,275 | 164 fakeregfile_128x64, 20 fakeram7_256x256 | -82 ps | -82 ps | 34 min, 2.3 GB |
 | mnf_buf | 1 | 423,994 | 64 fakeram7_256x256 | +355 ps | +975 ps | 15 min, 1.2 GB |
 | mnf_enc | 1 | 218,642 | none | +1,296 ps | +1,296 ps | 16 min, 0.9 GB |
-| mnf_bf | 2 | no figure | | | | not run, see known issues |
+| mnf_bf | 2 | no figure | | | | stopped by the 5,400 s time-out, see known issues |
 
 Each row was measured by `make syn-<block>`, which `make synth` runs for
 every block. The machine was shared with test builds and Yosys had between
@@ -163,6 +163,15 @@ every block. The machine was shared with test builds and Yosys had between
 mnf_rr alone starts at its `dr0_valid` input and depends on the assumed port
 delay, while the misses of mnf_sched and mnf_ms lie inside the blocks (see
 known issues).
+
+The circulant width of mnf_bf and mnf_enc (`CIRC`) and the lane count of
+mnf_ms (`LANES`) are parameters for reduced-size builds, which
+`yosys -q syn/reduced.ys` elaborates at 32 bits and `make syn-<block>
+BUILD=build/reduced MNF_TOP_PARAMS="CIRC 32"` synthesizes (`LANES 32` for
+mnf_ms). A reduced build keeps the 256-bit buffer ports and CRCs and does
+not decode or encode the product's code. The unit documents say what scales.
+Only the reduced mnf_bf has been synthesized: 187,445 cells, no macros and
++1,083 ps alone.
 
 The linked top holds 2,316,223 cells and 298 macros (88 fakeram7_256x256 and
 210 fakeregfile_128x64) without mnf_bf, and its worst slack is -301 ps, with
@@ -199,7 +208,8 @@ to -297 ps. OpenSTA needed 9 GB and 6 minutes for the linked top.
 | Recovery pending table | when its 16 entries are full, host reads on every channel wait until recovery catches up |
 | Soft read with reset registers | with RR_CTRL at its reset value (7) and no ladder levels, a failing codeword goes to a soft read with a zero LLR table, costing three reads and a min-sum decode before it is reported uncorrectable |
 | Allocator free in the free_all cycle | the formal proof of `mnf_buf_alloc` needs the assumption that no unit of a channel is freed in the cycle of that channel's `free_all`; without it a unit can be granted twice. mnf_buf now ties `free_all` low and frees a reset channel's held units through the mask port after the channel has drained, so the assumption only matters for the allocator on its own |
-| Timing of mnf_ms at 400 MHz | -82 ps alone (`make syn-mnf_ms`). The read enable of the P memory in `u_p_ram` drives the `ren_in` pins of 32 fakeregfile_128x64 macros from one NOR2x1 with 1.0 ns of slew, after `u_dec` `p_raddr[3]` has already driven 70 loads. It may close once placement buffers the net. If not, the enable can be registered once per macro column |
-| Timing of the whole top at 400 MHz | -301 ps without mnf_bf (`make synth`). The path runs from `lun_reg` of a slot in `u_pipe/u_slots` through the 128-bit slot decode `lun_slot`, the channel pick and grant, the dispatch LUN mux `disp_lun` and `u_pipe` into `state_reg` of `u_susp`, about 50 cells. Registering the dispatch LUN or the slot decode before the suspend table would cut it. mnf_bf was not synthesized in the last run for lack of time on the shared machine, so the decoders are not in the figure, and mnf_rr alone misses by 13 ps on a path from its `dr0_valid` input that the top would time only with mnf_bf |
+| Timing of mnf_ms at 400 MHz | -82 ps alone (`make syn-mnf_ms`) on the revision before the posterior and sign memories took their read pins a cycle ahead from per-column flops. That change targets the path from `u_dec` `p_raddr[3]` to the `ren_in` pins of the 32 fakeregfile_128x64 macros of `u_p_ram`, and the unit document gives +647 ps for it. A `make syn-mnf_ms` of this revision, which also splits the lane arithmetic out of mnf_ms_dec, was started to confirm the figure and had not finished at the stop (still in ABC after 55 minutes on the loaded machine), so the closure is not confirmed here |
+| Timing of mnf_bf at 400 MHz | no figure. `make syn-mnf_bf` of the tree before the `CIRC` parameter ran into its 5,400 s time-out in ABC, partway through the submodules of the decode engine, with the shared machine at a load of about 30. An earlier form of the decoder met 400 MHz alone with +1,097 ps (see the BF unit document), but that does not stand for this revision. The reduced build with `CIRC` 32 meets 400 MHz with +1,083 ps and has 187,445 cells, still past 40,000, because its 20 codeword memory lanes fall under the RAM wrapper's 4,096-bit limit and are built from flops (`make syn-mnf_bf BUILD=build/reduced MNF_TOP_PARAMS="CIRC 32"`) |
+| Timing of the whole top at 400 MHz | -301 ps without mnf_bf (`make synth`). The path runs from `lun_reg` of a slot in `u_pipe/u_slots` through the 128-bit slot decode `lun_slot`, the channel pick and grant, the dispatch LUN mux `disp_lun` and `u_pipe` into `state_reg` of `u_susp`, about 50 cells. Registering the dispatch LUN or the slot decode before the suspend table would cut it. mnf_bf was not synthesized in that run, and a later `make syn-mnf_bf` stopped at its time-out, so the decoders are not in the figure, and mnf_rr alone misses by 13 ps on a path from its `dr0_valid` input that the top would time only with mnf_bf |
 | Mutants | M39 and M40 (ms) are waived as equivalent, the table's only two waivers, because their eqy proofs on mnf_ms_dec have not finished (three runs of M39 stopped after 33, 40 and 34 minutes, none with a failed partition). Every other live row is killed or proved equivalent, and the rows of all nine units run in CI. The proofs of M03, M10, M11 and M28 are not rerun by `make mutants` |
 | CI time | a whole `.ci/run` has not been timed on an idle machine. Its steps were timed on the shared machine (`doc/dv/ci.rst`). From those figures we expect the chain of `make test-top` alone to take about 25 minutes on eight idle cores, most of it the 95 top-level runs, so CI as a whole is likely to stay over its half-hour aim |
