@@ -208,7 +208,7 @@ to -297 ps. OpenSTA needed 9 GB and 6 minutes for the linked top.
 | Recovery pending table | when its 16 entries are full, host reads on every channel wait until recovery catches up |
 | Soft read with reset registers | with RR_CTRL at its reset value (7) and no ladder levels, a failing codeword goes to a soft read with a zero LLR table, costing three reads and a min-sum decode before it is reported uncorrectable |
 | Allocator free in the free_all cycle | the formal proof of `mnf_buf_alloc` needs the assumption that no unit of a channel is freed in the cycle of that channel's `free_all`; without it a unit can be granted twice. mnf_buf now ties `free_all` low and frees a reset channel's held units through the mask port after the channel has drained, so the assumption only matters for the allocator on its own |
-| Timing of mnf_ms at 400 MHz | -82 ps alone (`make syn-mnf_ms`) on the revision before the posterior and sign memories took their read pins a cycle ahead from per-column flops. That change targets the path from `u_dec` `p_raddr[3]` to the `ren_in` pins of the 32 fakeregfile_128x64 macros of `u_p_ram`, and the unit document gives +647 ps for it. A `make syn-mnf_ms` of this revision, which also splits the lane arithmetic out of mnf_ms_dec, was started to confirm the figure and had not finished at the stop (still in ABC after 55 minutes on the loaded machine), so the closure is not confirmed here |
+| Timing of mnf_ms at 400 MHz | -82 ps alone (`make syn-mnf_ms`) on the revision before the posterior and sign memories took their read pins a cycle ahead from per-column flops. That change targets the path from `u_dec` `p_raddr[3]` to the `ren_in` pins of the 32 fakeregfile_128x64 macros of `u_p_ram`, and the unit document gives +647 ps for it. A `make syn-mnf_ms` of this revision, which also splits the lane arithmetic out of mnf_ms_dec, was started to confirm the figure and had not finished at the stop (still in ABC after 70 minutes on the loaded machine), so the closure is not confirmed here |
 | Timing of mnf_bf at 400 MHz | no figure. `make syn-mnf_bf` of the tree before the `CIRC` parameter ran into its 5,400 s time-out in ABC, partway through the submodules of the decode engine, with the shared machine at a load of about 30. An earlier form of the decoder met 400 MHz alone with +1,097 ps (see the BF unit document), but that does not stand for this revision. The reduced build with `CIRC` 32 meets 400 MHz with +1,083 ps and has 187,445 cells, still past 40,000, because its 20 codeword memory lanes fall under the RAM wrapper's 4,096-bit limit and are built from flops (`make syn-mnf_bf BUILD=build/reduced MNF_TOP_PARAMS="CIRC 32"`) |
 | Timing of the whole top at 400 MHz | -301 ps without mnf_bf (`make synth`). The path runs from `lun_reg` of a slot in `u_pipe/u_slots` through the 128-bit slot decode `lun_slot`, the channel pick and grant, the dispatch LUN mux `disp_lun` and `u_pipe` into `state_reg` of `u_susp`, about 50 cells. Registering the dispatch LUN or the slot decode before the suspend table would cut it. mnf_bf was not synthesized in that run, and a later `make syn-mnf_bf` stopped at its time-out, so the decoders are not in the figure, and mnf_rr alone misses by 13 ps on a path from its `dr0_valid` input that the top would time only with mnf_bf |
 | Mutants | M39 and M40 (ms) are waived as equivalent, the table's only two waivers, because their eqy proofs on mnf_ms_dec have not finished (three runs of M39 stopped after 33, 40 and 34 minutes, none with a failed partition). Every other live row is killed or proved equivalent, and the rows of all nine units run in CI. The proofs of M03, M10, M11 and M28 are not rerun by `make mutants` |
