@@ -1026,6 +1026,11 @@ Signals                     Meaning
 ``ualloc_addr``             unit's base address in the cycle of the handshake
 ``ufree_valid``,            unit free after program data went out, one per
 ``ufree_addr``              cycle, always accepted
+``udrop_valid``,            the four units of a staged program that seq
+``udrop_addr``              answered LUN_FAILED and will never send, as four
+                            14-bit base addresses (CW0 in bits 13:0), always
+                            accepted; an address that is not a channel unit
+                            (a relocation slot) frees nothing
 ``nwr_valid/ready``,        NAND read data into the buffer, one 32-bit beat
 ``nwr_addr``, ``nwr_beat``, per transfer: word address, beat index 0 to 7
 ``nwr_data``, ``nwr_last``  within the word, bytes 4b to 4b+3 of the word, and
@@ -1139,7 +1144,8 @@ finished and holds it while the request stays high.
 ``mnf_chan`` (x8, parameter ``CHANNEL``), which holds ``mnf_seq`` and ``mnf_if``
   ``lop`` in; ``lev`` out; ``cwl`` out; ``prt`` out; ``ualloc_valid`` out,
   ``ualloc_ready`` in, ``ualloc_addr`` (14) in; ``ufree_valid`` and
-  ``ufree_addr`` out; ``nwr_valid``, ``nwr_addr``, ``nwr_beat``, ``nwr_data``,
+  ``ufree_addr`` out; ``udrop_valid`` and ``udrop_addr`` (56) out;
+  ``nwr_valid``, ``nwr_addr``, ``nwr_beat``, ``nwr_data``,
   ``nwr_last`` out, ``nwr_ready`` and ``nwr_ack`` in; ``nrd_req_valid``, ``nrd_req_addr``,
   ``nrd_req_len`` out, ``nrd_req_ready`` in; ``nrd_valid`` and ``nrd_data``
   in, ``nrd_ready`` out; the channel's ``phy_*`` ports; ``cfg_ctrl``,
@@ -1151,7 +1157,7 @@ finished and holds it while the request stays high.
 ``mnf_buf``
   ``m_axi_*``; ``fch`` in, ``fdat`` out, ``cwr`` and ``cwd`` in, ``cwb``
   out, ``lkp`` out, ``lkr`` in; ``stg`` in, ``std`` out; ``dmo`` in;
-  ``prt`` out; per channel (x8) ``ualloc_*``, ``ufree_*``, ``nwr_*``,
+  ``prt`` out; per channel (x8) ``ualloc_*``, ``udrop_*``, ``ufree_*``, ``nwr_*``,
   ``nrd_req_*``, ``nrd_*`` with directions opposite to ``mnf_chan``; ``ej``
   out, ``ejd`` in; ``xj`` out, ``xjd`` in; buffer client ports ``bf0_rd``,
   ``bf0_wr``, ``bf1_rd``, ``bf1_wr``, ``enc_rd``, ``enc_wr``, ``xor_rd``,

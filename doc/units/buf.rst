@@ -128,9 +128,10 @@ units when the reserve reaches four or when enough units are free for both.
 With eight units held and both waiting, the next eight frees therefore give
 four units to seq and four to the stager.
 
-Units come back on ``ufree``, on the last accepted ``W`` beat of a DMA-out
-codeword, on a ``dmo`` job with ``DROP``, after a staging error, and at the
-end of a channel reset. Frees by address are matched against the
+Units come back on ``ufree``, on ``udrop`` (all four units of a staged
+program that seq answered LUN_FAILED), on the last accepted ``W`` beat of a
+DMA-out codeword, on a ``dmo`` job with ``DROP``, after a staging error, and
+at the end of a channel reset. Frees by address are matched against the
 64 unit bases one cycle after the event. An address that is not a unit base
 (a recovery slot, for example) frees nothing.
 

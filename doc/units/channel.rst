@@ -384,6 +384,10 @@ with ``TIMEOUT`` and a part whose count is the number of codewords not yet
 read out (one for other operations), and sets the LUN's ``lun_failed`` bit.
 While the bit is set, every operation except RESET gets ``FAIL`` and a
 ``LUN_FAILED`` part at once, with no bus activity.
+A staged PROGRAM answered this way never reads its four units, so the
+LUN sends their base addresses on ``udrop`` before it leaves the report and
+takes its next operation. The LUN counts as busy until then, so a channel
+reset cannot free the same units again.
 
 Events and parts
 ----------------

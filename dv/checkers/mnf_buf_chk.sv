@@ -185,6 +185,8 @@ module mnf_buf_alloc_chk (
     input logic [              `MNF_NCH-1:0] ualloc_valid,
     input logic [              `MNF_NCH-1:0] ualloc_ready,
     input logic [ `MNF_NCH*`MNF_BADDR_W-1:0] ualloc_addr,
+    input logic [              `MNF_NCH-1:0] udrop_valid,
+    input logic [           `MNF_NCH*56-1:0] udrop_addr,
     input logic [              `MNF_NCH-1:0] ufree_valid,
     input logic [ `MNF_NCH*`MNF_BADDR_W-1:0] ufree_addr,
     input logic [              `MNF_NCH-1:0] stage_grant,
@@ -253,6 +255,15 @@ module mnf_buf_alloc_chk (
         if (unit >= 0) begin
           if (!taken[unit]) free_of_free = 1'b1;
           free_now[unit] = 1'b1;
+        end
+      end
+      if (udrop_valid[c]) begin
+        for (int k = 0; k < 4; k++) begin
+          unit = unit_of(udrop_addr[c*56+14*k+:AW]);
+          if (unit >= 0) begin
+            if (!taken[unit] || free_now[unit]) free_of_free = 1'b1;
+            free_now[unit] = 1'b1;
+          end
         end
       end
     end

@@ -217,6 +217,11 @@
     int window;
     random_stress();
     sb.keep_trace = 1;
+    if ($test$plusargs("hang_trace")) begin
+      fork
+        hang_watch();
+      join_none
+    end
     bring_up();
     for (int lun = 0; lun < 128; lun++) begin
       int ch;

@@ -15,6 +15,9 @@ module mnf_buf_alloc (
     input  wire [              `MNF_NCH-1:0] ualloc_valid,
     output wire [              `MNF_NCH-1:0] ualloc_ready,
     output wire [ `MNF_NCH*`MNF_BADDR_W-1:0] ualloc_addr,
+    // Units of staged programs that seq will not send, four at a time
+    input  wire [              `MNF_NCH-1:0] udrop_valid,
+    input  wire [           `MNF_NCH*56-1:0] udrop_addr,
     input  wire [              `MNF_NCH-1:0] ufree_valid,
     input  wire [ `MNF_NCH*`MNF_BADDR_W-1:0] ufree_addr,
     // Stager requests, four units at a time
@@ -69,20 +72,25 @@ module mnf_buf_alloc (
   reg [  2*ADDR_W-1:0] afree_addr_reg;
   reg [       NCH-1:0] ufree_valid_reg;
   reg [NCH*ADDR_W-1:0] ufree_addr_reg;
+  reg [       NCH-1:0] udrop_valid_reg;
+  reg [    NCH*56-1:0] udrop_addr_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       afree_valid_reg <= 2'd0;
       ufree_valid_reg <= {NCH{1'b0}};
+      udrop_valid_reg <= {NCH{1'b0}};
     end else begin
       afree_valid_reg <= addr_free_valid;
       ufree_valid_reg <= ufree_valid;
+      udrop_valid_reg <= udrop_valid;
     end
   end
 
   always @(posedge clk) begin
     afree_addr_reg <= addr_free_addr;
     ufree_addr_reg <= ufree_addr;
+    udrop_addr_reg <= udrop_addr;
   end
 
   genvar c;
@@ -97,7 +105,10 @@ module mnf_buf_alloc (
       // Unit base match
       for (u = 0; u < UNITS; u = u + 1) begin : g_unit
         localparam [ADDR_W-1:0] BASE = c * CHAN_WORDS + u * UNIT_WORDS;
-        assign freed[u] = (ufree_valid_reg[c] && (ufree_addr_reg[c*ADDR_W+:ADDR_W] == BASE)) ||
+        wire dropped = udrop_valid_reg[c] &&
+            ((udrop_addr_reg[c*56+:ADDR_W] == BASE) || (udrop_addr_reg[c*56+14+:ADDR_W] == BASE) ||
+             (udrop_addr_reg[c*56+28+:ADDR_W] == BASE) || (udrop_addr_reg[c*56+42+:ADDR_W] == BASE));
+        assign freed[u] = dropped || (ufree_valid_reg[c] && (ufree_addr_reg[c*ADDR_W+:ADDR_W] == BASE)) ||
             (afree_valid_reg[0] && (afree_addr_reg[0+:ADDR_W] == BASE)) ||
             (afree_valid_reg[1] && (afree_addr_reg[ADDR_W+:ADDR_W] == BASE)) ||
             (stage_free_valid && (stage_free_chan == c) && stage_free_mask[u]);

@@ -33,6 +33,8 @@ module mnf_seq #(
     output wire                    ualloc_valid,
     input  wire                    ualloc_ready,
     input  wire [`MNF_BADDR_W-1:0] ualloc_addr,
+    output wire                    udrop_valid,
+    output wire [            55:0] udrop_addr,
     output wire                    nwr_valid,
     input  wire                    nwr_ready,
     output wire [`MNF_BADDR_W-1:0] nwr_addr,
@@ -111,6 +113,9 @@ module mnf_seq #(
   wire [           N-1:0] die_taken;
   wire [           N-1:0] ua_req;
   wire [           N-1:0] ua_grant;
+  wire [           N-1:0] drop_req;
+  wire [        N*56-1:0] drop_units;
+  wire [           N-1:0] drop_grant;
   wire [           N-1:0] lev_req;
   wire [N*`MNF_LEV_W-1:0] lev_words;
   wire [           N-1:0] lev_ack;
@@ -212,6 +217,9 @@ module mnf_seq #(
           .ua_req        (ua_req[lun]),
           .ua_grant      (ua_grant[lun]),
           .ua_addr       (ualloc_addr),
+          .drop_req      (drop_req[lun]),
+          .drop_units    (drop_units[lun*56+:56]),
+          .drop_grant    (drop_grant[lun]),
           .rb_rise       (rb_rise[lun/2]),
           .lev_req       (lev_req[lun]),
           .lev_data      (lev_words[lun*`MNF_LEV_W+:`MNF_LEV_W]),
@@ -486,6 +494,32 @@ module mnf_seq #(
   assign prt_ack   = prt_load ? prt_pick : {N{1'b0}};
   assign prt_valid = prt_valid_reg;
   assign prt_data  = prt_data_reg;
+
+  // Units of staged programs that were not sent
+  reg          drop_valid_reg;
+  reg  [ 55:0] drop_addr_reg;
+  wire [N-1:0] drop_pick;
+  wire         drop_take = drop_req != {N{1'b0}};
+
+  mnf_rr_arb #(
+      .N(N)
+  ) u_drop_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (drop_req),
+      .advance(drop_take),
+      .grant  (drop_pick)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) drop_valid_reg <= 1'b0;
+    else drop_valid_reg <= drop_take;
+    drop_addr_reg <= drop_units[encode(drop_pick)*56+:56];
+  end
+
+  assign drop_grant  = drop_take ? drop_pick : {N{1'b0}};
+  assign udrop_valid = drop_valid_reg;
+  assign udrop_addr  = drop_addr_reg;
 
   // Failed LUNs
   wire [N-1:0] clear_pair;

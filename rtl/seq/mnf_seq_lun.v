@@ -46,6 +46,9 @@ module mnf_seq_lun #(
     output wire                    ua_req,
     input  wire                    ua_grant,
     input  wire [`MNF_BADDR_W-1:0] ua_addr,
+    output wire                    drop_req,
+    output wire [            55:0] drop_units,
+    input  wire                    drop_grant,
     // ready/busy
     input  wire                    rb_rise,
     // events and parts
@@ -144,6 +147,7 @@ module mnf_seq_lun #(
   reg alloc_on_reg;
   reg [3:0] unit_valid_reg;
   reg [55:0] unit_addr_reg;
+  reg drop_pend_reg;
   reg [2:0] target_count_reg;
   reg [7:0] status_reg;
   reg [63:0] data_reg;
@@ -495,7 +499,12 @@ module mnf_seq_lun #(
       start_part = 1'b0;
   end
 
-  wire report_end = (state_reg == L_REPORT) && !rep_active;
+  wire staged_drop = !abort && failed && (op_code == `MNF_LOPC_PROGRAM) && op_data[`MNF_LOP_STAGED];
+
+  assign drop_req   = drop_pend_reg;
+  assign drop_units = unit_addr_reg;
+
+  wire report_end = (state_reg == L_REPORT) && !rep_active && !drop_pend_reg;
   // L_CPUSH pops the head, so the abort waits a cycle for L_CPROG_WAIT
   wire abort_now = abort && (state_reg != L_IDLE) && (state_reg != L_REPORT) && (state_reg != L_CREP) &&
                    (state_reg != L_CPUSH) && !internal_reg;
@@ -572,6 +581,7 @@ module mnf_seq_lun #(
       alloc_on_reg      <= 1'b0;
       unit_valid_reg    <= 4'd0;
       unit_addr_reg     <= 56'd0;
+      drop_pend_reg     <= 1'b0;
       target_count_reg  <= 3'd0;
       status_reg        <= 8'd0;
       data_reg          <= 64'd0;
@@ -629,6 +639,7 @@ module mnf_seq_lun #(
         unit_valid_reg[alloc_cw]       <= 1'b1;
         unit_addr_reg[14*alloc_cw+:14] <= ua_addr;
       end
+      if (drop_grant) drop_pend_reg <= 1'b0;
       if (mine_data) data_reg[32*data_index+:32] <= land_data;
       if (mine_data && data_last) data_got_reg <= 1'b1;
 
@@ -692,6 +703,17 @@ module mnf_seq_lun #(
               cache_head_reg <= 1'b0;
               chain_next_reg <= 1'b0;
               state_reg      <= L_REPORT;
+              // A staged program answered LUN_FAILED never sends its data,
+              // so its units go back to buf before the LUN is released
+              if (staged_drop) begin
+                drop_pend_reg <= 1'b1;
+                unit_addr_reg <= {
+                  op_data[`MNF_LOP_CW3],
+                  op_data[`MNF_LOP_CW2],
+                  op_data[`MNF_LOP_CW1],
+                  op_data[`MNF_LOP_CW0]
+                };
+              end
             end else if (start_ok && is_train) state_reg <= L_TRAIN_WAIT;
             else if (start_ok && cache_head_reg) state_reg <= L_CACHE_WAIT;
             else if (start_ok) state_reg <= L_CMD_REQ;
@@ -1058,7 +1080,7 @@ module mnf_seq_lun #(
             susp_step_reg <= SUSP_RESUMED;
             timer_reg     <= {24'd0, t_wb};
             state_reg     <= L_WB;
-          end else begin
+          end else if (!drop_pend_reg) begin
             if (!suspended_reg) begin
               group_count_reg <= 2'd0;
               group_lock_reg  <= 1'b0;
@@ -1123,7 +1145,7 @@ module mnf_seq_lun #(
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Target and LUN are fixed by the queue, and the other timing fields are mnf_if's
-  wire unused_ok = ^{op_data[`MNF_LOP_STAGED], op_data[`MNF_LOP_TGT], next_mask[3],
+  wire unused_ok = ^{op_data[`MNF_LOP_TGT], next_mask[3],
                     op_data[`MNF_LOP_LUNSEL], tim[127:80], tim[55:48], tim[39:0]};
   /* verilator lint_on UNUSEDSIGNAL */
 

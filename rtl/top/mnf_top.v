@@ -215,6 +215,8 @@ module mnf_top (
   wire [           NCH-1:0] ualloc_valid;
   wire [           NCH-1:0] ualloc_ready;
   wire [   NCH*BADDR_W-1:0] ualloc_addr;
+  wire [           NCH-1:0] udrop_valid;
+  wire [          NCH*56-1:0] udrop_addr;
   wire [           NCH-1:0] ufree_valid;
   wire [   NCH*BADDR_W-1:0] ufree_addr;
   wire [           NCH-1:0] nwr_valid;
@@ -487,6 +489,8 @@ module mnf_top (
           .ualloc_valid   (ualloc_valid[ch]),
           .ualloc_ready   (ualloc_ready[ch]),
           .ualloc_addr    (ualloc_addr[ch*BADDR_W+:BADDR_W]),
+          .udrop_valid    (udrop_valid[ch]),
+          .udrop_addr     (udrop_addr[ch*56+:56]),
           .ufree_valid    (ufree_valid[ch]),
           .ufree_addr     (ufree_addr[ch*BADDR_W+:BADDR_W]),
           .nwr_valid      (nwr_valid[ch]),
@@ -625,6 +629,8 @@ module mnf_top (
       .ualloc_valid    (ualloc_valid),
       .ualloc_ready    (ualloc_ready),
       .ualloc_addr     (ualloc_addr),
+      .udrop_valid     (udrop_valid),
+      .udrop_addr      (udrop_addr),
       .ufree_valid     (ufree_valid),
       .ufree_addr      (ufree_addr),
       .nwr_valid       (nwr_valid),
