@@ -823,6 +823,15 @@ fail_susp_cache_last   tPROG 20,000, SUSP_MIN_TIME 2,000, three programs of  the
                        consecutive pages of one LUN, and a read of that LUN  die after the last page entered the array, the read
                        posted when the die ends the second page              confirmed before that page ended and completed before
                                                                              its program
+hang_failed_staged     LTIM_TIMEOUT 40,000 and a program that times out on   LUN_FAILED for the refused programs, every unit of
+                       LUN 0 of target 2 of channel 3, two programs for that channel 3 free after each round, every other command
+                       LUN, then programs and reads of targets 3 to 7; then  as the model predicts, no unit freed twice (buffer
+                       two more programs for the LUN with a channel reset    checkers)
+                       right behind them, and the same traffic again
+hang_recovery_units    five full-page reads of never-written pages on        every read as the model predicts, every unit of
+                       targets 0 to 4 of channel 2, each followed by a read  channel 2 free at the end
+                       of a good page of the same LUN, and reads of good
+                       pages on LUN 1 of every target of the channel
 ====================== ===================================================== =====================================================
 
 Hole tests

@@ -402,6 +402,13 @@ buffer's parts after decoding. ``cwl`` for a codeword goes out after the
 come from the READ's LUN operation, through the phase request and the
 landing descriptor.
 
+Codewords of recovery reads (purpose ``RCV``) use the same ``cwl`` port and
+its four-entry queue, so they wait behind any host codeword of the channel
+that rr has not yet taken. A landed codeword holds its channel unit until rr
+takes it, so it must be taken within the channel unit bound ``U`` under "Wait
+bounds" in the specification. ``mnf_wait_chk`` checks this as ``a_wait_cwl``,
+from the first cycle ``cwl_valid`` is high without ``cwl_ready``.
+
 The only non-final event is ``BUSY``. It goes out once for every program or
 erase, when the confirm of its last plane (10h, 15h or D0h) has left the
 bus, and goes ahead of any report of the same context. sched starts the

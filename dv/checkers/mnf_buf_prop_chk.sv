@@ -9,6 +9,8 @@ module mnf_buf_alloc_prop_chk (
     input logic [ `MNF_NCH*`MNF_BADDR_W-1:0] ualloc_addr,
     input logic [              `MNF_NCH-1:0] ufree_valid,
     input logic [ `MNF_NCH*`MNF_BADDR_W-1:0] ufree_addr,
+    input logic [              `MNF_NCH-1:0] udrop_valid,
+    input logic [           `MNF_NCH*56-1:0] udrop_addr,
     input logic [              `MNF_NCH-1:0] stage_grant,
     input logic [`MNF_NCH*4*`MNF_UNIT_W-1:0] stage_unit,
     input logic                              stage_free_valid,
@@ -61,6 +63,12 @@ module mnf_buf_alloc_prop_chk (
         if (ufree_valid[c] && ufree_addr[c*AW+:AW] == base(c, u)) begin
           if (addr_freed[c*UNITS+u]) distinct = 1'b0;
           addr_freed[c*UNITS+u] = 1'b1;
+        end
+        for (int k = 0; k < 4; k++) begin
+          if (udrop_valid[c] && udrop_addr[c*56+14*k+:AW] == base(c, u)) begin
+            if (addr_freed[c*UNITS+u]) distinct = 1'b0;
+            addr_freed[c*UNITS+u] = 1'b1;
+          end
         end
         for (int i = 0; i < 2; i++) begin
           if (addr_free_valid[i] && addr_free_addr[i*AW+:AW] == base(c, u)) begin

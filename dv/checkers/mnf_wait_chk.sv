@@ -24,6 +24,8 @@ module mnf_wait_chk (
     input logic [       `MNF_STD_W-1:0] std_data,
     input logic [                  7:0] ualloc_valid,
     input logic [                  7:0] ualloc_ready,
+    input logic [                  7:0] cwl_valid,
+    input logic [                  7:0] cwl_ready,
     input logic                         rcv_valid,
     input logic                         rcv_ready,
     input logic [       `MNF_RCV_W-1:0] rcv_data,
@@ -104,6 +106,7 @@ module mnf_wait_chk (
   longint   lun_last_final   [8][16];
   staging_t staging          [$];
   longint   unit_wait_start  [8];
+  longint   cwl_wait_start   [8];
   longint   recovery_start   [128];
   longint   bf_jobs          [2][$];
   longint   bf_last_result   [2];
@@ -116,6 +119,7 @@ module mnf_wait_chk (
   logic     staging_late_q;
   logic     parity_late_q;
   logic     unit_late_q;
+  logic     cwl_late_q;
   logic     recovery_late_q;
   logic     bf_late_q;
   logic     ms_late_q;
@@ -144,6 +148,7 @@ module mnf_wait_chk (
     staging_late_q <= 1'b0;
     parity_late_q <= 1'b0;
     unit_late_q <= 1'b0;
+    cwl_late_q <= 1'b0;
     recovery_late_q <= 1'b0;
     bf_late_q <= 1'b0;
     ms_late_q <= 1'b0;
@@ -153,6 +158,7 @@ module mnf_wait_chk (
       now <= 0;
       for (int c = 0; c < 8; c++) begin
         unit_wait_start[c] <= NEVER;
+        cwl_wait_start[c] <= NEVER;
         for (int l = 0; l < 16; l++) begin
           lun_ops[c][l].delete();
           lun_last_final[c][l] <= 0;
@@ -216,6 +222,17 @@ module mnf_wait_chk (
           end
         end else begin
           unit_wait_start[c] <= NEVER;
+        end
+
+        // Landed codewords offered to rr
+        if (cwl_valid[c] && !cwl_ready[c]) begin
+          if (cwl_wait_start[c] == NEVER) cwl_wait_start[c] <= now;
+          else if (now - cwl_wait_start[c] > unit_bound[c]) begin
+            cwl_late_q <= 1'b1;
+            late($sformatf("landed codeword of channel %0d", c), now - cwl_wait_start[c], unit_bound[c]);
+          end
+        end else begin
+          cwl_wait_start[c] <= NEVER;
         end
       end
 
@@ -318,6 +335,9 @@ module mnf_wait_chk (
   a_wait_unit :
   assert property (!unit_late_q)
   else $error("%s waited %0d cycles, bound %0d", late_what, late_age, late_bound);
+  a_wait_cwl :
+  assert property (!cwl_late_q)
+  else $error("%s waited %0d cycles, bound %0d", late_what, late_age, late_bound);
   a_wait_staging :
   assert property (!staging_late_q)
   else $error("%s waited %0d cycles, bound %0d", late_what, late_age, late_bound);
@@ -362,6 +382,8 @@ bind mnf_top mnf_wait_chk u_mnf_wait_chk (
     .std_data       (std_data),
     .ualloc_valid   (ualloc_valid),
     .ualloc_ready   (ualloc_ready),
+    .cwl_valid      (cwl_valid),
+    .cwl_ready      (cwl_ready),
     .rcv_valid      (rcv_valid),
     .rcv_ready      (rcv_ready),
     .rcv_data       (rcv_data),

@@ -69,6 +69,10 @@
     $display("  rr: pending %0d, host decodes in flight %0d, decode IDs busy %04h, queue %0d, slots %0d%0d",
              u_dut.u_rr.pend_count, u_dut.u_rr.host_flight_reg, u_dut.u_rr.ctx_busy_reg, u_dut.u_rr.queue_count,
              u_dut.u_rr.slot0_valid_reg, u_dut.u_rr.slot1_valid_reg);
+    for (int c = 0; c < 8; c++)
+      $display("  channel %0d: free %08b, LUN states %s, cwl valid %0d ready %0d tag %0d lun %0d purpose %0d", c,
+               hang_free_mask(c), hang_lun_states(c), u_dut.cwl_valid[c], u_dut.cwl_ready[c],
+               u_dut.cwl_data[65*c+:9], u_dut.cwl_data[65*c+45+:7], u_dut.cwl_data[65*c+52+:2]);
     for (int c = 0; c < 4; c++)
       $display("  rr context %0d state %0d tag %0d LUN %0d", c, u_dut.u_rr.u_rcv.state_reg[c],
                u_dut.u_rr.u_rcv.tag_reg[c], u_dut.u_rr.u_rcv.lun_reg[c]);

@@ -216,7 +216,7 @@ module mnf_top (
   wire [           NCH-1:0] ualloc_ready;
   wire [   NCH*BADDR_W-1:0] ualloc_addr;
   wire [           NCH-1:0] udrop_valid;
-  wire [          NCH*56-1:0] udrop_addr;
+  wire [        NCH*56-1:0] udrop_addr;
   wire [           NCH-1:0] ufree_valid;
   wire [   NCH*BADDR_W-1:0] ufree_addr;
   wire [           NCH-1:0] nwr_valid;
