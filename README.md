@@ -187,7 +187,7 @@ to -297 ps. OpenSTA needed 9 GB and 6 minutes for the linked top.
 | Parity page aborted by a channel reset | a parity page that seq has taken is aborted, and the reset frees its units and so releases its context; firmware then regenerates the parity with REGEN_PARITY. No test runs this sequence. A parity page still staged in sched keeps its units and is programmed after the reset |
 | Suspend after a cache chain | the 10h page that ends a cache program chain is never suspended, because the suspend state in sched takes the final event of the page before it as the end of the running write; reads of that LUN then wait for the whole tPROG of the last page. `fail_susp_cache_last` (seed 524, tPROG 20,000 cycles) measures it: a read posted 44 cycles after the last page entered the array got no suspend and reached the die 20,193 cycles later, after that page had ended |
 | Read DQ training | a sweep waits for the whole channel to go idle |
-| Top-level test random_mix | seeds 201 to 206 hang in a recovery deadlock. On seed 201 the pending table of rr is full (16 entries), both decoders are idle and rr's main queue holds 16 landed host codewords, which it does not hand out while the table is full. They hold the units of channels 3, 4 and 6, so staging jobs there wait, and `a_wait_staging` fires on tag 67 of channel 4 after 333,665 cycles. The recovery contexts wait for the soft read of LUN 17, whose codeword cannot reach rr: seq lands the codewords of a channel through one `cwl` queue in order, so a recovery codeword waits behind a host codeword that rr does not take. Breaking the cycle needs a second landing port per channel for recovery codewords, in seq and rr, which is not built |
+| Top-level test random_mix | seeds 201 to 206 hang in a recovery deadlock. On seeds 201 and 204 the pending table of rr is full (16 entries), both decoders are idle and rr's main queue holds 16 landed host codewords, which it does not hand out while the table is full and which hold channel units, so staging jobs and unit requests wait. On seed 204 the host codeword at the head of channel 4's `cwl` queue in seq is not taken, the four-entry queue is full, and the landing and with it the bus of channel 4 stop inside a data output, so the recovery read of LUN 68 never finishes its command. Seed 201 ends on `a_wait_staging` (tag 67 of channel 4, 333,665 cycles). Breaking the cycle needs a `cwl` queue in seq deep enough for every codeword the channel units can land, so the bus never waits for rr, and a separate landing port for recovery codewords in seq and rr. Neither is built |
 | Top-level test sched_deadline_full | seed 421: the case of 128 writes started within SUSP_MIN_TIME passes, but in the case of three earlier confirms on one LUN the erase started with fewer earlier confirms than the case needs and was never suspended; whether the stimulus or sched is at fault is not traced |
 | Use case 3 runs | uc3_512 (seed 333) now stops at cycle 297,186 on `mnf_sched_chk` `a_final_has_op` with no UNCORR before it. On channel 6, target 4, LUN 1 a four-plane program ended on the die at cycle 261,464, a SUSPEND reached the LUN 2,476 cycles later (the die logged nothing to suspend), a read was served, and its RESUME found nothing to resume 4,649 cycles before the assertion; `holes_susp_late` drives that case. uc3_256 (seed 332) left four-plane program groups uncompleted for 2.8 M cycles |
 | Top-level test holes_susp_late | seed 707 never makes a SUSPEND reach a LUN after its program has ended, the case that stops uc3_512, so it fails its own check that the case occurred; the die logged 8 RESUMEs with nothing to resume, and no checker fired |
