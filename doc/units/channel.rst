@@ -384,6 +384,10 @@ with ``TIMEOUT`` and a part whose count is the number of codewords not yet
 read out (one for other operations), and sets the LUN's ``lun_failed`` bit.
 While the bit is set, every operation except RESET gets ``FAIL`` and a
 ``LUN_FAILED`` part at once, with no bus activity.
+A staged PROGRAM answered this way never reads its four units, so the
+LUN sends their base addresses on ``udrop`` before it leaves the report and
+takes its next operation. The LUN counts as busy until then, so a channel
+reset cannot free the same units again.
 
 Events and parts
 ----------------
@@ -397,6 +401,13 @@ buffer's parts after decoding. ``cwl`` for a codeword goes out after the
 ``nwr_ack`` of its last word, in landing order. Its ``NOCRC`` and ``NORCV``
 come from the READ's LUN operation, through the phase request and the
 landing descriptor.
+
+Codewords of recovery reads (purpose ``RCV``) use the same ``cwl`` port and
+its four-entry queue, so they wait behind any host codeword of the channel
+that rr has not yet taken. A landed codeword holds its channel unit until rr
+takes it, so it must be taken within the channel unit bound ``U`` under "Wait
+bounds" in the specification. ``mnf_wait_chk`` checks this as ``a_wait_cwl``,
+from the first cycle ``cwl_valid`` is high without ``cwl_ready``.
 
 The only non-final event is ``BUSY``. It goes out once for every program or
 erase, when the confirm of its last plane (10h, 15h or D0h) has left the
