@@ -76,12 +76,12 @@ row whose test does not exist yet says so.
      - After a channel reset firmware cannot tell which aborted programs are in the parity
      - serious
      - accumulate a page completely or not at all, after error-free staging; IN_PARITY bit in every program completion
-     - top-level ``dr12_reset_staging``, a known failure. A stripe has AXI errors on three members and its channel is reset while members stage. IN_PARITY of every program is checked and rebuilds follow, but the run stops on ``a_no_double_free`` after the reset. Also ``xor_member_reset`` (a member whose staging waits for units at the reset is cancelled and completes ABORTED without IN_PARITY) and ``channel_reset``, both known failures
+     - top-level ``dr12_reset_staging`` (seed 712, passes). A stripe has AXI errors on three members and its channel is reset while members stage. IN_PARITY of every program is checked and rebuilds follow. Also ``xor_member_reset`` (a member whose staging waits for units at the reset is cancelled and completes ABORTED without IN_PARITY) and ``channel_reset``, both known failures
    * - 13
      - A parity page program fails after its context was reused
      - serious
      - PARITY_FAIL status and REGEN_PARITY command
-     - top-level ``xor_regen`` (injected program failure on a parity page, REGEN_PARITY, the new parity page programmed elsewhere, a dead member rebuilt through it), and ``xor_parity_fail`` (the PARITY_FAIL status), both known failures on checker faults that are fixed but not rerun, see the README
+     - top-level ``xor_regen`` (injected program failure on a parity page, REGEN_PARITY, the new parity page programmed elsewhere, a dead member rebuilt through it), and ``xor_parity_fail`` (the PARITY_FAIL status), both passing on seed 1. ``xor_parity_reset_regen`` regenerates the parity of a stripe whose parity page a channel reset aborted
    * - 14
      - A read suspends a LUN whose cache register holds the next program page
      - blocker

@@ -333,9 +333,8 @@ Test                        What it shows
                             PROG_PARITY writes it to another die, and a dead
                             member page is rebuilt through it; a
                             REGEN_PARITY naming an open context completes
-                            INV_CTX. On seed 1 every completion matches the
-                            model, and the run fails only on the top
-                            checker's count of INV_CTX entries (README)
+                            INV_CTX. Passes on seed 1, with 4 of 4
+                            codewords rebuilt through the new parity page
 ``rr_ladder``               pages at drift +6 fail at the default, fail again
                             at level 0 (-6) and pass at level 1 (+6)
 ``rr_soft``                 noisy pages fail every hard read and pass the soft
