@@ -79,6 +79,9 @@ and zlib. The test command is
 make lint test elab formal coverage mutants
 ```
 
+CI runs these targets through `.ci/run`, three chains side by side, as
+described in `doc/dv/ci.rst`.
+
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator -Wall and slang on the shipped build, and Verilator -Wall with the bound checkers, the three side by side |
@@ -120,6 +123,7 @@ They are listed in `dv/tests/cases/known_failures.list`, reported as
 | Use case 6, bring-up from random state, then traffic | pass on several seeds | seeds 601, 602 and 603 pass (64 parameter pages with good CRCs each, taps at the middle of every random window, no scoreboard error) | `make uc6` |
 | Line and branch coverage of `rtl/` from the unit testbenches and the passing top-level tests | at least 90 % each | 97.3 % of lines, 95.2 % of branches; 52 of 56 cover points hit | `make coverage` |
 | Testbench speed, four top-level runs side by side | 2 ms run under 30 minutes | about 5,800 cycles a second; the 2 ms `uc1` run took 4 minutes | `make uc1` |
+| Mutant rows killed, proved equivalent or waived | every live row, at most two waived | 32 of 38 killed, 4 proved equivalent, M39 and M40 waived; 15 min 1 s for the unit rows and 23 min 50 s for the top-level rows with their 791 s schemata build, on the loaded machine | `make mutants` |
 
 ### Synthesis
 
@@ -177,13 +181,12 @@ to -297 ps. OpenSTA needed 9 GB and 6 minutes for the linked top.
 | global_reset runs in SDR | its doorbell in the first cycle after reset reaches dies still in NV-DDR3 while the block is back in SDR, and FFh cannot bring them back (ONFI 4 keeps NV-DDR3 across FFh); `chan_global_reset_ddr` is the NV-DDR3 variant, with the dies power cycled with the block |
 | Top-level test channel_reset | on seed 221 the reset no longer frees a unit twice: staged programs that have not reached seq keep their units and run after the reset, and the buffer waits for rr before it frees. The test still fails. Decoder and DMA of the reset channel are empty at the reset, because the channel completes little work while reads, members and recoveries are queued on it (61 refills in 400,000 cycles), and after the reset has completed the run hits the cycle watchdog with a command left. That hang is not traced; random_mix hangs on similar mixed traffic |
 | REGEN_PARITY | a regeneration does not wait for programs of its member pages, so firmware posts it after they have completed, and posts a program or PROG_PARITY naming its context only after it has completed |
-| MOVE gaps | a source codeword that fails its first decode ends the move UNCORR without recovery; the source read does not wait for earlier programs of its page; a failed source read is not tested; copy-back is not built |
+| MOVE gaps | a source codeword that fails its first decode ends the move UNCORR without recovery; the source read does not wait for earlier programs of its page; a failed source read is not tested. Copy-back (00h-35h, 85h-10h) is built for moves within one LUN and plane whose program heads the LUN's write list; its LUN is held against every other command, recovery reads included, from the source read to the program, so a source recovery must pass that hold once it is built, and a channel reset inside the hold is not tested. sched still sends a copy-back program as a cache page when another program of its LUN follows; seq confirms it with 10h, and the next page's staged data then waits one tPROG in seq holding four channel units |
 | PROG_PARITY wait | a parity page that waits for members holds its LUN and a stager slot until they are accumulated, so reads of that LUN wait with it. A channel reset in that wait completes it ABORTED and leaves its context closing in q with its members, so the context is lost until a block reset. Keeping the PROG_PARITY in sched until its members are in needs a per-LUN flag in the sched pipeline, which is not built |
 | Member count | a member whose staging is still waiting for units when its channel is reset is cancelled from its context's count and completes ABORTED, but `xor_member_reset` did not bring a member into that state (its member got units), so this path has no passing test. A member on a LUN marked failed is staged and accumulated before seq answers LUN_FAILED, so it needs no cancel, and `xor_member_failed` shows its PROG_PARITY going |
 | Parity page aborted by a channel reset | a parity page that seq has taken is aborted, and the reset frees its units and so releases its context; firmware then regenerates the parity with REGEN_PARITY. No test runs this sequence. A parity page still staged in sched keeps its units and is programmed after the reset |
-| Staged program on a failed LUN | seq answers a staged program on a LUN marked failed with LUN_FAILED without sending its data, so its four channel units stay taken until the next channel reset, and two such programs leave the channel no units for a page. Found by reading mnf_seq_lun and mnf_if, not traced; `xor_member_failed` runs one such program |
-| Cache program status | seq takes the result of the page that left the array from FAILC at the RDY after the next 15h, and the die model puts that result in FAIL instead, so a failing cache page would be reported from the wrong bit. No test injects a program failure into a cache page |
-| Suspend after a cache chain | the 10h page that ends a cache program chain is never suspended, because the suspend state in sched takes the final event of the page before it as the end of the running write; reads of that LUN then wait for the whole tPROG of the last page. Found by reasoning, no test measures it |
+| Staged program on a failed LUN | seq answers a staged program on a LUN marked failed with LUN_FAILED without sending its data, so its four channel units stay taken until the next channel reset, and two such programs leave the channel no units for a page. `fail_staged_lun` (seed 523) shows the hang: both programs complete LUN_FAILED, then four full-page reads and two programs of other targets of channel 4 never complete, and `a_wait_unit` stops the run at cycle 378,304 on a unit request of channel 4 |
+| Suspend after a cache chain | the 10h page that ends a cache program chain is never suspended, because the suspend state in sched takes the final event of the page before it as the end of the running write; reads of that LUN then wait for the whole tPROG of the last page. `fail_susp_cache_last` (seed 524, tPROG 20,000 cycles) measures it: a read posted 44 cycles after the last page entered the array got no suspend and reached the die 20,193 cycles later, after that page had ended |
 | Read DQ training | a sweep waits for the whole channel to go idle |
 | Top-level test random_mix | seeds 201 to 206 now stop on the wait-bound checker rather than the cycle watchdog: on seed 201 a staging job of channel 0 waits past its bound of 333,664 cycles, and on seed 204 a unit request of channel 6 waits past its bound of 322,688 cycles. The channel's units are therefore never freed for staging; which codewords hold them is not traced. sched now finishes a read group behind a running write instead of closing it after the second member, and chains no cache read behind a group member, which did not cure it |
 | Top-level test sched_deadline_full | seed 421: the case of 128 writes started within SUSP_MIN_TIME passes, but in the case of three earlier confirms on one LUN the erase started with fewer earlier confirms than the case needs and was never suspended; whether the stimulus or sched is at fault is not traced |
@@ -198,4 +201,5 @@ to -297 ps. OpenSTA needed 9 GB and 6 minutes for the linked top.
 | Allocator free in the free_all cycle | the formal proof of `mnf_buf_alloc` needs the assumption that no unit of a channel is freed in the cycle of that channel's `free_all`; without it a unit can be granted twice. mnf_buf now ties `free_all` low and frees a reset channel's held units through the mask port after the channel has drained, so the assumption only matters for the allocator on its own |
 | Timing of mnf_ms at 400 MHz | -82 ps alone (`make syn-mnf_ms`). The read enable of the P memory in `u_p_ram` drives the `ren_in` pins of 32 fakeregfile_128x64 macros from one NOR2x1 with 1.0 ns of slew, after `u_dec` `p_raddr[3]` has already driven 70 loads. It may close once placement buffers the net. If not, the enable can be registered once per macro column |
 | Timing of the whole top at 400 MHz | -301 ps without mnf_bf (`make synth`). The path runs from `lun_reg` of a slot in `u_pipe/u_slots` through the 128-bit slot decode `lun_slot`, the channel pick and grant, the dispatch LUN mux `disp_lun` and `u_pipe` into `state_reg` of `u_susp`, about 50 cells. Registering the dispatch LUN or the slot decode before the suspend table would cut it. mnf_bf was not synthesized in the last run for lack of time on the shared machine, so the decoders are not in the figure, and mnf_rr alone misses by 13 ps on a path from its `dr0_valid` input that the top would time only with mnf_bf |
-| Mutants | 38 live rows: M05 and M30 left the table because their lines are gone, and M32 because it does not build. The rows of bf, enc, sched, chan, q, buf, xor and ms run in CI. M06 (rr) is killed by axi_write_stall, M22 (buf) by rec_ladder, M36 (xor) by xor_ctx_release and M29 (xor) by xor_stripe, which it survived as a program_read row. M41 (rr) has not been run, because the script gave it no schema until this revision, so rr is not in CI. M39 and M40 (ms) are waived as equivalent, the table's only two waivers, because their eqy proofs on mnf_ms_dec have not finished (three runs of M39 stopped after 33, 40 and 34 minutes, none with a failed partition). The top-level schemata build took 63 minutes with two jobs on the loaded machine, so `make mutants` alone is over CI's half-hour aim, and a full `make mutants` has not been timed. The bf, enc, sched, q and chan rows were not run again in this revision |
+| Mutants | M39 and M40 (ms) are waived as equivalent, the table's only two waivers, because their eqy proofs on mnf_ms_dec have not finished (three runs of M39 stopped after 33, 40 and 34 minutes, none with a failed partition). Every other live row is killed or proved equivalent, and the rows of all nine units run in CI. The proofs of M03, M10, M11 and M28 are not rerun by `make mutants` |
+| CI time | a whole `.ci/run` has not been timed on an idle machine. Its steps were timed on the shared machine (`doc/dv/ci.rst`). From those figures we expect the chain of `make test-top` alone to take about 25 minutes on eight idle cores, most of it the 95 top-level runs, so CI as a whole is likely to stay over its half-hour aim |
