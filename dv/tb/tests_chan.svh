@@ -51,6 +51,7 @@
   int stage_recovery[int];
   bit stage_staging[int];
   bit stage_xor[int];
+  bit stage_units[int];
   int stage_held[STAGES];
   bit stage_snapshot_taken;
   bit unit_trace = $test$plusargs("unit_trace");
@@ -98,8 +99,10 @@
         tag_channel[u_dut.tok_data[8:0]] = int'(u_dut.tok_data[21:19]);
       if (stage_channel < 0) continue;
 
-      if (u_dut.lop_valid[stage_channel] && u_dut.lop_ready[stage_channel])
+      if (u_dut.lop_valid[stage_channel] && u_dut.lop_ready[stage_channel]) begin
         stage_die[int'(u_dut.lop_data[160*stage_channel+:9])] = 1;
+        stage_units.delete(int'(u_dut.lop_data[160*stage_channel+:9]));
+      end
       if (u_dut.lev_valid[stage_channel] && u_dut.lev_ready[stage_channel]) begin
         bit [3:0] event_code;
         event_code = u_dut.lev_data[32*stage_channel+13+:4];
@@ -135,9 +138,14 @@
         else stage_recovery.delete(lun);
       end
 
-      if (u_dut.stg_valid && u_dut.stg_ready && int'(u_dut.stg_data[11:9]) == stage_channel)
+      if (u_dut.stg_valid && u_dut.stg_ready && int'(u_dut.stg_data[11:9]) == stage_channel) begin
         stage_staging[int'(u_dut.stg_data[8:0])] = 1;
-      if (u_dut.std_valid && u_dut.std_ready) stage_staging.delete(int'(u_dut.std_data[8:0]));
+        stage_units[int'(u_dut.stg_data[8:0])] = 1;
+      end
+      if (u_dut.std_valid && u_dut.std_ready) begin
+        stage_staging.delete(int'(u_dut.std_data[8:0]));
+        if (u_dut.std_data[9]) stage_units.delete(int'(u_dut.std_data[8:0]));
+      end
 
       if (u_dut.xj_valid && u_dut.xj_ready && u_dut.xj_data[13:12] == 2'd0 &&
           tag_channel[u_dut.xj_data[8:0]] == stage_channel)
@@ -439,6 +447,7 @@
     int offsets[$];
     int planned[int];
     int refills;
+    int last_member;
     bit [31:0] value;
     bit [31:0] unused;
     bit slverr;
@@ -479,7 +488,7 @@
       rec_read_page(reset_ch, t, 0, 20'h03100 | t, REC_DRIFT, planned, 4'h1 << t);
       reads.push_back(rec_last);
     end
-    for (int i = 0; i < 16; i++) begin
+    for (int i = 0; i < 4; i++) begin
       nfc_cmd cmd;
       cmd = fw.new_cmd(OP_PROGRAM, reset_ch, i % 8, 1, 20'h06000 + ((i % 8) << 8) + i / 8, 4'hf);
       cmd.flags[FLAG_XOR] = 1'b1;
@@ -493,11 +502,23 @@
     ring_all();
 
     // Keep reads, members and now and then a recovery flowing on the
-    // channel until every stage holds work in the same cycle
+    // channel until every stage holds work in the same cycle. A staged
+    // program keeps its four units until seq takes it, and two of them
+    // would hold all eight units of the channel, so we post a member only
+    // when no staged program of the channel is waiting. W is slowed to keep
+    // read codewords in DMA for longer.
     waited = 0;
     fw.wait_cycles(4_000);
-    while (stages_held() < STAGES && waited < 400_000) begin
-      if (waited % 400 == 0 && on_channel_count(reset_ch) < 48) begin
+    axi_config::w_ready_pct = 40;
+    last_member = 0;
+    while (stages_held() < STAGES && waited < 800_000) begin
+      if (waited % 20_000 == 0) begin
+        int held[STAGES];
+        stage_count(held);
+        $display("[%0d] channel reset: die %0d decoder %0d DMA %0d recovery %0d staging %0d XOR %0d", cycle,
+                 held[0], held[1], held[2], held[3], held[4], held[5]);
+      end
+      if (waited % 400 == 0 && on_channel_count(reset_ch) < 40) begin
         nfc_cmd cmd;
         int tgt;
         tgt = $urandom % 8;
@@ -510,10 +531,11 @@
           reads.push_back(rec_last);
         end
         fw.doorbell(0);
-        if (refills % 2 == 0) begin
-          cmd = fw.new_cmd(OP_PROGRAM, reset_ch, tgt, 1, 20'h06800 + (tgt << 8) + refills / 2, 4'hf);
+        if (stage_units.num() == 0 && waited - last_member > 4_000) begin
+          last_member = waited;
+          cmd = fw.new_cmd(OP_PROGRAM, reset_ch, tgt, 1, 20'h10000 + (tgt << 11) + refills, 4'hf);
           cmd.flags[FLAG_XOR] = 1'b1;
-          cmd.xctx = refills / 2 % 4;
+          cmd.xctx = members.size() % 4;
           fw.attach_buffers(cmd);
           fw.fill_program_buffers(cmd);
           fw.post(cmd);
@@ -526,7 +548,9 @@
       @(posedge clk);
       waited++;
     end
-    $display("[%0d] %0d stages hold work after %0d refills", cycle, stages_held(), refills);
+    axi_config::w_ready_pct = 100;
+    $display("[%0d] %0d stages hold work after %0d refills and %0d members", cycle, stages_held(), refills,
+             members.size());
 
     // Reset with completions held back, so that the only interrupt source is
     // CH_RESET and its first cycle can be found on irq
@@ -854,7 +878,8 @@
       "chan_target_reset", "chan_train_taps", "chan_phase_unknown": max_cycles = 600_000;
       "chan_train_skew": max_cycles = 1_000_000;
       "chan_feat_reselect": max_cycles = 1_500_000;
-      "chan_global_reset_ddr", "channel_reset": max_cycles = 2_000_000;
+      "chan_global_reset_ddr": max_cycles = 2_000_000;
+      "channel_reset": max_cycles = 6_000_000;
       default: return 1'b0;
     endcase
     use_ddr = 1;

@@ -111,7 +111,13 @@
       reads.push_back(cmd);
     end
     fw.doorbell(0);
-    fw.wait_cycles(30_000);
+    waited = 0;
+    while (!(u_dut.u_buf.u_alloc.g_chan[2].free_reg == 0 && u_dut.ualloc_valid[ch]) && waited < 200_000) begin
+      @(posedge clk);
+      waited++;
+    end
+    sb.check(u_dut.u_buf.u_alloc.g_chan[2].free_reg == 0,
+             "the reads never held every unit of the channel");
 
     member = make_member(ch, 5, 1, 2);
     fw.post(member);
@@ -128,6 +134,8 @@
     sb.check(seen_stage, "the member's staging job never reached the buffer");
     fw.wait_cycles(2_000);
     sb.check(u_dut.u_buf.u_alloc.stage_req[ch], "the member's staging is not waiting for units at the reset");
+    sb.check(u_dut.u_buf.u_alloc.g_chan[2].free_reg == 0,
+             $sformatf("units %02h of the channel free before the reset", u_dut.u_buf.u_alloc.g_chan[2].free_reg));
 
     fw.write_reg(R_CH0 + 16'(16 * ch), 32'h1);
     fw.wait_cycles(2_000);
