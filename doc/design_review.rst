@@ -81,7 +81,7 @@ row whose test does not exist yet says so.
      - A parity page program fails after its context was reused
      - serious
      - PARITY_FAIL status and REGEN_PARITY command
-     - top-level ``xor_regen`` (injected program failure on a parity page, REGEN_PARITY, the new parity page programmed elsewhere, a dead member rebuilt through it), and ``xor_parity_fail`` (the PARITY_FAIL status), both passing on seed 1. ``xor_parity_reset_regen`` regenerates the parity of a stripe whose parity page a channel reset aborted
+     - top-level ``xor_regen`` (injected program failure on a parity page, REGEN_PARITY, the new parity page programmed elsewhere, a dead member rebuilt through it), and ``xor_parity_fail`` (the PARITY_FAIL status), both passing on seed 1. ``xor_parity_reset_regen`` (seed 1, passes) regenerates the parity of a stripe whose parity page a channel reset aborted
    * - 14
      - A read suspends a LUN whose cache register holds the next program page
      - blocker

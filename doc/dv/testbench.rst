@@ -653,13 +653,14 @@ random_mix             NV-DDR3, reads of every mask, programs and erases of  eve
                        AXI back-pressure and latency changed every 50 steps
 read_latency           36 programs to new blocks of one LUN, 12 in flight,   every read's latency within the bound derived in the
                        with reads of the LUN posted in between               test from tR, tPROG and the bus time
-channel_reset          64 programs and 64 reads over all channels, eight     RESET reads busy then clears, a codeword of the
-                       drifted pages read with recovery on and 16 XOR        channel in every stage at the reset, ABORTED or OK
-                       members on the reset channel, RBER 1e-3; a soft       for the channel's commands (an aborted read's
-                       reset fired once the channel has work in the die,     codewords untouched or correct), IN_PARITY of an
-                       a decoder, the DMA, recovery, staging and XOR         aborted member set exactly when its accumulation
-                       accumulation, then retraining and new traffic on the  finished, first-cycle access after the reset,
-                       freed tags                                            other channels exact, earlier read buffers unchanged
+channel_reset          64 programs and 64 reads over all channels, drifted    RESET reads busy then clears, a codeword of the
+                       pages read with recovery on and four XOR members on   channel in every stage at the reset, ABORTED or OK
+                       the reset channel, RBER 1e-3, then reads and one      for the channel's commands (an aborted read's
+                       member at a time on that channel with AXI W ready     codewords untouched or correct), IN_PARITY of an
+                       40 %; a soft reset fired once the channel has work    aborted member set exactly when its accumulation
+                       in the die, a decoder, the DMA, recovery, staging and finished, first-cycle access after the reset,
+                       XOR accumulation, then retraining and new traffic on  other channels exact, earlier read buffers unchanged
+                       the freed tags
 mp_pair                NV-DDR3, on LUN 0 of target 2 of channel 3, program,  every completion, exactly the posted groups reach the
                        read and erase groups of four and two planes, each    die (three and one queued planes of each kind), the
                        queued behind an erase, with reads and a program of   die model sees no other LUN of the target inside a
@@ -754,10 +755,11 @@ xor_member_failed      LTIM_TIMEOUT 40,000 and a program that times out on   TIM
                        LUN 0 of target 4 of channel 6, then four members of  parity page OK and holding every member, the context
                        context 3 and one for that LUN, PROG_PARITY and a     free after it
                        read of the parity page with NO_CRC
-xor_member_reset       three members of context 2, AXI W held so that eight  the reset ends, the member ABORTED without IN_PARITY,
-                       reads hold the units of channel 2, a member of        the parity page OK without it, the context free after
-                       channel 2 staging behind them, a soft reset of the    it
-                       channel, then PROG_PARITY and a parity read
+xor_member_reset       three members of context 2, AXI W held so that seven  all units of channel 2 held when the member is posted
+                       full-page reads hold every unit of channel 2, a       and at the reset, the reset ends, the member ABORTED
+                       member of channel 2 posted once they do and staging   without IN_PARITY, the parity page OK without it, the
+                       behind them, a soft reset of the channel, then        context free after it
+                       PROG_PARITY and a parity read
 xor_parity_fail        a stripe of members and an injected program failure   PARITY_FAIL, parity page left erased, the context
                        on its parity page                                    free afterwards
 xor_regen              RBER 1e-3, ladder levels +2 and -2, a stripe whose    INV_CTX for the open context, the regeneration OK and
@@ -765,6 +767,14 @@ xor_regen              RBER 1e-3, ladder levels +2 and -2, a stripe whose    INV
                        context and then context 6, a PROG_PARITY of it on    page, the parity page as the model predicts, four
                        another die, then a killed member read naming the     codewords rebuilt through it
                        stripe
+xor_parity_wait_reset  two members of context 4, an erase on the LUN of a    the parity page ABORTED without IN_PARITY, the late
+                       third member and the PROG_PARITY behind it, a soft    member OK with IN_PARITY, the context free after it,
+                       reset of the parity page's channel while the parity   then a second stripe in the context and its parity
+                       page waits for that member                            page read back as the model predicts
+xor_parity_reset_regen RBER 1e-3, a stripe whose PROG_PARITY seq has taken   the parity page ABORTED, the context free after it,
+                       when its channel is reset, REGEN_PARITY into context  the regeneration OK, the new parity page as the model
+                       6, a PROG_PARITY of it on another die, then a killed  predicts, four codewords rebuilt through it
+                       member read naming the stripe
 dr3_cq_burst_wrap      a completion ring of eight with coalescing 2 and 200  CQ_TAIL settles at 4 with six completions held, the
                        cycles, the tail brought to slot 5, then 13 single-   first bursts after the ring frees cover slots 4 to 7
                        codeword reads with firmware away until the ring is   and 0 to 1, no burst crosses the ring's end

@@ -271,10 +271,18 @@ Test                  What it shows
                       IN_PARITY, and the context's PROG_PARITY goes. It
                       fails on seed 1, because its member got units
 ``xor_parity_fail``   a parity page whose program fails completes
-                      PARITY_FAIL. It fails, because the page completes
-                      PROG_FAIL
+                      PARITY_FAIL (passes on seed 1)
 ``xor_regen``         see the recovery unit
 ===================== ==========================================================
+
+The tests of a parity page ended by a channel reset are in
+``dv/tb/tests_xor.svh``. ``xor_parity_wait_reset`` resets the channel while
+the parity page waits in the stager for a member held behind an erase, and
+shows the context released once that member is in. It passes on seed 1.
+``xor_parity_reset_regen`` resets the channel after seq has taken the parity
+page, then regenerates the parity into context 6 and rebuilds a dead member
+through the new parity page. It passes on seed 1, with 4 of 4 codewords
+rebuilt.
 
 ============== ================= ==============
 Test           Result (seed 1)   Cycles
