@@ -76,7 +76,7 @@ row whose test does not exist yet says so.
      - After a channel reset firmware cannot tell which aborted programs are in the parity
      - serious
      - accumulate a page completely or not at all, after error-free staging; IN_PARITY bit in every program completion
-     - top-level ``dr12_reset_staging`` (seed 712, passes). A stripe has AXI errors on three members and its channel is reset while members stage. IN_PARITY of every program is checked and rebuilds follow. Also ``xor_member_reset`` (a member whose staging waits for units at the reset is cancelled and completes ABORTED without IN_PARITY) and ``channel_reset``, both known failures
+     - top-level ``dr12_reset_staging`` (seed 712, passes). A stripe has AXI errors on three members and its channel is reset while members stage. IN_PARITY of every program is checked and rebuilds follow. Also ``xor_member_reset`` (seed 1, passes), in which a member whose staging waits for units at the reset is cancelled and completes ABORTED without IN_PARITY, and ``channel_reset``, a known failure
    * - 13
      - A parity page program fails after its context was reused
      - serious

@@ -268,8 +268,8 @@ Test                  What it shows
                       context's PROG_PARITY goes
 ``xor_member_reset``  a member whose staging waits for units at a channel
                       reset is cancelled and completes ABORTED without
-                      IN_PARITY, and the context's PROG_PARITY goes. It
-                      fails on seed 1, because its member got units
+                      IN_PARITY, and the context's PROG_PARITY goes
+                      (passes on seed 1)
 ``xor_parity_fail``   a parity page whose program fails completes
                       PARITY_FAIL (passes on seed 1)
 ``xor_regen``         see the recovery unit

@@ -183,7 +183,7 @@ to -297 ps. OpenSTA needed 9 GB and 6 minutes for the linked top.
 | REGEN_PARITY | a regeneration does not wait for programs of its member pages, so firmware posts it after they have completed, and posts a program or PROG_PARITY naming its context only after it has completed |
 | MOVE gaps | a source codeword that fails its first decode ends the move UNCORR without recovery; the source read does not wait for earlier programs of its page; a failed source read is not tested. Copy-back (00h-35h, 85h-10h) is built for moves within one LUN and plane whose program heads the LUN's write list; its LUN is held against every other command, recovery reads included, from the source read to the program, so a source recovery must pass that hold once it is built, and a channel reset inside the hold is not tested. sched still sends a copy-back program as a cache page when another program of its LUN follows; seq confirms it with 10h, and the next page's staged data then waits one tPROG in seq holding four channel units |
 | PROG_PARITY wait | a parity page that waits for members holds its LUN and a stager slot until they are accumulated, so reads of that LUN wait with it. A channel reset in that wait completes it ABORTED, and the context is released once its last member is in (`xor_parity_wait_reset`, seed 1, passes). Keeping the PROG_PARITY in sched until its members are in needs a per-LUN flag in the sched pipeline, which is not built |
-| Member count | a member whose staging is still waiting for units when its channel is reset is cancelled from its context's count and completes ABORTED, but `xor_member_reset` did not bring a member into that state (its member got units), so this path has no passing test. A member on a LUN marked failed is staged and accumulated before seq answers LUN_FAILED, so it needs no cancel, and `xor_member_failed` shows its PROG_PARITY going |
+| Member count | a member whose staging is still waiting for units when its channel is reset is cancelled from its context's count and completes ABORTED without IN_PARITY, and the context's PROG_PARITY then goes (`xor_member_reset`, seed 1, passes). A member on a LUN marked failed is staged and accumulated before seq answers LUN_FAILED, so it needs no cancel, and `xor_member_failed` shows its PROG_PARITY going |
 | Parity page aborted by a channel reset | a parity page that seq has taken is aborted, and the reset frees its units and so releases its context; firmware then regenerates the parity with REGEN_PARITY. No test runs this sequence. A parity page still staged in sched keeps its units and is programmed after the reset |
 | Staged program on a failed LUN | seq answers a staged program on a LUN marked failed with LUN_FAILED without sending its data, so its four channel units stay taken until the next channel reset, and two such programs leave the channel no units for a page. `fail_staged_lun` (seed 523) shows the hang: both programs complete LUN_FAILED, then four full-page reads and two programs of other targets of channel 4 never complete, and `a_wait_unit` stops the run at cycle 378,304 on a unit request of channel 4 |
 | Suspend after a cache chain | the 10h page that ends a cache program chain is never suspended, because the suspend state in sched takes the final event of the page before it as the end of the running write; reads of that LUN then wait for the whole tPROG of the last page. `fail_susp_cache_last` (seed 524, tPROG 20,000 cycles) measures it: a read posted 44 cycles after the last page entered the array got no suspend and reached the die 20,193 cycles later, after that page had ended |
