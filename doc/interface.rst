@@ -795,7 +795,10 @@ every SUSPEND and RESUME, also when the operation has already finished or a
 channel reset drops it. A READ with ``CACHE`` set that finds no read in
 progress on its LUN is issued as a plain read, and a CACHE_END with no open
 cache sequence is taken without bus activity. ``STATUS`` carries the last
-status byte. The final event of a cache program page (``CACHE`` set, 15h)
+status byte. With ``SUSPENDED`` it is the status read after the suspend
+command, and a clear SUSP bit (bit 2) means that the program or erase had
+already ended on the die. sched then sends no further SUSPEND for that
+operation, and the RESUME that follows still gets ``RESUMED``. The final event of a cache program page (``CACHE`` set, 15h)
 goes out when the page after it finds RDY, with that status byte's FAILC as
 its result, or when its own array time has ended. ``CLOSE`` is set on the
 final event of a CACHE_END, whose tag

@@ -20,8 +20,8 @@ cycle.
 The ports are listed under "Unit ports" in the interface document.
 ``cfg_ctrl`` bit ``SUSPEND_EN`` and the ``SUSP_*`` fields of ``cfg_sched``
 control suspend, ``MULTI_PLANE`` enables grouping, ``CACHE_READ`` enables
-cache read chains and ``AGING`` sets the write aging limit. ``CACHE_PROG``
-belongs to cache program, which is not built yet (see `Not built yet`_).
+cache read chains, ``CACHE_PROG`` enables cache program chains and ``AGING``
+sets the write aging limit.
 
 Submodules
 ==========
@@ -182,9 +182,11 @@ group being formed and its class, group open at seq (last operation sent had
 ``LAST`` clear), staging outstanding, picked, ready per class, list not
 empty, write head is a program, write head aged, other head is a barrier and
 its scope, claim wanted, pair wait, last operation sent was a plain host read (chain),
-and cache read sequence open. The suspend module keeps, per LUN, the suspend
+cache read sequence open, last operation sent was a cache page, and write list
+holds two or more. The suspend module keeps, per LUN, the suspend
 state, the suspend count of the running operation, its tag, a write running
-flag, the minimum-time state (waiting for the confirm, deadline armed, the
+flag, a flag that the running write is a cache page, a flag that the final
+event of the page before it is still to come, the minimum-time state (waiting for the confirm, deadline armed, the
 deadline itself, ripe), the reads taken while suspended and a read in
 flight.
 
@@ -326,6 +328,28 @@ when 0x26000 is done, and so on, and a CACHE_END when 0x26005 is the only
 read left. A program queued behind the chain waits for the CACHE_END and the
 last read's final event, because the sequence must be closed with 3Fh first.
 
+Cache program
+-------------
+
+With ``CACHE_PROG`` set, a lone program goes to seq as a cache page (15h)
+when another program of its LUN is queued behind it and no read waits. The
+next page is staged while the cache page is the LUN's only operation in seq,
+no read is queued and at least one more program waits behind that next page,
+so it goes as a cache page too. A cache page goes with 10h instead when the
+program behind it is another plane of the same page, because those planes
+would rather wait for it and go as one group. A program that follows a cache
+page in seq never opens a multi-plane group, because seq and the die take no
+group behind a 15h.
+
+The last program of a chain waits for the final event of the cache page
+before it and then goes with 10h on an idle LUN. Behind a 15h it would be
+confirmed early, but seq reports the page before it only when both have left
+the array, so it could never be suspended. For example, programs of rows
+0x07c00 to 0x07c02 queued together give 0x07c00 and 0x07c01 with 15h, and
+0x07c02 with 10h after 0x07c01 has left the array. The cost is the page
+transfer of the last page, which no longer overlaps the array time of the
+page before it.
+
 Barriers
 --------
 
@@ -344,7 +368,12 @@ plane has gone to seq) gets a SUSPEND when all of these hold: a read of that
 LUN could go at once (not held), the operation has run at least
 ``SUSP_MIN_TIME`` on the die, it has been suspended fewer than ``SUSP_MAX_COUNT``
 times, it did not go out aged, the LUN has no staging slot, and no barrier
-covers it. SUSPEND and
+covers it. A cache page
+(15h) is never suspended, because the next page may sit in the die's cache
+register, and neither is a page sent behind a cache page. The last page of a
+chain goes only after the page before it has finished (see `Cache program`_),
+so a page goes behind a cache page with 10h only when a read arrived while it
+was staged. SUSPEND and
 RESUME are LUN operations with the running operation's tag. They take a
 dispatch slot like any other operation but are not counted as outstanding,
 because seq answers them with ``SUSPENDED`` and ``RESUMED`` rather than a
@@ -358,6 +387,15 @@ once, because the minimum time counts from the start of the operation. The
 state only moves on ``SUSPENDED`` and ``RESUMED``, which
 is why seq must answer every SUSPEND and RESUME, also when the program has
 finished before the SUSPEND reached it (counterexample P2 below).
+
+A SUSPEND can reach the die after its write has ended, because seq learns of
+the end only at its next poll. The status that comes with ``SUSPENDED`` then
+has the SUSP bit clear. We take the write as ended, so no further SUSPEND
+goes out for it, but the reads taken meanwhile and the RESUME still go,
+because seq holds its operation until the RESUME. Without this rule every
+read queued behind the write sent another SUSPEND after each RESUME
+(counterexample P6 below), and one of them could reach seq after it had
+reported the write's final event.
 
 The minimum time is counted from the operation's start on the die, which is
 the confirm of its last plane (10h or 15h for a program, D0h for an erase).
@@ -538,8 +576,7 @@ The source read of a move takes the same path but is not held.
 Not built yet
 =============
 
-The following are not built: cache program (rule 5, so ``CACHE_PROG`` has
-no effect and no 15h is sent), REGEN_PARITY tokens (dropped, and the checker
+The following are not built: REGEN_PARITY tokens (dropped, and the checker
 fails on them), and aborting commands that are still queued at a channel
 reset.
 
@@ -563,8 +600,13 @@ LUN protocol model
 
 ``model/mnf_lun_protocol.m`` has sched, seq and the die as three parties that talk
 through per-LUN message queues (LUN operations down, LUN events up). It covers
-plain reads, programs, suspend and resume with one read per suspend, cache
-read with 31h and 3Fh, the read hold, and one channel soft reset at any point.
+plain reads, programs, suspend and resume with one read per suspend and up
+to two suspends per program, cache read with 31h and 3Fh, the read hold, and
+one channel soft reset at any point. A program that ends on the die is
+reported by seq only at a later poll, which it makes only while the LUN is
+not suspended, so a SUSPEND can meet an ended program. The answer then says
+that nothing was suspended, and the die flags a second such SUSPEND for one
+program as an error.
 Its cache read rules are those of `Cache read`_: a cache read only behind the
 one read in seq, a CACHE_END once no cache read can follow, and no program,
 plain read or suspend while a sequence is open. The RTL's extra reasons to
@@ -574,8 +616,11 @@ fetches three commands, each a read or program of one of two pages. It checks
 that every command gets exactly one final event, that one LUN at a time holds
 the bus for data output, that no read returns a version older than the last
 program of its page fetched before it, and that no state is stuck. It leaves
-out erases, multi-plane groups, timeouts, staging and the suspend timing
-limits, and it lets sched dispatch in any order rather than reads first.
+out erases, multi-plane groups, cache program, timeouts, staging and the
+suspend timing limits, and it lets sched dispatch in any order rather than
+reads first. The constant ``ENDED_RULE`` set to false drops the rule that an
+answer with nothing suspended ends the write, and the model then finds
+counterexample P6.
 
 Pipeline model
 --------------
@@ -635,7 +680,7 @@ threads, on a shared machine whose load changed the time between runs:
 ==================================== ========= ===========
 Model                                States    Time
 ==================================== ========= ===========
-LUN protocol                         740,459   6 to 15 s
+LUN protocol                         993,263   7 s
 pipeline, two LUNs, three commands   2,000,027 50 s
 pipeline, one LUN, four commands     3,647,378 77 s
 units                                2,524     1 s
@@ -668,6 +713,10 @@ P5: a read fetched after a    a read fetched after a program that a reset
 program that a reset aborted  aborted may return the old data or an
 returns the old data          uncorrectable status (a checker fix, not a
                               design change)
+P6: a SUSPEND reaches a       a ``SUSPENDED`` with the SUSP status bit clear
+program that has ended on the ends the write in sched, so no second SUSPEND
+die, and after the RESUME     goes to it before its final event
+sched suspends it again
 S1: a page programmed twice   firmware never programs a page twice without an
 with no erase between, the    erase; a program fetched behind an erase of its
 first completion releases a   block holds reads of the whole block
@@ -860,6 +909,11 @@ U5   ``SUSP_MIN_TIME`` 0, ``SUSP_READS`` 4: PROGRAM on LUN   RESUME after the
                                                              no read or
                                                              SUSPEND until the
                                                              barrier ends
+U6   as U1 with ``SUSP_READS`` 1 and five READs, but the     one SUSPEND and
+     SUSPEND finds the program ended (``SUSPENDED`` with     one RESUME; the
+     SUSP clear) and its final event comes 400 cycles after  program's final
+     the RESUME                                              event after the
+                                                             RESUME
 A2   ``SUSPEND_EN`` set, ``SUSP_MIN_TIME`` 0,                the program goes
      ``AGING_LIMIT`` 1,024: three READs, a PROGRAM with      aged and is never
      tPROG 3,000 cycles and 60 more READs, all on one LUN,   suspended

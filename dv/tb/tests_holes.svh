@@ -269,55 +269,89 @@
     sb.check(suspends >= 1, "no suspend for the reads behind the program groups");
   endtask
 
-  // Late suspends, as in use case 3 at 1:64:512: a stream of reads keeps
-  // suspending a program until it ends, so a SUSPEND can reach the LUN just
-  // after the program has finished on the die
+  // Late suspends, as in use case 3 at 1:64:512: a SUSPEND reaches the die
+  // after its program has ended but before seq has polled the end. seq
+  // waits longer for a program than the die takes, and the other LUN of the
+  // target erases meanwhile, so R/B stays low and only seq's timer ends the
+  // wait. Reads posted in that gap must give one SUSPEND, which finds
+  // nothing to suspend, and no further SUSPEND for the ended program.
   task automatic test_holes_susp_late();
-    int luns[4];
-    int rows[4][$];
-    int late_suspends;
-    int late_resumes;
+    localparam int LUNS = 4;
+    localparam int DIE_PROG = 60_000;
+    localparam int SEQ_PROG = 100_000;
+    localparam int READ_AT = 72_000;
+    mnf_nand_pkg::mnf_nand_cfg cfg;
+    int chs[LUNS];
+    int tgts[LUNS];
+    int rows[LUNS][$];
+    nfc_cmd programs[LUNS];
+    susp_entry_t confirms[LUNS];
+    longint first;
+    longint last;
     mnf_nand_pkg::set_rber(1.0e-3);
     susp_slow_dies();
+    cfg = mnf_nand_pkg::nand_cfg();
+    cfg.t_prog = DIE_PROG;
+    cfg.t_bers = 400_000;
+    fw.ltim[1] = 32'(SEQ_PROG);
+    fw.ltim[2] = 32'(cfg.t_bers);
     bring_up();
-    susp_configure(1000, 15, 1, 4_000_000);
-    foreach (luns[i]) begin
-      luns[i] = 16 * (2 * i + 1) + 9;
-      for (int r = 0; r < 4; r++) begin
-        rows[i].push_back(((12'h200 + r) << 8) + int'($urandom_range(0, 255)));
-        void'(model.preload(luns[i] / 16, (luns[i] / 2) % 8, luns[i] % 2, rows[i][r]));
-      end
+    susp_configure(1000, 4, 1, 4_000_000);
+    foreach (chs[i]) begin
+      int picked[$];
+      chs[i] = 2 * i + 1;
+      tgts[i] = (3 * i + 1) % 8;
+      void'(susp_preload(chs[i], tgts[i], 1, 12'h220 + i, 3, picked));
+      rows[i] = picked;
     end
     sb.check_trace();
     sb.keep_trace = 1;
 
-    for (int round = 0; round < 2; round++) begin
-      foreach (luns[i]) begin
-        for (int plane = 0; plane < 4; plane++)
-          fw.post(make_program(luns[i] / 16, (luns[i] / 2) % 8, luns[i] % 2, ((12'h100 + plane) << 8) + round));
-      end
-      fw.doorbell(1);
-      for (int n = 0; n < 30; n++) begin
-        fw.wait_cycles(2_500 + int'($urandom_range(0, 1_000)));
-        foreach (luns[i])
-          fw.post(make_read(luns[i] / 16, (luns[i] / 2) % 8, luns[i] % 2, rows[i][$urandom_range(0, 3)],
-                            4'(1 << $urandom_range(0, 3))));
-        fw.doorbell(0);
-      end
-      fw.wait_idle(600_000);
+    foreach (chs[i]) begin
+      fw.post(fw.new_cmd(OP_ERASE, chs[i], tgts[i], 0, 20'h31000, 4'h0));
+      programs[i] = make_program(chs[i], tgts[i], 1, 20'h07d00 + i);
+      fw.post(programs[i]);
     end
+    fw.doorbell(1);
+    first = -1;
+    last = -1;
+    foreach (chs[i]) begin
+      susp_wait_for(mnf_nand_pkg::TR_PROGRAM, chs[i], tgts[i], 1, 0, 60_000, confirms[i]);
+      if (confirms[i] == null) return;
+      if (first < 0 || confirms[i].cycle < first) first = confirms[i].cycle;
+      if (confirms[i].cycle > last) last = confirms[i].cycle;
+    end
+    sb.check(last - first < SEQ_PROG - READ_AT - 4_000,
+             $sformatf("program confirms spread over %0d cycles, too wide for one read time", last - first));
 
+    // The reads go between the die's end of every program and seq's poll
+    while (longint'(cycle) < last + READ_AT) fw.wait_cycles(100);
+    foreach (chs[i])
+      foreach (rows[i][r]) fw.post(make_read(chs[i], tgts[i], 1, rows[i][r], 4'(1 << r)));
+    fw.doorbell(0);
+    fw.wait_idle(600_000);
     sb.check_trace();
-    late_suspends = 0;
-    late_resumes = 0;
-    foreach (sb.kept_trace[i]) begin
-      if (sb.kept_trace[i].kind == mnf_nand_pkg::TR_SUSPEND && sb.kept_trace[i].text == "nothing to suspend")
-        late_suspends++;
-      if (sb.kept_trace[i].kind == mnf_nand_pkg::TR_RESUME && sb.kept_trace[i].text == "nothing to resume")
-        late_resumes++;
+
+    foreach (chs[i]) begin
+      int suspends;
+      int late;
+      suspends = 0;
+      late = 0;
+      foreach (sb.kept_trace[k]) begin
+        susp_entry_t entry;
+        entry = sb.kept_trace[k];
+        if (entry.kind != mnf_nand_pkg::TR_SUSPEND || !susp_on_lun(entry, chs[i], tgts[i], 1)) continue;
+        suspends++;
+        if (entry.text == "nothing to suspend") late++;
+      end
+      $display("HOLES ch%0d t%0d l1: program confirmed at %0d, %0d suspends, %0d with nothing to suspend", chs[i],
+               tgts[i], confirms[i].cycle, suspends, late);
+      sb.check(late >= 1, $sformatf("ch%0d: no SUSPEND reached the LUN after its program had ended", chs[i]));
+      sb.check(suspends <= 1, $sformatf("ch%0d: %0d SUSPENDs for one program that had already ended", chs[i],
+                                        suspends));
+      sb.check(programs[i].got_status == ST_OK, $sformatf("ch%0d: program status %02h", chs[i],
+                                                         programs[i].got_status));
     end
-    $display("HOLES late suspends %0d, late resumes %0d", late_suspends, late_resumes);
-    sb.check(late_suspends >= 1, "no SUSPEND reached a LUN after its program had ended, so the case did not occur");
   endtask
 
   function automatic bit holes_defaults(string name);

@@ -267,7 +267,7 @@
     windows = susp_scan(ch, tgt, lunsel, start, 8'h10);
     sb.check(windows.suspends.size() == 1, $sformatf("%0d suspends, expected one", windows.suspends.size()));
     sb.check(windows.resumes.size() == 1, $sformatf("%0d resumes, expected one", windows.resumes.size()));
-    sb.check(windows.reads.size() == 1, $sformatf("%0d reads served_first the program, expected the free one only",
+    sb.check(windows.reads.size() == 1, $sformatf("%0d reads served during the program, expected the free one only",
                                                   windows.reads.size()));
     if (windows.resumes.size() == 1 && windows.reads.size() == 1) begin
       // The resume follows the end of the one read's data, with no more reads to serve
@@ -742,7 +742,62 @@
              full_programs, full_erases, members);
     sb.check(full_programs == 4, $sformatf("%0d of 4 program groups reached the die with four planes", full_programs));
     sb.check(full_erases == 2, $sformatf("%0d of 2 erase groups reached the die with four planes", full_erases));
-    sb.check(mnf_nand_pkg::error_count("multi_lun") == 0, "the other LUN had a bus phase served_first a group");
+    sb.check(mnf_nand_pkg::error_count("multi_lun") == 0, "the other LUN had a bus phase during a group");
+  endtask
+
+  // Reads that arrive while the last page of a cache program chain is in the
+  // array suspend it. Three programs of one LUN go as two 15h pages and a
+  // last page with 10h, and the reads are posted once that 10h is on the die.
+  task automatic test_susp_cache_last();
+    localparam int PAGES = 3;
+    int ch;
+    int tgt;
+    int lunsel;
+    int rows[$];
+    nfc_cmd programs[$];
+    nfc_cmd reads[$];
+    susp_entry_t start;
+    susp_windows windows;
+    int cache_pages;
+    ch = 1;
+    tgt = 2;
+    lunsel = 0;
+    susp_slow_dies();
+    bring_up();
+    susp_configure(2000, 2, 1, 4_000_000);
+    void'(susp_preload(ch, tgt, lunsel, 12'h260, 2, rows));
+    sb.check_trace();
+    sb.keep_trace = 1;
+
+    for (int page = 0; page < PAGES; page++) begin
+      programs.push_back(make_program(ch, tgt, lunsel, 20'h07c00 + page));
+      fw.post(programs[$]);
+    end
+    fw.doorbell(1);
+    susp_wait_for(mnf_nand_pkg::TR_PROGRAM, ch, tgt, lunsel, 0, int'(4 * SUSP_T_PROG), start);
+    if (start == null) return;
+    sb.check(start.row == 20'h07c00 + PAGES - 1,
+             $sformatf("the first page with 10h is row %05h, not the last page of the chain", start.row));
+
+    foreach (rows[i]) begin
+      reads.push_back(make_read(ch, tgt, lunsel, rows[i], 4'(1 << i)));
+      fw.post(reads[$]);
+    end
+    fw.doorbell(0);
+    fw.wait_idle(600_000);
+    sb.check_trace();
+
+    cache_pages = susp_count(mnf_nand_pkg::TR_CACHE_PROGRAM, ch, tgt, lunsel);
+    $display("SUSP cache chain: %0d pages with 15h before the last page", cache_pages);
+    sb.check(cache_pages == PAGES - 1, $sformatf("%0d pages with 15h, expected %0d", cache_pages, PAGES - 1));
+    windows = susp_scan(ch, tgt, lunsel, start, 8'h10);
+    sb.check(windows.suspends.size() >= 1, "the last page of the chain was never suspended");
+    sb.check(windows.resumes.size() == windows.suspends.size(),
+             $sformatf("%0d suspends but %0d resumes", windows.suspends.size(), windows.resumes.size()));
+    foreach (reads[i])
+      sb.check(reads[i].done_cycle != 0 && reads[i].done_cycle < programs[PAGES - 1].done_cycle,
+               $sformatf("read %0d did not complete before the last page", i));
+    sb.check(mnf_nand_pkg::error_count("cache_hazard") == 0, "a read overwrote a cache register holding program data");
   endtask
 
   function automatic bit susp_defaults(string name);
@@ -754,6 +809,7 @@
       "susp_mode_switch": max_cycles = 1_200_000;
       "susp_dr6_cache_program", "susp_dr14_cache_suspend", "susp_cache_read": max_cycles = 2_000_000;
       "susp_mp_other_lun": max_cycles = 1_200_000;
+      "susp_cache_last": max_cycles = 1_200_000;
       "cache_read_seq", "cache_read_random": max_cycles = 800_000;
       "cache_program": max_cycles = 1_500_000;
       default: return 1'b0;
@@ -779,6 +835,7 @@
       "susp_dr14_cache_suspend": test_susp_cache_program(1'b1);
       "susp_cache_read": test_susp_cache_read();
       "susp_mp_other_lun": test_susp_mp_other_lun();
+      "susp_cache_last": test_susp_cache_last();
       "cache_read_seq": test_cache_read_chain(1'b1);
       "cache_read_random": test_cache_read_chain(1'b0);
       "cache_program": test_cache_program_chain();

@@ -203,3 +203,4 @@ to -297 ps. OpenSTA needed 9 GB and 6 minutes for the linked top.
 | Timing of the whole top at 400 MHz | -301 ps without mnf_bf (`make synth`). The path runs from `lun_reg` of a slot in `u_pipe/u_slots` through the 128-bit slot decode `lun_slot`, the channel pick and grant, the dispatch LUN mux `disp_lun` and `u_pipe` into `state_reg` of `u_susp`, about 50 cells. Registering the dispatch LUN or the slot decode before the suspend table would cut it. mnf_bf was not synthesized in the last run for lack of time on the shared machine, so the decoders are not in the figure, and mnf_rr alone misses by 13 ps on a path from its `dr0_valid` input that the top would time only with mnf_bf |
 | Mutants | 38 live rows: M05 and M30 left the table because their lines are gone, and M32 because it does not build. The rows of bf, enc, sched, chan, q, buf, xor and ms run in CI. M06 (rr) is killed by axi_write_stall, M22 (buf) by rec_ladder, M36 (xor) by xor_ctx_release and M29 (xor) by xor_stripe, which it survived as a program_read row. M41 (rr) has not been run, because the script gave it no schema until this revision, so rr is not in CI. M39 and M40 (ms) are waived as equivalent, the table's only two waivers, because their eqy proofs on mnf_ms_dec have not finished (three runs of M39 stopped after 33, 40 and 34 minutes, none with a failed partition). The top-level schemata build took 63 minutes with two jobs on the loaded machine, so `make mutants` alone is over CI's half-hour aim, and a full `make mutants` has not been timed. The bf, enc, sched, q and chan rows were not run again in this revision |
 | Top-level test axi_write_stall | seed 601: its 40,000-cycle W hold is past the host latency the wait bounds assume, so `a_wait_dma` fired in the integrated run. The test now raises the checker's host latency by its hold and has not been rerun, so M06, which it kills, keeps rr out of CI with M41 |
+| Late SUSPEND in seq | a SUSPEND that reaches seq after it has reported its write's final event (it met the final poll) is answered with a FAIL final event, not with SUSPENDED as the interface requires, and `a_final_has_op` fires. sched now sends no further SUSPEND once an answer shows nothing suspended (`holes_susp_late`, unit test U6), so only a SUSPEND sent in the short window of seq's final poll can meet it, and sched cannot see that window. Found by reading `mnf_seq_lun`, not seen in a run |
