@@ -83,14 +83,31 @@ module mnf_sched (
 
   genvar gc;
   genvar gl;
-  integer                  i;
+  integer                   i;
+
+  // ---------------------------------------------------------------------
+  // Configuration at the block edge
+  //
+  // The registers load in reset too, so they hold the inputs' value by the
+  // first cycle out of reset. A write to SCHED_CTRL or SUSP_CFG takes effect
+  // a cycle later, which no rule here depends on.
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg     [`MNF_SCFG_W-1:0] cfg_sched_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg                       cfg_susp_en_reg;
+
+  always @(posedge clk) begin
+    cfg_sched_reg   <= cfg_sched;
+    cfg_susp_en_reg <= cfg_ctrl[`MNF_CTRL_SUSP_EN];
+  end
 
   // ---------------------------------------------------------------------
   // Input slices
 
-  wire                     tok_s_valid;
-  wire                     tok_s_ready;
-  wire    [`MNF_TOK_W-1:0] tok_s_data;
+  wire                  tok_s_valid;
+  wire                  tok_s_ready;
+  wire [`MNF_TOK_W-1:0] tok_s_data;
 
   mnf_skid #(
       .WIDTH(`MNF_TOK_W)
@@ -146,164 +163,164 @@ module mnf_sched (
   // ---------------------------------------------------------------------
   // Event pipeline
 
-  wire                  disp_valid;
-  wire [     LUN_W-1:0] disp_lun;
-  wire [           1:0] disp_cls;
-  wire                  disp_take;
-  wire [     NCH*3-1:0] lop_count;
-  wire                  lop_push;
-  wire [      CH_W-1:0] lop_push_ch;
+  wire disp_valid;
+  wire [LUN_W-1:0] disp_lun;
+  wire [1:0] disp_cls;
+  wire disp_take;
+  wire [NCH*3-1:0] lop_count;
+  wire lop_push;
+  wire [CH_W-1:0] lop_push_ch;
   wire [`MNF_LOP_W-1:0] lop_push_data;
-  wire                  lop_copyback;
+  wire lop_copyback;
   wire [`MNF_LOP_W-1:0] lop_push_word = lop_push_data | ({{(`MNF_LOP_W-1){1'b0}}, lop_copyback} << `MNF_LOP_COPYBACK);
-  wire                  lop_write_last;
-  wire [           1:0] stg_count;
-  wire                  stg_push;
-  reg  [`MNF_STG_W-1:0] stg_push_data;
-  wire [    NLUN*3-1:0] lun_ops;
-  wire [      NLUN-1:0] lun_grp;
-  wire [    NLUN*2-1:0] lun_grp_cls;
-  wire [      NLUN-1:0] lun_stg;
-  wire [      NLUN-1:0] lun_sel;
-  wire [    NLUN*3-1:0] lun_rdy;
-  wire [    NLUN*2-1:0] lun_ne;
-  wire [      NLUN-1:0] lun_wprog;
-  wire [      NLUN-1:0] lun_wmore;
-  wire [      NLUN-1:0] lun_bar;
-  wire [      NLUN-1:0] lun_barch;
-  wire [      NLUN-1:0] lun_claim;
-  wire [      NLUN-1:0] lun_slot;
-  wire [      NLUN-1:0] lun_form;
-  wire [      NLUN-1:0] lun_aged;
-  wire [      NLUN-1:0] lun_chain;
-  wire [      NLUN-1:0] lun_cache;
-  wire [      NLUN-1:0] lun_cprog;
-  wire                  conf_valid;
-  wire [     LUN_W-1:0] conf_lun;
-  wire [      NLUN-1:0] lun_pair_wait;
+  wire lop_write_last;
+  wire [1:0] stg_count;
+  wire stg_push;
+  reg [`MNF_STG_W-1:0] stg_push_data;
+  wire [NLUN*3-1:0] lun_ops;
+  wire [NLUN-1:0] lun_grp;
+  wire [NLUN*2-1:0] lun_grp_cls;
+  wire [NLUN-1:0] lun_stg;
+  wire [NLUN-1:0] lun_sel;
+  wire [NLUN*3-1:0] lun_rdy;
+  wire [NLUN*2-1:0] lun_ne;
+  wire [NLUN-1:0] lun_wprog;
+  wire [NLUN-1:0] lun_wmore;
+  wire [NLUN-1:0] lun_bar;
+  wire [NLUN-1:0] lun_barch;
+  wire [NLUN-1:0] lun_claim;
+  wire [NLUN-1:0] lun_slot;
+  wire [NLUN-1:0] lun_form;
+  wire [NLUN-1:0] lun_aged;
+  wire [NLUN-1:0] lun_chain;
+  wire [NLUN-1:0] lun_cache;
+  wire [NLUN-1:0] lun_cprog;
+  wire conf_valid;
+  wire [LUN_W-1:0] conf_lun;
+  wire [NLUN-1:0] lun_pair_wait;
   /* verilator lint_off UNUSEDSIGNAL */
   // group open at seq, read by the bound checker only
-  wire [      NLUN-1:0] lun_open;
+  wire [NLUN-1:0] lun_open;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [       NCH-1:0] ch_room;
-  wire                  stg_room;
-  wire [       NCH-1:0] ch_quiet;
-  wire                  init_busy;
-  wire                  fin_valid;
-  wire                  fin_write;
-  wire [     LUN_W-1:0] fin_lun;
-  wire                  ans_valid;
-  wire                  ans_resumed;
-  wire                  ans_held;
-  wire [     LUN_W-1:0] ans_lun;
-  wire                  disp_ctl;
+  wire [NCH-1:0] ch_room;
+  wire stg_room;
+  wire [NCH-1:0] ch_quiet;
+  wire init_busy;
+  wire fin_valid;
+  wire fin_write;
+  wire [LUN_W-1:0] fin_lun;
+  wire ans_valid;
+  wire ans_resumed;
+  wire ans_held;
+  wire [LUN_W-1:0] ans_lun;
+  wire disp_ctl;
   wire [`MNF_TAG_W-1:0] disp_tag;
-  wire [      NLUN-1:0] susp_busy;
+  wire [NLUN-1:0] susp_busy;
   wire [`MNF_RCV_W-1:0] disp_rcv;
-  wire [      NLUN-1:0] write_running;
-  wire [      NLUN-1:0] no_program_group;
-  wire [      NLUN-1:0] lun_wmove;
-  wire                  disp_drop;
+  wire [NLUN-1:0] write_running;
+  wire [NLUN-1:0] no_program_group;
+  wire [NLUN-1:0] lun_wmove;
+  wire disp_drop;
   wire [`MNF_TAG_W-1:0] fin_tag;
   wire [`MNF_EVT_W-1:0] fin_evt;
-  wire [     LUN_W-1:0] rcv_query_lun;
-  reg                   rcv_found;
-  reg                   rcv_marked;
-  reg  [`MNF_ROW_W-1:0] rcv_row;
-  reg  [    MARK_W-1:0] rcv_overflow_mark;
-  reg  [    MARK_W-1:0] rcv_write_mark;
-  wire                  rcv_mark_valid;
-  wire [    MARK_W-1:0] rcv_mark_overflow;
-  wire [    MARK_W-1:0] rcv_mark_write;
-  wire [      NLUN-1:0] lun_rcv_held;
-  wire                  pipe_tok_valid;
-  wire                  pipe_tok_ready;
+  wire [LUN_W-1:0] rcv_query_lun;
+  reg rcv_found;
+  reg rcv_marked;
+  reg [`MNF_ROW_W-1:0] rcv_row;
+  reg [MARK_W-1:0] rcv_overflow_mark;
+  reg [MARK_W-1:0] rcv_write_mark;
+  wire rcv_mark_valid;
+  wire [MARK_W-1:0] rcv_mark_overflow;
+  wire [MARK_W-1:0] rcv_mark_write;
+  wire [NLUN-1:0] lun_rcv_held;
+  wire pipe_tok_valid;
+  wire pipe_tok_ready;
   wire [`MNF_STG_W-1:0] stg_pipe_data;
 
   mnf_sched_pipe u_pipe (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .tok_valid    (pipe_tok_valid),
-      .tok_ready    (pipe_tok_ready),
-      .tok_data     (tok_s_data),
-      .lev_valid    (lev_s_valid),
-      .lev_ready    (lev_s_ready),
-      .lev_data     (lev_s_data),
-      .std_valid    (std_s_valid),
-      .std_ready    (std_s_ready),
-      .std_data     (std_s_data),
-      .disp_valid   (disp_valid),
-      .disp_lun     (disp_lun),
-      .disp_cls     (disp_cls),
-      .disp_ctl     (disp_ctl),
-      .disp_tag     (disp_tag),
-      .disp_rcv     (disp_rcv),
-      .disp_drop    (disp_drop),
-      .disp_take    (disp_take),
-      .lop_count    (lop_count),
-      .lop_push     (lop_push),
-      .lop_push_ch  (lop_push_ch),
-      .lop_push_data(lop_push_data),
-      .lop_write_last(lop_write_last),
-      .stg_count    (stg_count),
-      .stg_push     (stg_push),
-      .stg_push_data(stg_pipe_data),
-      .cfg_mplane   (cfg_sched[`MNF_SCFG_MPLANE]),
-      .cfg_cache_read(cfg_sched[`MNF_SCFG_CACHE_RD]),
-      .cfg_cache_prog(cfg_sched[`MNF_SCFG_CACHE_PG]),
-      .no_group     (susp_busy),
-      .no_program_group(no_program_group),
-      .cfg_aging    (cfg_sched[`MNF_SCFG_AGING]),
-      .lun_ops      (lun_ops),
-      .lun_grp      (lun_grp),
-      .lun_grp_cls  (lun_grp_cls),
-      .lun_stg      (lun_stg),
-      .lun_sel      (lun_sel),
-      .lun_rdy      (lun_rdy),
-      .lun_ne       (lun_ne),
-      .lun_wprog    (lun_wprog),
-      .lun_wmore    (lun_wmore),
-      .lun_bar      (lun_bar),
-      .lun_barch    (lun_barch),
-      .lun_claim    (lun_claim),
-      .lun_slot     (lun_slot),
-      .lun_form     (lun_form),
-      .lun_open     (lun_open),
-      .lun_aged     (lun_aged),
-      .lun_chain    (lun_chain),
-      .lun_cache    (lun_cache),
-      .lun_cprog    (lun_cprog),
-      .lun_wmove    (lun_wmove),
-      .lun_pair_wait(lun_pair_wait),
-      .ch_reset_req (ch_reset_req),
-      .ch_room      (ch_room),
-      .stg_room     (stg_room),
-      .ch_quiet     (ch_quiet),
-      .init_busy    (init_busy),
-      .fin_valid    (fin_valid),
-      .fin_write    (fin_write),
-      .fin_lun      (fin_lun),
-      .fin_tag      (fin_tag),
-      .fin_evt      (fin_evt),
-      .ans_valid    (ans_valid),
-      .ans_resumed  (ans_resumed),
-      .ans_held     (ans_held),
-      .ans_lun      (ans_lun),
-      .conf_valid   (conf_valid),
-      .conf_lun     (conf_lun),
-      .rcv_end_valid(rcv_end_valid),
-      .rcv_end_lun  (rcv_end_lun),
-      .rcv_end_evt  (rcv_end_evt),
-      .rcv_query_lun(rcv_query_lun),
-      .rcv_found    (rcv_found),
-      .rcv_marked   (rcv_marked),
-      .rcv_row      (rcv_row),
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .tok_valid        (pipe_tok_valid),
+      .tok_ready        (pipe_tok_ready),
+      .tok_data         (tok_s_data),
+      .lev_valid        (lev_s_valid),
+      .lev_ready        (lev_s_ready),
+      .lev_data         (lev_s_data),
+      .std_valid        (std_s_valid),
+      .std_ready        (std_s_ready),
+      .std_data         (std_s_data),
+      .disp_valid       (disp_valid),
+      .disp_lun         (disp_lun),
+      .disp_cls         (disp_cls),
+      .disp_ctl         (disp_ctl),
+      .disp_tag         (disp_tag),
+      .disp_rcv         (disp_rcv),
+      .disp_drop        (disp_drop),
+      .disp_take        (disp_take),
+      .lop_count        (lop_count),
+      .lop_push         (lop_push),
+      .lop_push_ch      (lop_push_ch),
+      .lop_push_data    (lop_push_data),
+      .lop_write_last   (lop_write_last),
+      .stg_count        (stg_count),
+      .stg_push         (stg_push),
+      .stg_push_data    (stg_pipe_data),
+      .cfg_mplane       (cfg_sched_reg[`MNF_SCFG_MPLANE]),
+      .cfg_cache_read   (cfg_sched_reg[`MNF_SCFG_CACHE_RD]),
+      .cfg_cache_prog   (cfg_sched_reg[`MNF_SCFG_CACHE_PG]),
+      .no_group         (susp_busy),
+      .no_program_group (no_program_group),
+      .cfg_aging        (cfg_sched_reg[`MNF_SCFG_AGING]),
+      .lun_ops          (lun_ops),
+      .lun_grp          (lun_grp),
+      .lun_grp_cls      (lun_grp_cls),
+      .lun_stg          (lun_stg),
+      .lun_sel          (lun_sel),
+      .lun_rdy          (lun_rdy),
+      .lun_ne           (lun_ne),
+      .lun_wprog        (lun_wprog),
+      .lun_wmore        (lun_wmore),
+      .lun_bar          (lun_bar),
+      .lun_barch        (lun_barch),
+      .lun_claim        (lun_claim),
+      .lun_slot         (lun_slot),
+      .lun_form         (lun_form),
+      .lun_open         (lun_open),
+      .lun_aged         (lun_aged),
+      .lun_chain        (lun_chain),
+      .lun_cache        (lun_cache),
+      .lun_cprog        (lun_cprog),
+      .lun_wmove        (lun_wmove),
+      .lun_pair_wait    (lun_pair_wait),
+      .ch_reset_req     (ch_reset_req),
+      .ch_room          (ch_room),
+      .stg_room         (stg_room),
+      .ch_quiet         (ch_quiet),
+      .init_busy        (init_busy),
+      .fin_valid        (fin_valid),
+      .fin_write        (fin_write),
+      .fin_lun          (fin_lun),
+      .fin_tag          (fin_tag),
+      .fin_evt          (fin_evt),
+      .ans_valid        (ans_valid),
+      .ans_resumed      (ans_resumed),
+      .ans_held         (ans_held),
+      .ans_lun          (ans_lun),
+      .conf_valid       (conf_valid),
+      .conf_lun         (conf_lun),
+      .rcv_end_valid    (rcv_end_valid),
+      .rcv_end_lun      (rcv_end_lun),
+      .rcv_end_evt      (rcv_end_evt),
+      .rcv_query_lun    (rcv_query_lun),
+      .rcv_found        (rcv_found),
+      .rcv_marked       (rcv_marked),
+      .rcv_row          (rcv_row),
       .rcv_overflow_mark(rcv_overflow_mark),
-      .rcv_write_mark(rcv_write_mark),
-      .rcv_mark_valid(rcv_mark_valid),
+      .rcv_write_mark   (rcv_write_mark),
+      .rcv_mark_valid   (rcv_mark_valid),
       .rcv_mark_overflow(rcv_mark_overflow),
-      .rcv_mark_write(rcv_mark_write),
-      .lun_rcv_held (lun_rcv_held)
+      .rcv_mark_write   (rcv_mark_write),
+      .lun_rcv_held     (lun_rcv_held)
   );
 
   // ---------------------------------------------------------------------
@@ -439,10 +456,10 @@ module mnf_sched (
   mnf_sched_susp u_susp (
       .clk           (clk),
       .rst_n         (rst_n),
-      .enable        (cfg_ctrl[`MNF_CTRL_SUSP_EN]),
-      .min_time      (cfg_sched[`MNF_SCFG_SUSP_MIN]),
-      .max_count     (cfg_sched[`MNF_SCFG_SUSP_MAX]),
-      .max_reads     (cfg_sched[`MNF_SCFG_SUSP_RDS]),
+      .enable        (cfg_susp_en_reg),
+      .min_time      (cfg_sched_reg[`MNF_SCFG_SUSP_MIN]),
+      .max_count     (cfg_sched_reg[`MNF_SCFG_SUSP_MAX]),
+      .max_reads     (cfg_sched_reg[`MNF_SCFG_SUSP_RDS]),
       .push          (lop_push),
       .push_lun      ({lop_push_ch, lop_push_data[`MNF_LOP_TGT], lop_push_data[`MNF_LOP_LUNSEL]}),
       .push_op       (lop_push_data[`MNF_LOP_OP]),
@@ -537,7 +554,7 @@ module mnf_sched (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      rcv_busy_reg <= {RCV_ENTRIES{1'b0}};
+      rcv_busy_reg   <= {RCV_ENTRIES{1'b0}};
       rcv_marked_reg <= {RCV_ENTRIES{1'b0}};
     end else begin
       rcv_busy_reg <= (rcv_busy_reg | ((rcv_valid && rcv_ready) ? rcv_pick : {RCV_ENTRIES{1'b0}})) &
@@ -585,42 +602,46 @@ module mnf_sched (
   assign rgn_row = tok_s_data[`MNF_TOK_ROW];
 
   mnf_sched_move u_move (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .push_valid   (tok_s_valid && tok_s_ready && tok_move),
-      .push_ready   (move_push_ready),
-      .push_tag     (tok_s_data[`MNF_TOK_TAG]),
-      .push_src_lun ({tok_s_data[`MNF_TOK_CH], tok_s_data[`MNF_TOK_TGT], tok_s_data[`MNF_TOK_LUNSEL]}),
-      .push_src_row (tok_s_data[`MNF_TOK_ROW]),
-      .push_dst_lun ({tok_s_data[`MNF_TOK_DCH], tok_s_data[`MNF_TOK_DTGT], tok_s_data[`MNF_TOK_DLUNSEL]}),
-      .push_dst_row (tok_s_data[`MNF_TOK_DROW]),
-      .lun_read     (lun_move_read),
-      .read_lun     (disp_lun),
-      .read_word    (move_read_word),
-      .read_take    (rcv_take && !(|rcv_hit)),
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(tok_s_valid && tok_s_ready && tok_move),
+      .push_ready(move_push_ready),
+      .push_tag(tok_s_data[`MNF_TOK_TAG]),
+      .push_src_lun({
+        tok_s_data[`MNF_TOK_CH], tok_s_data[`MNF_TOK_TGT], tok_s_data[`MNF_TOK_LUNSEL]
+      }),
+      .push_src_row(tok_s_data[`MNF_TOK_ROW]),
+      .push_dst_lun({
+        tok_s_data[`MNF_TOK_DCH], tok_s_data[`MNF_TOK_DTGT], tok_s_data[`MNF_TOK_DLUNSEL]
+      }),
+      .push_dst_row(tok_s_data[`MNF_TOK_DROW]),
+      .lun_read(lun_move_read),
+      .read_lun(disp_lun),
+      .read_word(move_read_word),
+      .read_take(rcv_take && !(|rcv_hit)),
       .verdict_valid(mvd_valid),
-      .verdict_slot (mvd_slot),
-      .verdict_fail (mvd_fail),
-      .final_valid  (fin_valid),
-      .final_tag    (fin_tag),
-      .final_lun    (fin_lun),
-      .final_evt    (fin_evt),
-      .lun_go       (move_go),
-      .lun_drop     (move_drop),
-      .write_take   (move_write_take),
-      .write_lun    (disp_lun),
-      .stage_tag    (stg_pipe_data[`MNF_STG_TAG]),
-      .stage_slot   (stage_slot),
-      .drop_valid   (move_drop_valid),
-      .drop_slot    (move_drop_slot),
-      .drop_tag     (move_drop_tag),
-      .drop_status  (move_drop_status),
-      .lun_wmove    (lun_wmove),
-      .lun_hold     (move_hold),
-      .lop_tag      (lop_push_data[`MNF_LOP_TAG]),
-      .lop_op       (lop_push_data[`MNF_LOP_OP]),
-      .lop_purpose  (lop_push_data[`MNF_LOP_PURPOSE]),
-      .lop_copyback (lop_copyback)
+      .verdict_slot(mvd_slot),
+      .verdict_fail(mvd_fail),
+      .final_valid(fin_valid),
+      .final_tag(fin_tag),
+      .final_lun(fin_lun),
+      .final_evt(fin_evt),
+      .lun_go(move_go),
+      .lun_drop(move_drop),
+      .write_take(move_write_take),
+      .write_lun(disp_lun),
+      .stage_tag(stg_pipe_data[`MNF_STG_TAG]),
+      .stage_slot(stage_slot),
+      .drop_valid(move_drop_valid),
+      .drop_slot(move_drop_slot),
+      .drop_tag(move_drop_tag),
+      .drop_status(move_drop_status),
+      .lun_wmove(lun_wmove),
+      .lun_hold(move_hold),
+      .lop_tag(lop_push_data[`MNF_LOP_TAG]),
+      .lop_op(lop_push_data[`MNF_LOP_OP]),
+      .lop_purpose(lop_push_data[`MNF_LOP_PURPOSE]),
+      .lop_copyback(lop_copyback)
   );
 
   // The drop reaches rr two cycles on, when stage 2 takes the program out of
@@ -716,7 +737,7 @@ module mnf_sched (
       wire read_member = grp_read && lun_ne[gl*2];
       // A cache read stops when the write head has aged, so that the write
       // is not kept waiting behind a long chain.
-      wire chain = cfg_sched[`MNF_SCFG_CACHE_RD] && lun_chain[gl] && !lun_grp[gl] && !lun_slot[gl] &&
+      wire chain = cfg_sched_reg[`MNF_SCFG_CACHE_RD] && lun_chain[gl] && !lun_grp[gl] && !lun_slot[gl] &&
                    !susp_busy[gl] && !in_scope[gl] && !lun_aged[gl] && !other_wait[gl];
       // a copy-back move keeps its LUN from its source read to its program
       wire held = move_hold[gl];

@@ -88,6 +88,9 @@ module mnf_sched_susp (
   reg [NLUN-1:0] confirm_wait_reg;
   reg [NLUN-1:0] cache_run_reg;
   reg [NLUN-1:0] behind_reg;
+  reg take_valid_reg;
+  reg [LUN_W-1:0] take_lun_reg;
+  reg take_aged_reg;
 
   wire push_write = (push_op == `MNF_LOPC_PROGRAM) || (push_op == `MNF_LOPC_ERASE);
   wire push_read = (push_op == `MNF_LOPC_READ);
@@ -134,6 +137,7 @@ module mnf_sched_susp (
     if (!rst_n) begin
       time_reg <= {TIME_W{1'b0}};
       arm_valid_reg <= 1'b0;
+      take_valid_reg <= 1'b0;
       run_reg <= {NLUN{1'b0}};
       armed_reg <= {NLUN{1'b0}};
       ripe_reg <= {NLUN{1'b0}};
@@ -191,7 +195,11 @@ module mnf_sched_susp (
       if (push && push_resume) state_reg[push_lun] <= ST_RES_SENT;
 
       // an aged write is not suspended
-      if (take_write) aged_reg[take_lun] <= take_aged;
+      //
+      // The take is registered first to keep the dispatch LUN mux off the
+      // table. It still lands before the write's push at stage 2.
+      take_valid_reg <= take_write;
+      if (take_valid_reg) aged_reg[take_lun_reg] <= take_aged_reg;
 
       // final events
       // The final event of the page before a page behind a cache page ends
@@ -226,8 +234,10 @@ module mnf_sched_susp (
   end
 
   always @(posedge clk) begin
-    arm_lun_reg  <= confirm_lun;
-    arm_time_reg <= time_reg;
+    arm_lun_reg   <= confirm_lun;
+    take_lun_reg  <= take_lun;
+    take_aged_reg <= take_aged;
+    arm_time_reg  <= time_reg;
     if (push && push_write && push_last) tag_reg[push_lun] <= push_tag;
     if (arm_valid_reg) deadline_reg[arm_lun_reg] <= arm_deadline;
   end
