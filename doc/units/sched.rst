@@ -21,7 +21,8 @@ The ports are listed under "Unit ports" in the interface document.
 ``cfg_ctrl`` bit ``SUSPEND_EN`` and the ``SUSP_*`` fields of ``cfg_sched``
 control suspend, ``MULTI_PLANE`` enables grouping, ``CACHE_READ`` enables
 cache read chains, ``CACHE_PROG`` enables cache program chains and ``AGING``
-sets the write aging limit.
+sets the write aging limit. Both inputs are registered at the block edge,
+so a register write takes effect one cycle later than it reaches the port.
 
 Submodules
 ==========

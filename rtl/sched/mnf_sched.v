@@ -172,7 +172,10 @@ module mnf_sched (
   wire [CH_W-1:0] lop_push_ch;
   wire [`MNF_LOP_W-1:0] lop_push_data;
   wire lop_copyback;
-  wire [`MNF_LOP_W-1:0] lop_push_word = lop_push_data | ({{(`MNF_LOP_W-1){1'b0}}, lop_copyback} << `MNF_LOP_COPYBACK);
+  // A copy-back program goes as a lone page, never as a cache page
+  wire [`MNF_LOP_W-1:0] copyback_bit = {{(`MNF_LOP_W - 1) {1'b0}}, lop_copyback};
+  wire [`MNF_LOP_W-1:0] lop_push_word = (lop_push_data & ~(copyback_bit << `MNF_LOP_CACHE)) |
+                                        (copyback_bit << `MNF_LOP_COPYBACK);
   wire lop_write_last;
   wire [1:0] stg_count;
   wire stg_push;
@@ -262,6 +265,7 @@ module mnf_sched (
       .lop_push_ch      (lop_push_ch),
       .lop_push_data    (lop_push_data),
       .lop_write_last   (lop_write_last),
+      .lop_copyback     (lop_copyback),
       .stg_count        (stg_count),
       .stg_push         (stg_push),
       .stg_push_data    (stg_pipe_data),
@@ -465,7 +469,7 @@ module mnf_sched (
       .push_op       (lop_push_data[`MNF_LOP_OP]),
       .push_last     (lop_write_last),
       .push_tag      (lop_push_data[`MNF_LOP_TAG]),
-      .push_cache    (lop_push_data[`MNF_LOP_CACHE]),
+      .push_cache    (lop_push_data[`MNF_LOP_CACHE] && !lop_copyback),
       .confirm_valid (conf_valid),
       .confirm_lun   (conf_lun),
       .final_valid   (fin_valid),

@@ -51,6 +51,7 @@ module mnf_sched_pipe (
     output reg  [ `MNF_CH_W-1:0] lop_push_ch,
     output reg  [`MNF_LOP_W-1:0] lop_push_data,
     output wire                  lop_write_last,
+    input  wire                  lop_copyback,
     input  wire [           1:0] stg_count,
     output reg                   stg_push,
     output reg  [`MNF_STG_W-1:0] stg_push_data,
@@ -278,8 +279,8 @@ module mnf_sched_pipe (
   assign lun_bar = bar_reg;
   assign lun_barch = barch_reg;
   assign lun_claim = claim_reg;
-  assign lun_open  = open_reg;
-  assign lun_aged  = aged_reg;
+  assign lun_open = open_reg;
+  assign lun_aged = aged_reg;
   assign lun_cache = cache_reg;
   assign lun_wmove = wmove_reg;
   assign lun_pair_wait = pair_wait_reg;
@@ -1358,7 +1359,9 @@ module mnf_sched_pipe (
       // SUSPEND and RESUME get an answer, not a final event
       if (lop_push && !ev_ctl_only) ops_reg[s2_lun_reg] <= ops_reg[s2_lun_reg] + 1'b1;
       if (ev_lev && ops_reg[s2_lun_reg] != 3'd0) ops_reg[s2_lun_reg] <= ops_reg[s2_lun_reg] - 1'b1;
-      if (lop_push && !ev_ctl_only) cprog_last_reg[s2_lun_reg] <= cprog_push;
+      // seq confirms a copy-back program with 10h, so nothing is staged
+      // behind it as behind a cache page
+      if (lop_push && !ev_ctl_only) cprog_last_reg[s2_lun_reg] <= cprog_push && !lop_copyback;
       if (ev_disp_go) begin
         grp_reg[s2_lun_reg] <= group_more;
         grp_cls_reg[s2_lun_reg] <= s2_cls_reg;
