@@ -140,8 +140,8 @@ which does not depend on them, is given as well. There is no wire load and
 no buffering of high-fanout nets beyond what ABC inserts, which makes every
 slack here optimistic. The cell counts
 include the macros, and the reports are in `build/synth/<block>.timing.rpt`.
-The figures were measured on the tree before this revision's changes to
-mnf_sched (suspend deadlines, read marks, cache program), mnf_chan (read
+The mnf_sched row was measured on this revision. The other figures were
+measured on the tree before this revision's changes to mnf_chan (read
 groups, cache program), mnf_buf and mnf_rr (channel reset, REGEN_PARITY),
 which have not been synthesized yet.
 
@@ -150,7 +150,7 @@ which have not been synthesized yet.
 | mnf_xor | 1 | 43,492 | none | +731 ps | +1,566 ps | 2 min, 0.2 GB |
 | mnf_rr | 1 | 40,766 | none | -13 ps | +325 ps | 4 min, 0.2 GB |
 | mnf_q | 1 | 42,004 | 24 fakeregfile_128x64, 4 fakeram7_256x256 | +562 ps | +1,332 ps | 4 min, 0.2 GB |
-| mnf_sched | 1 | 149,400 | 22 fakeregfile_128x64 | -834 ps | -301 ps | 24 min, 0.6 GB |
+| mnf_sched | 1 | 153,099 | 22 fakeregfile_128x64 | -245 ps | -245 ps | 66 min, 0.6 GB |
 | mnf_chan | 8 | 120,705 | none | +617 ps | +935 ps | 12 min, 0.6 GB |
 | mnf_ms | 1 | 432,275 | 164 fakeregfile_128x64, 20 fakeram7_256x256 | -82 ps | -82 ps | 34 min, 2.3 GB |
 | mnf_buf | 1 | 423,994 | 64 fakeram7_256x256 | +355 ps | +975 ps | 15 min, 1.2 GB |
@@ -205,3 +205,4 @@ to -297 ps. OpenSTA needed 9 GB and 6 minutes for the linked top.
 | CI time | a whole `.ci/run` has not been timed on an idle machine. Its steps were timed on the shared machine (`doc/dv/ci.rst`). From those figures we expect the chain of `make test-top` alone to take about 25 minutes on eight idle cores, most of it the 95 top-level runs, so CI as a whole is likely to stay over its half-hour aim |
 | Late SUSPEND in seq | a SUSPEND that reaches seq after it has reported its write's final event (it met the final poll) is answered with a FAIL final event, not with SUSPENDED as the interface requires, and `a_final_has_op` fires. sched now sends no further SUSPEND once an answer shows nothing suspended (`holes_susp_late`, unit test U6), so only a SUSPEND sent in the short window of seq's final poll can meet it, and sched cannot see that window. Found by reading `mnf_seq_lun`, not seen in a run |
 | Program behind a cache page | a program staged as the next cache page goes with 10h behind the 15h page when a read arrives while it is staged, and seq reports the page before it only when both have left the array, so sched cannot suspend it and the read waits for both pages. The chain's own last page waits for an idle LUN and is suspendable, so only this case is left. Holding such a page until the LUN is idle would cure it at the cost of the channel units it keeps. Found by reading `mnf_sched_susp`, not measured |
+| Timing of mnf_sched at 400 MHz | -245 ps alone and register to register (`make syn-mnf_sched`, run on the revision that registers the configuration inputs and the write take, before the copy-back change). The input paths from `cfg_sched` no longer limit the block. The worst path runs from the stage 2 LUN register through the hazard row `u_hz` and the read lookup `u_look_read` into the push of a LUN operation and `cache_run_reg` of `u_susp`. Registering that push before the suspend table would cut it, but a SUSPEND must then still keep its LUN from being picked again for the extra cycle, and that has not been built |
