@@ -500,9 +500,9 @@ and the counts, and asserts that each compare gives the sign of its
 difference and that the differences stay in the window. The wrapper lets a
 LUN fetch, claim, dispatch and complete writes and reads in any order the
 rules above allow, with groups of up to four writes, and starts an empty LUN
-at any count. The proof is unbounded (``abc pdr``). It took 88 seconds of
-processor time but 11 minutes of wall time on the loaded shared machine,
-which is past the 600-second limit of ``make formal``. With 3-bit counts it
+at any count. The proof is unbounded (``abc pdr``). In its last run it took
+192 seconds of processor time but 606 seconds of wall time on the loaded
+shared machine, which is just past the 600-second limit of ``make formal``. With 3-bit counts it
 fails, and its cover task reaches a read two writes behind, three ahead, and
 a compare across the wrap.
 
