@@ -189,7 +189,6 @@ to -297 ps. OpenSTA needed 9 GB and 6 minutes for the linked top.
 | Suspend after a cache chain | the 10h page that ends a cache program chain is never suspended, because the suspend state in sched takes the final event of the page before it as the end of the running write; reads of that LUN then wait for the whole tPROG of the last page. `fail_susp_cache_last` (seed 524, tPROG 20,000 cycles) measures it: a read posted 44 cycles after the last page entered the array got no suspend and reached the die 20,193 cycles later, after that page had ended |
 | Read DQ training | a sweep waits for the whole channel to go idle |
 | Top-level test random_mix | seeds 201 to 206 now stop on the wait-bound checker rather than the cycle watchdog: on seed 201 a staging job of channel 0 waits past its bound of 333,664 cycles, and on seed 204 a unit request of channel 6 waits past its bound of 322,688 cycles. The channel's units are therefore never freed for staging; which codewords hold them is not traced. sched now finishes a read group behind a running write instead of closing it after the second member, and chains no cache read behind a group member, which did not cure it |
-| Top-level test sched_deadline_full | seed 421: the case of 128 writes started within SUSP_MIN_TIME passes, but in the case of three earlier confirms on one LUN the erase started with fewer earlier confirms than the case needs and was never suspended; whether the stimulus or sched is at fault is not traced |
 | Use case 3 runs | uc3_512 (seed 333) now stops at cycle 297,186 on `mnf_sched_chk` `a_final_has_op` with no UNCORR before it. On channel 6, target 4, LUN 1 a four-plane program ended on the die at cycle 261,464, a SUSPEND reached the LUN 2,476 cycles later (the die logged nothing to suspend), a read was served, and its RESUME found nothing to resume 4,649 cycles before the assertion; `holes_susp_late` (seed 707) now drives that case on four LUNs and passes: each LUN got exactly one SUSPEND, which found nothing to suspend, and no SUSPEND after it. The use case itself has not been rerun. uc3_256 (seed 332) left four-plane program groups uncompleted for 2.8 M cycles |
 | Parity page read with recovery | recovery reads carry no NOCRC, so a parity codeword read with NO_CRC that fails its first decode is recovered with CRC checking on and ends uncorrectable; firmware should set NO_RCV with NO_CRC on a parity read |
 | Use case 1 after cache read | `make uc1` (seed 201) now reaches 10.02 GB/s against 10.2 GB/s, where it reached 10.51 GB/s before this revision. The firmware model turns cache read on (`SCHED_CTRL` reset value 7), so random reads queued for one LUN now run as cache read chains, and sched also holds a third read-group member and waits for the other LUN of a target before a program group; which of these costs the throughput has not been measured |
