@@ -142,8 +142,8 @@ which does not depend on them, is given as well. There is no wire load and
 no buffering of high-fanout nets beyond what ABC inserts, which makes every
 slack here optimistic. The cell counts
 include the macros, and the reports are in `build/synth/<block>.timing.rpt`.
-The figures were measured on the tree before this revision's changes to
-mnf_sched (suspend deadlines, read marks, cache program), mnf_chan (read
+The mnf_sched row was measured on this revision. The other figures were
+measured on the tree before this revision's changes to mnf_chan (read
 groups, cache program), mnf_buf and mnf_rr (channel reset, REGEN_PARITY),
 which have not been synthesized yet.
 
@@ -152,7 +152,7 @@ which have not been synthesized yet.
 | mnf_xor | 1 | 43,492 | none | +731 ps | +1,566 ps | 2 min, 0.2 GB |
 | mnf_rr | 1 | 40,766 | none | -13 ps | +325 ps | 4 min, 0.2 GB |
 | mnf_q | 1 | 42,004 | 24 fakeregfile_128x64, 4 fakeram7_256x256 | +562 ps | +1,332 ps | 4 min, 0.2 GB |
-| mnf_sched | 1 | 149,400 | 22 fakeregfile_128x64 | -834 ps | -301 ps | 24 min, 0.6 GB |
+| mnf_sched | 1 | 153,099 | 22 fakeregfile_128x64 | -245 ps | -245 ps | 66 min, 0.6 GB |
 | mnf_chan | 8 | 120,705 | none | +617 ps | +935 ps | 12 min, 0.6 GB |
 | mnf_ms | 1 | 432,275 | 164 fakeregfile_128x64, 20 fakeram7_256x256 | -82 ps | -82 ps | 34 min, 2.3 GB |
 | mnf_buf | 1 | 423,994 | 64 fakeram7_256x256 | +355 ps | +975 ps | 15 min, 1.2 GB |
@@ -199,9 +199,7 @@ to -297 ps. OpenSTA needed 9 GB and 6 minutes for the linked top.
 | Suspend after a cache chain | the 10h page that ends a cache program chain is never suspended, because the suspend state in sched takes the final event of the page before it as the end of the running write; reads of that LUN then wait for the whole tPROG of the last page. `fail_susp_cache_last` (seed 524, tPROG 20,000 cycles) measures it: a read posted 44 cycles after the last page entered the array got no suspend and reached the die 20,193 cycles later, after that page had ended |
 | Read DQ training | a sweep waits for the whole channel to go idle |
 | Top-level test random_mix | seeds 201 to 206 hang in a recovery deadlock. On seeds 201 and 204 the pending table of rr is full (16 entries), both decoders are idle and rr's main queue holds 16 landed host codewords, which it does not hand out while the table is full and which hold channel units, so staging jobs and unit requests wait. On seed 204 the host codeword at the head of channel 4's `cwl` queue in seq is not taken, the four-entry queue is full, and the landing and with it the bus of channel 4 stop inside a data output, so the recovery read of LUN 68 never finishes its command. Seed 201 ends on `a_wait_staging` (tag 67 of channel 4, 333,665 cycles). Breaking the cycle needs a `cwl` queue in seq deep enough for every codeword the channel units can land, so the bus never waits for rr, and a separate landing port for recovery codewords in seq and rr. Neither is built |
-| Top-level test sched_deadline_full | seed 421: the case of 128 writes started within SUSP_MIN_TIME passes, but in the case of three earlier confirms on one LUN the erase started with fewer earlier confirms than the case needs and was never suspended; whether the stimulus or sched is at fault is not traced |
-| Use case 3 runs | uc3_512 (seed 333) now stops at cycle 297,186 on `mnf_sched_chk` `a_final_has_op` with no UNCORR before it. On channel 6, target 4, LUN 1 a four-plane program ended on the die at cycle 261,464, a SUSPEND reached the LUN 2,476 cycles later (the die logged nothing to suspend), a read was served, and its RESUME found nothing to resume 4,649 cycles before the assertion; `holes_susp_late` drives that case. uc3_256 (seed 332) left four-plane program groups uncompleted for 2.8 M cycles |
-| Top-level test holes_susp_late | seed 707 never makes a SUSPEND reach a LUN after its program has ended, the case that stops uc3_512, so it fails its own check that the case occurred; the die logged 8 RESUMEs with nothing to resume, and no checker fired |
+| Use case 3 runs | uc3_512 (seed 333) now stops at cycle 297,186 on `mnf_sched_chk` `a_final_has_op` with no UNCORR before it. On channel 6, target 4, LUN 1 a four-plane program ended on the die at cycle 261,464, a SUSPEND reached the LUN 2,476 cycles later (the die logged nothing to suspend), a read was served, and its RESUME found nothing to resume 4,649 cycles before the assertion; `holes_susp_late` (seed 707) now drives that case on four LUNs and passes: each LUN got exactly one SUSPEND, which found nothing to suspend, and no SUSPEND after it. The use case itself has not been rerun. uc3_256 (seed 332) left four-plane program groups uncompleted for 2.8 M cycles |
 | Parity page read with recovery | recovery reads carry no NOCRC, so a parity codeword read with NO_CRC that fails its first decode is recovered with CRC checking on and ends uncorrectable; firmware should set NO_RCV with NO_CRC on a parity read |
 | Use case 1 after cache read | `make uc1` (seed 201) now reaches 10.02 GB/s against 10.2 GB/s, where it reached 10.51 GB/s before this revision. The firmware model turns cache read on (`SCHED_CTRL` reset value 7), so random reads queued for one LUN now run as cache read chains, and sched also holds a third read-group member and waits for the other LUN of a target before a program group; which of these costs the throughput has not been measured |
 | Use case 2, listed miss | `make uc2` (seed 301) runs to its end with no scoreboard error but reaches 3.88 GB/s against 9.37 GB/s. Only five stripe groups were posted in the 800,000 cycles, because the firmware model waited for contexts to be released. The likely cause, from reasoning and not yet traced, is that a group takes both LUNs of each of its targets while a program group starts only when the other LUN of its target is quiet, so the second LUN's members, and with them the parity page and the context release, wait for a whole tPROG |
@@ -216,3 +214,6 @@ to -297 ps. OpenSTA needed 9 GB and 6 minutes for the linked top.
 | Lint | `make lint` fails on this revision with one warning in both Verilator runs: UNOPTFLAT on `alloc_req` in `mnf_buf_stager`, a loop at vector level from the stager's unit grant through the stage grant of `mnf_buf_alloc` and back. Not fixed in this revision |
 | Coverage figures | the last whole `make coverage` (52 of 56 cover points) is from an earlier revision, and none was run in this one. Its four misses (`c_reset_done` in `mnf_rr_chk` and `mnf_seq_chk`, `c_raw`, `c_decode_synz_crc_fail`) were each hit by its own test run alone here (`doc/dv/coverage.rst`). The checkers now hold 59 cover points |
 | Timing of mnf_bf at 400 MHz | no figure. `make syn-mnf_bf` of the tree before the `CIRC` parameter ran into its 5,400 s time-out in ABC, partway through the submodules of the decode engine, with the shared machine at a load of about 30. An earlier form of the decoder met 400 MHz alone with +1,097 ps (see the BF unit document), but that does not stand for this revision. The reduced build with `CIRC` 32 meets 400 MHz with +1,083 ps and has 187,445 cells, still past 40,000, because its 20 codeword memory lanes fall under the RAM wrapper's 4,096-bit limit and are built from flops (`make syn-mnf_bf BUILD=build/reduced MNF_TOP_PARAMS="CIRC 32"`) |
+| Late SUSPEND in seq | a SUSPEND that reaches seq after it has reported its write's final event (it met the final poll) is answered with a FAIL final event, not with SUSPENDED as the interface requires, and `a_final_has_op` fires. sched now sends no further SUSPEND once an answer shows nothing suspended (`holes_susp_late`, unit test U6), so only a SUSPEND sent in the short window of seq's final poll can meet it, and sched cannot see that window. Found by reading `mnf_seq_lun`, not seen in a run |
+| Program behind a cache page | a program staged as the next cache page goes with 10h behind the 15h page when a read arrives while it is staged, and seq reports the page before it only when both have left the array, so sched cannot suspend it and the read waits for both pages. The chain's own last page waits for an idle LUN and is suspendable, so only this case is left. Holding such a page until the LUN is idle would cure it at the cost of the channel units it keeps. Found by reading `mnf_sched_susp`, not measured |
+| Timing of mnf_sched at 400 MHz | -245 ps alone and register to register (`make syn-mnf_sched`, run on the revision that registers the configuration inputs and the write take, before the copy-back change). The input paths from `cfg_sched` no longer limit the block. The worst path runs from the stage 2 LUN register through the hazard row `u_hz` and the read lookup `u_look_read` into the push of a LUN operation and `cache_run_reg` of `u_susp`. Registering that push before the suspend table would cut it, but a SUSPEND must then still keep its LUN from being picked again for the extra cycle, and that has not been built |
