@@ -39,11 +39,17 @@
   endclass
 
   class perf_monitor;
+    string label;
+    bit armed;
+    bit reported;
     longint unsigned window_begin;
     longint unsigned window_end;
     longint unsigned bus[8][PERF_CLASSES];
     longint unsigned idle[8][CAUSES];
     longint unsigned opcodes[8][PERF_OPS];
+    longint unsigned user_bytes;
+    int user_commands;
+    string wait_note;
     perf_epoch open_epoch[8];
     perf_epoch done_epochs[8][$];
     longint last_release[8];
@@ -51,21 +57,38 @@
     int parity_context[int];
 
     function new();
+      armed = 0;
+      reported = 0;
       window_begin = 0;
       window_end = 0;
+      user_bytes = 0;
+      user_commands = 0;
+      wait_note = "";
       for (int x = 0; x < 8; x++) begin
         open_epoch[x] = new();
         last_release[x] = -1;
       end
     endfunction
 
-    function void start(longint unsigned first_cycle, longint unsigned end_cycle);
+    // The report comes out by itself when the window ends, or at the
+    // watchdog if the run stops first
+    function void start(string name, longint unsigned first_cycle, longint unsigned end_cycle);
+      label = name;
       window_begin = first_cycle;
       window_end = end_cycle;
+      armed = 1;
+      reported = 0;
     endfunction
 
     function bit in_window(longint unsigned now);
-      return now >= window_begin && now < window_end;
+      return armed && now >= window_begin && now < window_end;
+    endfunction
+
+    // User data of a command the firmware model has taken off its list
+    function void add_user(longint unsigned bytes, longint unsigned done_cycle);
+      if (done_cycle < window_begin || done_cycle >= window_end) return;
+      user_bytes += bytes;
+      user_commands++;
     endfunction
 
     // Context events
@@ -117,13 +140,28 @@
       return $sformatf("%5.1f", whole == 0 ? 0.0 : 100.0 * real'(part) / real'(whole));
     endfunction
 
-    function void report_bus(string label);
+    // Figures over the window up to last_cycle, which is the window end
+    // unless the run stopped first
+    function void report(longint unsigned last_cycle, string reason, bit groups);
+      longint unsigned cycles;
+      real seconds;
+      if (last_cycle > window_end) last_cycle = window_end;
+      cycles = last_cycle > window_begin ? last_cycle - window_begin : 0;
+      seconds = real'(cycles) * 2.5e-9;
+      reported = 1;
+      $display("%s breakdown %s, over cycles %0d to %0d (%0d of the %0d planned)", label, reason, window_begin,
+               last_cycle, cycles, window_end - window_begin);
+      $display("%s monitor user throughput %.2f GB/s from %0d commands that the firmware model took off its lists",
+               label, seconds == 0.0 ? 0.0 : real'(user_bytes) / seconds / 1.0e9, user_commands);
+      report_bus(cycles);
+      if (groups) report_groups();
+    endfunction
+
+    function void report_bus(longint unsigned cycles);
       longint unsigned total_bus[PERF_CLASSES];
       longint unsigned total_idle[CAUSES];
-      longint unsigned cycles;
-      cycles = window_end - window_begin;
-      $display("%s bus per channel over cycles %0d to %0d, %% of the window: program data, read data, command and address, polls, idle",
-               label, window_begin, window_end);
+      $display("%s bus per channel, %% of the window: program data, read data, command and address, polls, idle",
+               label);
       $display("%s idle causes, %% of the window: phase, read units, chain follower, next member, XOR context, staging units, staging, stager slot, pair wait, seq timers, busy die, held in sched, firmware",
                label);
       for (int k = 0; k < PERF_CLASSES; k++) total_bus[k] = 0;
@@ -153,10 +191,14 @@
     // A stripe group uses contexts 4k to 4k+3 at once. Its lifetime runs from
     // the release of the group before it in these contexts to the release of
     // its own last context, in microseconds.
-    function void report_groups(string label);
+    function void report_groups();
       int uses;
       real sums[6];
       int counted;
+      bit any;
+      any = 0;
+      for (int x = 0; x < 8; x++) if (done_epochs[x].size() != 0 || open_epoch[x].first_token >= 0) any = 1;
+      if (!any) return;
       for (int k = 0; k < 6; k++) sums[k] = 0.0;
       counted = 0;
       $display("%s stripe groups in us: contexts, use, members, firmware polling, member staging, wait for the last member, parity staging, parity data out, lifetime from first token",
@@ -219,6 +261,16 @@
         $display("%s stripe group mean over %0d reuses: polling %.1f, member staging %.1f, last member %.1f, parity staging %.1f, parity data out %.1f, lifetime %.1f us",
                  label, counted, sums[0] / counted, sums[1] / counted, sums[2] / counted, sums[3] / counted,
                  sums[4] / counted, sums[5] / counted);
+
+      // Contexts still open
+      for (int x = 0; x < 8; x++) begin
+        perf_epoch epoch;
+        epoch = open_epoch[x];
+        if (epoch.first_token < 0) continue;
+        $display("%s context %0d open since cycle %0d: %0d members fetched, %0d accumulated, parity staging %0d, parity staged %0d",
+                 label, x, epoch.first_token, epoch.members, epoch.accumulated.size(), epoch.parity_staging,
+                 epoch.parity_staged);
+      end
     endfunction
   endclass
 
@@ -264,16 +316,36 @@
   localparam logic [3:0] SLOT_ALLOC = 4'd1;
   localparam logic [3:0] SLOT_XWAIT = 4'd13;
 
-  // Phase kind per channel from the last command latched
-  int perf_kind[8];
-  logic [63:0] perf_ce_prev;
+  // Phase kind per target from the last command latched on it. Two targets
+  // of one channel interleave their phases, so the kind must follow the chip
+  // select. Cycles after a chip select and before its first latch are
+  // command time, because a new phase always opens with a latch or, for a
+  // status or data read, goes straight to the read states.
+  int perf_kind[8][8];
+  int perf_target[8];
+  bit perf_fresh[8];
   bit perf_read_op[128];
 
   initial begin
     perf = new();
-    for (int c = 0; c < 8; c++) perf_kind[c] = PERF_CMD;
+    for (int c = 0; c < 8; c++) begin
+      for (int t = 0; t < 8; t++) perf_kind[c][t] = PERF_CMD;
+      perf_target[c] = 0;
+      perf_fresh[c] = 0;
+    end
     for (int l = 0; l < 128; l++) perf_read_op[l] = 1'b0;
   end
+
+  function automatic int perf_next_kind(int kind, logic [7:0] opcode);
+    case (opcode)
+      8'h78, 8'h70: return PERF_POLL;
+      8'h80, 8'h85: return PERF_PROG;
+      8'h00, 8'h05, 8'h06: return PERF_READ;
+      8'h30, 8'h31, 8'h32, 8'h3f, 8'he0, 8'h10, 8'h11, 8'h15, 8'hd0, 8'hd1:
+        return kind == PERF_POLL ? PERF_CMD : kind;
+      default: return PERF_CMD;
+    endcase
+  endfunction
 
   function automatic int perf_cause(int c);
     int lun;
@@ -331,22 +403,64 @@
     return CAUSE_FW;
   endfunction
 
+  // State of the LUNs that still have commands when a run stops early
+  function automatic void perf_dump_pending();
+    int by_lun[int];
+    int shown;
+    shown = 0;
+    $display("%s firmware model at the stop: %s", perf.label, perf.wait_note == "" ? "no wait noted" : perf.wait_note);
+    $display("%s %0d commands without completion", perf.label, sb.pending.num());
+    foreach (sb.pending[cid]) begin
+      int lun;
+      lun = sb.pending[cid].lun();
+      if (by_lun.exists(lun)) by_lun[lun]++;
+      else by_lun[lun] = 1;
+      if (shown < 48)
+        $display("%s pending %s xctx %0d posted at cycle %0d", perf.label, sb.pending[cid].describe(),
+                 sb.pending[cid].xctx, sb.pending[cid].submit_cycle);
+      shown++;
+    end
+    foreach (by_lun[lun])
+      $display("%s LUN %0d (ch %0d tgt %0d lun %0d): %0d pending, seq context state %0d, sched ops %0d lists %b pair wait %b slot %b",
+               perf.label, lun, lun / 16, (lun % 16) / 2, lun % 2, by_lun[lun], perf_ctx_state[lun/16][lun%16],
+               u_dut.u_sched.lun_ops[3*lun+:3], u_dut.u_sched.lun_ne[2*lun+:2], u_dut.u_sched.lun_pair_wait[lun],
+               u_dut.u_sched.lun_slot[lun]);
+    for (int s = 0; s < 16; s++)
+      if (perf_slot_state[s] != SLOT_IDLE)
+        $display("%s stager slot %0d: channel %0d state %0d", perf.label, s, perf_slot_chan[s], perf_slot_state[s]);
+  endfunction
+
+  // Report at the window end, or one cycle before the watchdog stops the run
+  always @(posedge clk) begin
+    if (perf != null && perf.armed) begin
+      if (!perf.reported && cycle == perf.window_end) perf.report(cycle, "at the end of the window", 1'b0);
+      if (cycle + 1 == max_cycles) begin
+        if (!perf.reported) perf.report(cycle, "at the cycle watchdog", 1'b1);
+        else perf.report_groups();
+        perf_dump_pending();
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n && perf != null) begin
       // Bus classes
       for (int c = 0; c < 8; c++) begin
         logic [3:0] engine;
         int bus_class;
+        int kind;
+        for (int t = 0; t < 8; t++) begin
+          if (!phy_ce_n[8*c+t] && t != perf_target[c]) begin
+            perf_target[c] = t;
+            perf_fresh[c] = 1;
+          end
+        end
         for (int b = 0; b < 4; b++) begin
           if (phy_cle[4*c+b] && !phy_we_n[4*c+b]) begin
             logic [7:0] opcode;
             opcode = phy_dq_out[32*c+8*b+:8];
-            case (opcode)
-              8'h78, 8'h70: perf_kind[c] = PERF_POLL;
-              8'h80, 8'h85: perf_kind[c] = PERF_PROG;
-              8'h00, 8'h05, 8'h06: perf_kind[c] = PERF_READ;
-              default: if (perf_kind[c] == PERF_POLL) perf_kind[c] = PERF_CMD;
-            endcase
+            perf_kind[c][perf_target[c]] = perf_next_kind(perf_kind[c][perf_target[c]], opcode);
+            perf_fresh[c] = 0;
             if (perf.in_window(cycle)) begin
               case (opcode)
                 8'h30: perf.opcodes[c][0]++;
@@ -360,20 +474,20 @@
             end
           end
         end
-        if (phy_ce_n[8*c+:8] != perf_ce_prev[8*c+:8]) perf_kind[c] = PERF_CMD;
 
         if (perf.in_window(cycle)) begin
           engine = perf_if_state[c];
+          kind = perf_kind[c][perf_target[c]];
           if (engine == ENGINE_IDLE) bus_class = PERF_IDLE;
-          else if (perf_kind[c] == PERF_POLL) bus_class = PERF_POLL;
-          else if (engine >= ENGINE_WNEXT && engine <= ENGINE_WPST && perf_kind[c] == PERF_PROG) bus_class = PERF_PROG;
-          else if (engine >= ENGINE_RNEXT && perf_kind[c] == PERF_READ) bus_class = PERF_READ;
+          else if (engine >= ENGINE_WNEXT && engine <= ENGINE_WPST && kind == PERF_PROG) bus_class = PERF_PROG;
+          else if (engine >= ENGINE_RNEXT && kind == PERF_READ) bus_class = PERF_READ;
+          else if (engine >= ENGINE_RNEXT && kind == PERF_POLL) bus_class = PERF_POLL;
+          else if (kind == PERF_POLL && !perf_fresh[c]) bus_class = PERF_POLL;
           else bus_class = PERF_CMD;
           perf.bus[c][bus_class]++;
           if (bus_class == PERF_IDLE) perf.idle[c][perf_cause(c)]++;
         end
       end
-      perf_ce_prev <= phy_ce_n;
 
       // LUN operations and stripe events
       for (int c = 0; c < 8; c++) begin

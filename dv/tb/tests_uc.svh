@@ -4,6 +4,13 @@
   localparam longint unsigned UC1_WINDOW_CYCLES = 600_000;
   localparam real UC1_TARGET_GBPS = 10.2;
 
+  // Use case 3 run, declared here because the dispatch below uses it
+  localparam longint unsigned UC3_RUN_CYCLES = 800_000;
+  localparam longint unsigned UC3_WARM_CYCLES = 200_000;
+  localparam int UC3_GROUPS_IN_FLIGHT = 80;
+  localparam real UC3_LATENCY_TARGET_US = 150.0;
+  localparam real UC3_BUS_BUDGET_US = 0.9;
+
   // Takes completed reads off the in-flight list and counts the user bytes of
   // those that completed inside the window
   function automatic void retire_reads(ref nfc_cmd in_flight[$], ref int lun_depth[128],
@@ -20,12 +27,15 @@
         window_reads++;
         window_bytes += longint'(DATA_BYTES) * (4 - $countones(cmd.got_unc));
       end
+      perf.add_user(longint'(DATA_BYTES) * (4 - $countones(cmd.got_unc)), cmd.done_cycle);
       in_flight.delete(i);
     end
   endfunction
 
-  // Use case 1: random 16 KiB single-plane reads over every LUN
-  task automatic test_uc1(longint unsigned run_cycles, longint unsigned window_cycles, bit judge);
+  // Use case 1: random 16 KiB single-plane reads over every LUN. The
+  // variants write SCHED_CTRL with a rule off to measure what it costs.
+  task automatic test_uc1(longint unsigned run_cycles, longint unsigned window_cycles, bit judge,
+                          bit [31:0] sched_ctrl = 32'h7);
     mnf_nand_pkg::mnf_nand_cfg cfg;
     int rows[128][$];
     nfc_cmd in_flight[$];
@@ -51,6 +61,7 @@
     axi_config::wr_lat_max = 2000;
     fw.sq_log2[0] = 9;
     fw.cq_log2 = 9;
+    fw.sched_ctrl = sched_ctrl;
 
     // Pages are preloaded after setup, which sets the scrambler
     bring_up();
@@ -74,7 +85,7 @@
     window_reads = 0;
     uncorrectable = 0;
     issued = 0;
-    perf.start(window_start, start + run_cycles);
+    perf.start("UC1", window_start, start + run_cycles);
     while (cycle < start + run_cycles) begin
       int posted;
 
@@ -103,12 +114,11 @@
 
     seconds = real'(window_cycles) * 2.5e-9;
     gbps = real'(window_bytes) / seconds / 1.0e9;
-    $display("UC1 %0d reads issued, %0d completed in the last %0d cycles, %0d uncorrectable codewords",
-             issued, window_reads, window_cycles, uncorrectable);
+    $display("UC1 SCHED_CTRL %0h, %0d reads issued, %0d completed in the last %0d cycles, %0d uncorrectable codewords",
+             sched_ctrl, issued, window_reads, window_cycles, uncorrectable);
     $display("UC1 user throughput %.2f GB/s over %.2f ms, target %.1f GB/s: %s", gbps, seconds * 1.0e3,
              UC1_TARGET_GBPS, !judge ? "not judged at this scale" : (gbps >= UC1_TARGET_GBPS) ? "PASS" : "MISS");
     report_bf_cycles();
-    perf.report_bus("UC1");
     fw.wait_idle(2_000_000);
   endtask
 
@@ -132,16 +142,21 @@
       nfc_cmd cmd;
       cmd = members[i];
       if (sb.pending.exists(cmd.cid)) continue;
-      if (cmd.got_status != ST_OK) failed++;
-      else if (cmd.done_cycle >= window_start && cmd.done_cycle < window_end) begin
-        window_programs++;
-        window_bytes += 4 * DATA_BYTES;
+      if (cmd.got_status != ST_OK) begin
+        failed++;
+      end else begin
+        perf.add_user(4 * DATA_BYTES, cmd.done_cycle);
+        if (cmd.done_cycle >= window_start && cmd.done_cycle < window_end) begin
+          window_programs++;
+          window_bytes += 4 * DATA_BYTES;
+        end
       end
       members.delete(i);
     end
   endfunction
 
-  task automatic test_uc2(longint unsigned run_cycles, longint unsigned window_cycles, bit judge);
+  task automatic test_uc2(longint unsigned run_cycles, longint unsigned window_cycles, bit judge,
+                          bit [31:0] sched_ctrl = 32'h7);
     mnf_nand_pkg::mnf_nand_cfg cfg;
     int next_page[128];
     int erases_done[128];
@@ -170,6 +185,7 @@
     fw.ltim[2] = 32'(cfg.t_bers);
     fw.sq_log2[1] = 9;
     fw.cq_log2 = 9;
+    fw.sched_ctrl = sched_ctrl;
     bring_up();
 
     start = cycle;
@@ -182,7 +198,7 @@
     next_erase = 64;
     erases = 0;
     parity_pages = 0;
-    perf.start(window_start, start + run_cycles);
+    perf.start("UC2", window_start, start + run_cycles);
     while (cycle < start + run_cycles) begin
       int group;
       int ctx_base;
@@ -210,6 +226,9 @@
         unfetched = (fw.sq_tail[1] - int'(head[11:0]) + size) % size;
         closed = !parity_posted[group % 2] ||
                  unfetched <= (fw.sq_tail[1] - parity_end[group % 2] + size) % size;
+        perf.wait_note = $sformatf("batch %0d waits for contexts %0d to %0d (XOR_CTX_FREE %02h), %0d descriptors of ring 1 unfetched, parity of these contexts %s, %0d commands pending",
+                                   batches, ctx_base, ctx_base + 3, free_mask[7:0], unfetched,
+                                   closed ? "fetched" : "not fetched", sb.pending.num());
         if (closed && ((free_mask >> ctx_base) & 32'hf) == 32'hf && sb.pending.num() <= 512 - 140) break;
         fw.wait_cycles(200);
       end
@@ -274,15 +293,14 @@
 
     seconds = real'(window_cycles) * 2.5e-9;
     gbps = real'(window_bytes) / seconds / 1.0e9;
-    $display("UC2 %0d batches, %0d parity pages, %0d four-plane erases, %0d member programs failed",
-             batches, parity_pages, erases, failed);
+    $display("UC2 SCHED_CTRL %0h, %0d batches, %0d parity pages, %0d four-plane erases, %0d member programs failed",
+             sched_ctrl, batches, parity_pages, erases, failed);
     $display("UC2 %0d member pages completed in the last %0d cycles", window_programs * 4, window_cycles);
     $display("UC2 user throughput %.2f GB/s over %.2f ms, %.1f %% of the %.2f GB/s bus bound, target %.2f GB/s: %s",
              gbps, seconds * 1.0e3, 100.0 * gbps / UC2_BUS_BOUND_GBPS, UC2_BUS_BOUND_GBPS, UC2_TARGET_GBPS,
              !judge ? "not judged at this scale" : (gbps >= UC2_TARGET_GBPS) ? "PASS" : "MISS");
-    perf.report_bus("UC2");
     fw.wait_idle(2_000_000);
-    perf.report_groups("UC2");
+    perf.report_groups();
   endtask
 
   // Use case 6: bring-up from random state. The RTL starts from random
@@ -420,11 +438,19 @@
         use_ddr = 1;
         max_cycles = 600_000;
       end
-      "uc3_64", "uc3_256", "uc3_512": begin
+      "uc1_cache_off", "uc1_groups_off", "uc1_both_off": begin
+        use_ddr = 1;
+        max_cycles = 2_000_000;
+      end
+      "uc3_64", "uc3_256", "uc3_512", "uc3_64_cache_prog_off", "uc3_256_cache_prog_off", "uc3_512_cache_prog_off": begin
         use_ddr = 1;
         max_cycles = 3_500_000;
       end
       "uc2": begin
+        use_ddr = 1;
+        max_cycles = 4_000_000;
+      end
+      "uc2_cache_prog_off": begin
         use_ddr = 1;
         max_cycles = 4_000_000;
       end
@@ -450,11 +476,18 @@
     case (name)
       "uc1": test_uc1(UC1_RUN_CYCLES, UC1_WINDOW_CYCLES, 1'b1);
       "uc1_short": test_uc1(UC1_RUN_CYCLES / 8, UC1_WINDOW_CYCLES / 8, 1'b0);
+      "uc1_cache_off": test_uc1(UC1_RUN_CYCLES, UC1_WINDOW_CYCLES, 1'b1, 32'h6);
+      "uc1_groups_off": test_uc1(UC1_RUN_CYCLES, UC1_WINDOW_CYCLES, 1'b1, 32'h3);
+      "uc1_both_off": test_uc1(UC1_RUN_CYCLES, UC1_WINDOW_CYCLES, 1'b1, 32'h2);
       "uc3_64": test_uc3(64, UC3_RUN_CYCLES, UC3_WARM_CYCLES, 1'b1);
       "uc3_256": test_uc3(256, UC3_RUN_CYCLES, UC3_WARM_CYCLES, 1'b1);
       "uc3_512": test_uc3(512, UC3_RUN_CYCLES, UC3_WARM_CYCLES, 1'b1);
+      "uc3_64_cache_prog_off": test_uc3(64, UC3_RUN_CYCLES, UC3_WARM_CYCLES, 1'b1, 32'h5);
+      "uc3_256_cache_prog_off": test_uc3(256, UC3_RUN_CYCLES, UC3_WARM_CYCLES, 1'b1, 32'h5);
+      "uc3_512_cache_prog_off": test_uc3(512, UC3_RUN_CYCLES, UC3_WARM_CYCLES, 1'b1, 32'h5);
       "uc2": test_uc2(UC2_RUN_CYCLES, UC2_WINDOW_CYCLES, 1'b1);
       "uc2_short": test_uc2(UC2_RUN_CYCLES / 4, UC2_WINDOW_CYCLES / 4, 1'b0);
+      "uc2_cache_prog_off": test_uc2(UC2_RUN_CYCLES, UC2_WINDOW_CYCLES, 1'b1, 32'h5);
       "uc6": test_uc6();
       "uc5": test_uc5();
       default: found = 1'b0;
@@ -463,11 +496,6 @@
 
   // Use case 3: reads, four-plane program groups and four-plane erases in
   // the ratio E:P:R = 1:64:reads_per_64, suspend on, reads of one codeword
-  localparam longint unsigned UC3_RUN_CYCLES = 800_000;
-  localparam longint unsigned UC3_WARM_CYCLES = 200_000;
-  localparam int UC3_GROUPS_IN_FLIGHT = 80;
-  localparam real UC3_LATENCY_TARGET_US = 150.0;
-  localparam real UC3_BUS_BUDGET_US = 0.9;
 
   class uc3_group;
     nfc_cmd members[4];
@@ -552,7 +580,8 @@
     mean_cycles = reads == 0 ? 0.0 : real'(total) / real'(reads);
   endfunction
 
-  task automatic test_uc3(int reads_per_64, longint unsigned run_cycles, longint unsigned warm_cycles, bit judge);
+  task automatic test_uc3(int reads_per_64, longint unsigned run_cycles, longint unsigned warm_cycles, bit judge,
+                          bit [31:0] sched_ctrl = 32'h7);
     mnf_nand_pkg::mnf_nand_cfg cfg;
     int rows[128][$];
     int next_page[128];
@@ -600,6 +629,7 @@
     fw.sq_log2[3] = 6;
     fw.cq_log2 = 10;
     fw.ctrl_value = 32'h7;
+    fw.sched_ctrl = sched_ctrl;
     bring_up();
 
     // Read pages in blocks 0x200 to 0x203, programs from block 0x100, erases from 0x300
@@ -618,7 +648,7 @@
 
     start = cycle;
     window_start = start + warm_cycles;
-    perf.start(window_start, start + run_cycles);
+    perf.start("UC3", window_start, start + run_cycles);
     groups_posted = 0;
     reads_posted = 0;
     read_credit = 0;
@@ -727,8 +757,8 @@
     uc3_read_bus_time(sb.kept_trace, bus_reads, bus_mean, bus_worst, suspends, resumes);
     sb.kept_trace.delete();
 
-    $display("UC3 1:64:%0d %0d program groups, %0d reads, %0d erase groups posted over %0d cycles",
-             reads_per_64, groups_posted, reads_posted, erase_groups, run_cycles);
+    $display("UC3 1:64:%0d SCHED_CTRL %0h, %0d program groups, %0d reads, %0d erase groups posted over %0d cycles",
+             reads_per_64, sched_ctrl, groups_posted, reads_posted, erase_groups, run_cycles);
     sb.check(latencies.size() != 0, "no read completed in the window");
     $display("UC3 1:64:%0d read completion latency p99 %.1f us over %0d reads (median %.1f us, worst %.1f us), target %.0f us: %s",
              reads_per_64, p99, latencies.size(), latencies.size() == 0 ? 0.0 : latencies[latencies.size() / 2],
@@ -745,6 +775,5 @@
              !judge ? "not judged at this scale" : bus_reads == 0 ? "NOT RUN" :
              (2.5 * bus_mean <= UC3_BUS_BUDGET_US * 1.0e3) ? "PASS" : "MISS");
     $display("UC3 1:64:%0d suspends %0d, resumes %0d", reads_per_64, suspends, resumes);
-    perf.report_bus("UC3");
     fw.wait_idle(2_000_000);
   endtask
