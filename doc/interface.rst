@@ -692,7 +692,13 @@ program whose data is staged in channel units but not yet taken by seq keeps
 those units through the reset and is programmed after it, so it completes
 normally. A program whose staging is still waiting for units completes
 ABORTED without IN_PARITY, and a program that seq aborts completes ABORTED
-with IN_PARITY as accumulated.
+with IN_PARITY as accumulated. A PROG_PARITY completes ABORTED in both
+cases as well. When seq had taken it, its context reads free in
+``XOR_CTX_FREE`` again by the end of the reset. When it was still waiting
+for its members or for units, the context reads free at the latest when
+every member fetched before the PROG_PARITY has completed. Programs naming
+the context complete with INV_CTX until then, and firmware regenerates the
+stripe's parity with REGEN_PARITY.
 
 Units and internal streams
 ==========================
@@ -778,6 +784,30 @@ the codewords there, takes no channel unit and sends no completion part.
 ``mvd`` (``mvd_valid``, ``mvd_slot``, ``mvd_fail``) instead of ``dmo`` jobs.
 A move that fails is completed by rr with one part after sched reports its
 drop on ``mvx``, as the Relocation section of the units describes.
+
+A move whose destination is the same LUN and plane as its source (row bits
+9:8 equal) uses copy-back, provided its destination program is at the head
+of the LUN's write list when the source read is dispatched. Both LUN
+operations then carry ``COPYBACK`` (bit 105, which is bit 0 of ``FADDR``,
+a field that neither a move's read nor a program uses). The source read is
+confirmed with 35h instead of 30h, and its data always comes out behind
+06h-E0h with the source row, never behind a plain 00h. The destination
+program starts with 85h instead of 80h and carries all four re-encoded
+codewords, so it is the same length on the bus as any program. Every byte
+of the page register is written again, which is needed anyway because the
+scrambler seed depends on the row, and the die keeps nothing of what the
+35h sensed. From the dispatch of the source read to the dispatch of the
+program sched sends the LUN nothing else, recovery reads included, so on
+the bus the LUN sees the 35h read, its data output, then the 85h program.
+A move to another LUN or plane uses 00h-30h and 80h-10h as before.
+
+For example, a move of row 0x04a10 to row 0x04e05 on target 3, LUN 0 (both
+in plane 2) sends 00h 00h 00h 10h 4Ah 00h 35h, polls with 78h until RDY,
+sends 06h 00h 00h 10h 4Ah 00h E0h and reads the four codewords after tCCS.
+Once rr has decoded them and buf has re-encoded the slot it sends 85h 00h
+00h 05h 4Eh 00h, waits tADL, writes the four codewords scrambled for row
+0x04e05, sends 10h and polls until RDY and ARDY. The move completes from
+the program's status bit 0 (OK or PROG_FAIL) like any move.
 
 A LUN has at most one operation in seq, except that the next cache read or
 cache program may follow it, and SUSPEND and RESUME overlay a running program
@@ -1094,7 +1124,8 @@ finished and holds it while the request stays high.
   ``ch_reset_done_buf``, ``ch_reset_done_rr`` (8 each) in; status in:
   ``ch_ddr`` (8), ``ch_lun_failed`` (16 x8), ``ch_train_result`` (24 x8),
   ``xor_ctx_free`` (8), ``xor_ctx_release`` (8); ``xmb_valid`` and
-  ``xmb_ctx`` (3) out.
+  ``xmb_ctx`` (3) out; ``xdrop_valid`` and ``xdrop_ctx`` (3) out, a
+  PROG_PARITY that completed while its context was still closing.
 
 ``mnf_sched``
   ``tok`` in; ``lop`` out (x8, ``MNF_LOP_W``); ``lev`` in (x8,
@@ -1137,7 +1168,8 @@ finished and holds it while the request stays high.
 
 ``mnf_xor``
   ``xj`` in, ``xjd`` out; ``xor_rd``, ``xor_src`` and ``xor_wr`` buffer
-  ports; ``xmb_valid``, ``xmb_ctx`` (3) and ``unit_freed`` (64) in;
+  ports; ``xmb_valid``, ``xmb_ctx`` (3), ``xdrop_valid``, ``xdrop_ctx`` (3)
+  and ``unit_freed`` (64) in;
   ``xor_ctx_free``, ``xor_ctx_pending`` and ``xor_ctx_release`` (8 each)
   out; ``xrg_take_valid``, ``xrg_take_ctx`` (3), ``xrg_end_valid``,
   ``xrg_end_fill`` and ``xrg_end_ctx`` (3) in.

@@ -25,7 +25,10 @@ Module                Job
 ``mnf_seq``           LUN queues, unit requests, event and part merging,
                       ready/busy synchronizers, channel soft reset
 ``mnf_seq_opq``       two-entry operation queue of one LUN (16 instances)
-``mnf_seq_lun``       one LUN context (16 instances)
+``mnf_seq_lun``       one LUN context (16 instances), its steps and timers
+``mnf_seq_request``   the phase request of a context from its state
+``mnf_seq_report``    final events, BUSY events and parts of a context
+``mnf_seq_group``     the stored members of a context's multi-plane group
 ``mnf_seq_phase``     phase arbiter and item generator
 ``mnf_seq_train``     read DQ training windows and the delay taps
 ``mnf_seq_land``      matches read bytes to their destination, ``nwr`` and
@@ -58,15 +61,17 @@ their commands fill one target's tWHR and tCCS gaps.
 ==================== ==========================================================
 Phase                Bus cycles
 ==================== ==========================================================
-read command         00h, two column cycles, three row cycles, then 30h, or
-                     32h for a plane of a read group other than the last
+read command         00h, two column cycles, three row cycles, then 30h,
+                     32h for a plane of a read group other than the last,
+                     or 35h for a copy-back read
 poll                 78h and three row cycles, or 70h for target operations
 status read          one byte
 output command       00h
 change column        06h, two column cycles, three row cycles, E0h
 data output          the codewords whose units are in hand, back to back
-program              80h, column 0, three row cycles, tADL, four codewords of
-                     program data, then 11h, 10h or 15h
+program              80h (85h for copy-back), column 0, three row cycles,
+                     tADL, four codewords of program data, then 11h, 10h
+                     or 15h
 erase                60h, three row cycles, D1h or D0h
 features             EFh, EEh, D5h or D4h, the LUN address for D5h and D4h,
                      the feature address, and for a set tADL and P1 to P4
@@ -271,6 +276,11 @@ bit 0. When anything other than a program reaches the head, or nothing at
 all before the count runs out, the context polls the page in the array with
 78h until ARDY and reports it from bit 0.
 
+This follows the ONFI status bits. FAILC is the result of the command
+before the last one, which at the RDY after the next 15h is the page that
+has just left the array. FAIL is the result of the last command, the page
+that has just gone into the array, and is valid only once ARDY is set.
+
 For example, three programs of rows 0x07b00 to 0x07b02 queued together go
 out as 15h, 15h and 10h. The first page is reported at the RDY after the
 second 15h, and the other two after the 10h, when RDY and ARDY are set.
@@ -279,6 +289,30 @@ No SUSPEND is sent to a cache page or to a program behind one. sched does not
 send one (design review finding 14), and the context would not act on it.
 A timeout or channel reset reports the page in the array with ``TIMEOUT``
 or ``ABORTED`` before the head.
+
+Copy-back
+---------
+
+A move within one LUN and plane reaches seq as a READ and a PROGRAM that
+both have ``COPYBACK`` set. The read runs as the source read of any move,
+with two changes. Its command ends in 35h, and its first output always goes
+through 06h-E0h with the source row and the larger of tWHR, tRR and tCCS,
+because after a 35h we do not rely on a plain 00h to select the page
+register for output. The program runs as any single-plane program except
+that its phase starts with 85h. It carries all four codewords from the
+relocation slot, scrambled for the destination row, so nothing the 35h
+sensed is kept. A copy-back read or program never joins a group or a cache
+read, and a SUSPEND behind the program acts on it as on any program. sched
+sends the program with ``CACHE`` set when another program of the LUN follows
+it, and we still confirm it with 10h and report it at its own end, because
+the die takes no 15h after 85h. The next page then waits in the queue behind
+it for one tPROG.
+
+For example, a move of row 0x04a10 to row 0x04e05 on target 3, LUN 0 sends
+00h 00h 00h 10h 4Ah 00h 35h, polls until RDY, sends 06h 00h 00h 10h 4Ah 00h
+E0h and reads the four codewords in one burst. Some microseconds later,
+after the decode and the re-encode, it sends 85h 00h 00h 05h 4Eh 00h, the
+four codewords and 10h, and polls until RDY and ARDY.
 
 Suspend and resume
 ------------------

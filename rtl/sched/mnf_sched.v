@@ -154,6 +154,9 @@ module mnf_sched (
   wire                  lop_push;
   wire [      CH_W-1:0] lop_push_ch;
   wire [`MNF_LOP_W-1:0] lop_push_data;
+  wire                  lop_copyback;
+  wire [`MNF_LOP_W-1:0] lop_push_word = lop_push_data | ({{(`MNF_LOP_W-1){1'b0}}, lop_copyback} << `MNF_LOP_COPYBACK);
+  wire                  lop_write_last;
   wire [           1:0] stg_count;
   wire                  stg_push;
   reg  [`MNF_STG_W-1:0] stg_push_data;
@@ -165,6 +168,7 @@ module mnf_sched (
   wire [    NLUN*3-1:0] lun_rdy;
   wire [    NLUN*2-1:0] lun_ne;
   wire [      NLUN-1:0] lun_wprog;
+  wire [      NLUN-1:0] lun_wmore;
   wire [      NLUN-1:0] lun_bar;
   wire [      NLUN-1:0] lun_barch;
   wire [      NLUN-1:0] lun_claim;
@@ -174,7 +178,6 @@ module mnf_sched (
   wire [      NLUN-1:0] lun_chain;
   wire [      NLUN-1:0] lun_cache;
   wire [      NLUN-1:0] lun_cprog;
-  wire [      NLUN-1:0] lun_cprog_open;
   wire                  conf_valid;
   wire [     LUN_W-1:0] conf_lun;
   wire [      NLUN-1:0] lun_pair_wait;
@@ -191,6 +194,7 @@ module mnf_sched (
   wire [     LUN_W-1:0] fin_lun;
   wire                  ans_valid;
   wire                  ans_resumed;
+  wire                  ans_held;
   wire [     LUN_W-1:0] ans_lun;
   wire                  disp_ctl;
   wire [`MNF_TAG_W-1:0] disp_tag;
@@ -240,6 +244,7 @@ module mnf_sched (
       .lop_push     (lop_push),
       .lop_push_ch  (lop_push_ch),
       .lop_push_data(lop_push_data),
+      .lop_write_last(lop_write_last),
       .stg_count    (stg_count),
       .stg_push     (stg_push),
       .stg_push_data(stg_pipe_data),
@@ -257,6 +262,7 @@ module mnf_sched (
       .lun_rdy      (lun_rdy),
       .lun_ne       (lun_ne),
       .lun_wprog    (lun_wprog),
+      .lun_wmore    (lun_wmore),
       .lun_bar      (lun_bar),
       .lun_barch    (lun_barch),
       .lun_claim    (lun_claim),
@@ -267,7 +273,6 @@ module mnf_sched (
       .lun_chain    (lun_chain),
       .lun_cache    (lun_cache),
       .lun_cprog    (lun_cprog),
-      .lun_cprog_open(lun_cprog_open),
       .lun_wmove    (lun_wmove),
       .lun_pair_wait(lun_pair_wait),
       .ch_reset_req (ch_reset_req),
@@ -282,6 +287,7 @@ module mnf_sched (
       .fin_evt      (fin_evt),
       .ans_valid    (ans_valid),
       .ans_resumed  (ans_resumed),
+      .ans_held     (ans_held),
       .ans_lun      (ans_lun),
       .conf_valid   (conf_valid),
       .conf_lun     (conf_lun),
@@ -315,7 +321,7 @@ module mnf_sched (
           .rst_n  (rst_n),
           .s_valid(lop_push && (lop_push_ch == gc)),
           .s_ready(),
-          .s_data (lop_push_data),
+          .s_data (lop_push_word),
           .m_valid(lop_valid[gc]),
           .m_ready(lop_ready[gc]),
           .m_data (lop_data[gc*`MNF_LOP_W+:`MNF_LOP_W]),
@@ -440,8 +446,9 @@ module mnf_sched (
       .push          (lop_push),
       .push_lun      ({lop_push_ch, lop_push_data[`MNF_LOP_TGT], lop_push_data[`MNF_LOP_LUNSEL]}),
       .push_op       (lop_push_data[`MNF_LOP_OP]),
-      .push_last     (lop_push_data[`MNF_LOP_LAST]),
+      .push_last     (lop_write_last),
       .push_tag      (lop_push_data[`MNF_LOP_TAG]),
+      .push_cache    (lop_push_data[`MNF_LOP_CACHE]),
       .confirm_valid (conf_valid),
       .confirm_lun   (conf_lun),
       .final_valid   (fin_valid),
@@ -453,8 +460,9 @@ module mnf_sched (
       .answer_valid  (ans_valid),
       .answer_lun    (ans_lun),
       .answer_resumed(ans_resumed),
+      .answer_held   (ans_held),
       .read_ready    (lun_read_ready),
-      .no_stage      (~lun_slot & ~lun_cprog_open),
+      .no_stage      (~lun_slot),
       .barrier       (in_scope),
       .suspend_ok    (suspend_ok),
       .resume_ok     (resume_ok),
@@ -559,6 +567,7 @@ module mnf_sched (
   wire move_push_ready;
   wire [NLUN-1:0] move_go;
   wire [NLUN-1:0] move_drop;
+  wire [NLUN-1:0] move_hold;
   wire move_write_take = disp_take && !disp_ctl && (disp_cls == CLS_WRITE) && lun_wmove[disp_lun];
   wire stage_slot;
   wire move_drop_valid;
@@ -584,6 +593,7 @@ module mnf_sched (
       .push_src_lun ({tok_s_data[`MNF_TOK_CH], tok_s_data[`MNF_TOK_TGT], tok_s_data[`MNF_TOK_LUNSEL]}),
       .push_src_row (tok_s_data[`MNF_TOK_ROW]),
       .push_dst_lun ({tok_s_data[`MNF_TOK_DCH], tok_s_data[`MNF_TOK_DTGT], tok_s_data[`MNF_TOK_DLUNSEL]}),
+      .push_dst_row (tok_s_data[`MNF_TOK_DROW]),
       .lun_read     (lun_move_read),
       .read_lun     (disp_lun),
       .read_word    (move_read_word),
@@ -604,7 +614,13 @@ module mnf_sched (
       .drop_valid   (move_drop_valid),
       .drop_slot    (move_drop_slot),
       .drop_tag     (move_drop_tag),
-      .drop_status  (move_drop_status)
+      .drop_status  (move_drop_status),
+      .lun_wmove    (lun_wmove),
+      .lun_hold     (move_hold),
+      .lop_tag      (lop_push_data[`MNF_LOP_TAG]),
+      .lop_op       (lop_push_data[`MNF_LOP_OP]),
+      .lop_purpose  (lop_push_data[`MNF_LOP_PURPOSE]),
+      .lop_copyback (lop_copyback)
   );
 
   // The drop reaches rr two cycles on, when stage 2 takes the program out of
@@ -702,26 +718,32 @@ module mnf_sched (
       // is not kept waiting behind a long chain.
       wire chain = cfg_sched[`MNF_SCFG_CACHE_RD] && lun_chain[gl] && !lun_grp[gl] && !lun_slot[gl] &&
                    !susp_busy[gl] && !in_scope[gl] && !lun_aged[gl] && !other_wait[gl];
-      assign elig_read[gl] = base && (grp_read ? read_member :
+      // a copy-back move keeps its LUN from its source read to its program
+      wire held = move_hold[gl];
+      assign elig_read[gl] = base && !held && (grp_read ? read_member :
                              ((start || susp_read_ok[gl] || chain) && lun_rdy[gl*3]));
       assign elig_close[gl] = base && lun_cache[gl] && (lun_ops[gl*3+:3] <= 3'd1) &&
                               !(chain && lun_rdy[gl*3]);
       // The next cache page is staged while the page before it is the
-      // LUN's only operation in seq and no read waits (design review 14)
+      // LUN's only operation in seq and no read waits (design review 14).
+      // The last program of a chain waits for the cache page before it to
+      // finish and then goes with 10h on an idle LUN. Behind a 15h it could
+      // not be suspended, because seq reports the page before it only when
+      // both have left the array.
       wire cache_next = lun_cprog[gl] && !lun_grp[gl] && !lun_slot[gl] && !susp_busy[gl] &&
                         !lun_cache[gl] && !in_scope[gl] && !other_wait[gl] && !lun_ne[gl*2] &&
-                        lun_wprog[gl];
+                        lun_wprog[gl] && lun_wmore[gl];
       // a move program waits at the head until its slot is decoded
       assign elig_write[gl] = base && (!lun_wprog[gl] || stg_room) &&
                               (!lun_wmove[gl] || move_go[gl] || move_drop[gl]) &&
                               (grp_write ? lun_ne[gl*2+1] :
                                ((start || cache_next) && lun_rdy[gl*3+1] &&
                                 !(lun_pair_wait[gl] && no_program_group[gl])));
-      assign elig_other[gl] = base && lun_free[gl] && lun_rdy[gl*3+2] && !other_wait[gl] &&
+      assign elig_other[gl] = base && !held && lun_free[gl] && lun_rdy[gl*3+2] && !other_wait[gl] &&
                               (lun_bar[gl] ? (owner && scope_idle[CH] && !bar_sent_reg[CH]) : !in_scope[gl]);
       assign elig_claim[gl] = (lun_claim[gl] || lun_rcv_new[gl]) && !lun_sel[gl] && !init_busy;
-      assign elig_recovery[gl] = base && (lun_rcv[gl] || lun_move_read[gl]) && start;
-      assign elig_suspend[gl] = base && suspend_ok[gl] && !other_wait[gl];
+      assign elig_recovery[gl] = base && !held && (lun_rcv[gl] || lun_move_read[gl]) && start;
+      assign elig_suspend[gl] = base && !held && suspend_ok[gl] && !other_wait[gl];
       assign elig_resume[gl] = base && resume_ok[gl];
     end
   endgenerate
