@@ -999,22 +999,65 @@ from the throughput instead. A kind per target would separate them.
 Use case 2
 ----------
 
-``make uc2`` (seed 301) on this revision stopped on the cycle watchdog at
-4,000,000 cycles before its run loop ended, and printed nothing else. The
-monitor prints its breakdown and the stripe group lifetimes only after the
-loop, so there is no use case 2 breakdown yet. The loop can only outlast its
-800,000 cycles inside the wait for a free context set, so we take it that
-some context was never released, but no trace shows which one or why. The
-3.88 GB/s of the measured results come from an earlier revision.
+``make uc2`` now runs to the end of its loop on seeds 301 and 302 with no
+scoreboard error and no member program failed. The same binary was used for
+both seeds. The bus figures are the share of the last 600,000 cycles of the
+800,000-cycle loop, over all eight channels, and the range over the channels
+follows in parentheses.
 
-The group report gives, for every reuse of a context set, the firmware
-model's polling (from the previous release to the first member's token), the
-member staging (to the accumulation of all but the last member), the wait
-for the last member, the parity page's staging (from the later of its
-staging job and the last accumulation to its ``std``) and its data output
-(to the release). A four-plane group puts 16 pages on each channel, which is
-184 us of bus time, and with two groups in flight each group must release
-its contexts within about 370 us to keep the bus busy.
+================================ ======================= =======================
+Figure                           Seed 301                Seed 302
+================================ ======================= =======================
+user throughput                  4.45 GB/s               4.31 GB/s
+stripe groups posted in the loop 6                       5
+program data                     31.5 % (29.2 to 33.3)   31.4 % (29.5 to 33.0)
+command and address              0.9 %                   0.9 %
+polls                            0.5 %                   0.5 %
+idle                             67.1 %                  67.2 %
+idle, a phase was requested      0.7 %                   0.5 %
+idle, next member                17.3 % (9.6 to 45.0)    19.1 % (12.7 to 48.1)
+idle, stager slot                0.1 %                   0.2 %
+idle, seq timers                 0.2 %                   0.2 %
+idle, busy die                   37.6 % (22.3 to 59.0)   34.9 % (19.6 to 47.6)
+idle, firmware                   11.1 % (0.0 to 19.6)    12.2 % (0.4 to 20.9)
+================================ ======================= =======================
+
+Read units, chain follower, XOR context, staging units, staging, pair wait
+and held in sched are below 0.05 % on every channel. Note that the next
+member cause ranks above the staging causes, so the time a staged member
+waits in its slot while the next member is staged is counted there and not
+as staging.
+
+The bus is idle for two thirds of the window, and the stager is not where it
+waits. A stripe group puts 16 pages on each channel, 184 us of bus time, but
+a group is posted only every 455 us on average (407 member programs, 3.3
+groups, completed in the 1.5 ms window). The largest cause is a busy die
+with work queued behind it. In this test a LUN gets work only from the
+group that owns it, so that work can only be further members of the same
+group waiting behind one member's array time, or the parity pages on
+channel 7. The opcode counters do not split 10h, 11h and 15h, so the runs do
+not show directly how the members went to the die. The RTL gives a likely
+reason, which is not yet traced. While one LUN of a channel forms a group,
+``form_other`` is set for every other LUN of that channel, and their
+programs are sent alone instead of joining a group. In use case 2 four LUNs
+of every channel receive their members at the same time, so three of them
+probably program their pages one plane at a time (as cache programs, 15h,
+when another program follows), each plane with its own array time, and their
+remaining members wait behind it. That would give the busy die cause.
+
+The next member cause, 10 % to 18 % on channels 0 to 6, is the slot wait
+of a held group member while the next member is staged. Channel 7 carries
+the parity die of every group, and its 45 % to 48 % also holds the time its
+PROG_PARITY pages wait in the stager for the members of all 31 other dies,
+because ``lun_slot`` is set for them too. The firmware cause is the
+firmware model waiting before it posts the next group. A group can be
+posted only when the four contexts of the group two before it are released,
+so at most two groups fill at a time, and the release needs every member of
+31 dies staged and the parity page's data out.
+
+The stripe group lifetimes could not be obtained from these runs. The
+group report comes only after the model's final wait for idle, and the runs
+were stopped for lack of time before it printed.
 
 Design changes
 --------------
@@ -1030,9 +1073,23 @@ Ranked by what the figures show, with the measured gain where there is one:
    beside the data is 0.83 us then, against the 0.73 us that
    ``ddr_read_bus_time`` measures on an idle channel. Output of every
    codeword in one burst would save part of it. The gain is not measured.
-3. Use case 2: the changes the unit documents point to are a program member
-   that goes to seq once its own data is staged instead of waiting for the
-   next member's ``std``, staging that takes units codeword by codeword, and
-   a PROG_PARITY that holds no stager slot and no LUN while its context has
-   pending members. Without a use case 2 breakdown their order and gains are
-   reasoning only.
+3. Use case 2: a program that ``form_other`` keeps from grouping should
+   wait at the head of its list until the forming LUN's last member has gone
+   to seq, and then form its own group, instead of being sent alone. By the
+   breakdown this is the largest item (up to the 37 % busy die share), but
+   the cause is reasoned from the RTL and not yet traced on the pins.
+4. Use case 2: a member should go to seq once its own data is staged, with
+   ``LAST`` given later, instead of waiting in its slot for the next
+   member's ``std``. This is the next member share, 17 % to 19 % of the
+   window on most channels.
+5. Use case 2: staging that takes units codeword by codeword, so that the
+   next member's fetch overlaps the data output of the member before it.
+   It shortens the same slot wait as item 4 and needs the allocator to grant
+   one unit at a time. Neither change is built, so the gains are not
+   measured.
+6. Use case 2: a PROG_PARITY that holds no stager slot and no LUN while its
+   context has pending members. Channel 7 carries the parity die of every
+   group and has a next member share of 45 % to 48 %, against 10 % to 18 %
+   elsewhere. A PROG_PARITY waiting in the stager also sets ``lun_slot``, and
+   the next member cause ranks above XOR context, so most of that difference
+   is probably the parity wait.
