@@ -990,11 +990,13 @@ none. A read group needs two queued reads of one page in different planes of
 the same block group, and the random rows of use case 1 almost never give
 that.
 
-The monitor keeps one phase kind per channel and resets it when the chip
-select moves. A data output that follows another target's phase is then
-counted as command time, which in use case 1 is nearly every output, so the
-table gives the engine's busy time and the polls, and the data share follows
-from the throughput instead. A kind per target would separate them.
+The figures above were taken when the monitor kept one phase kind per
+channel and reset it when the chip select moved. A data output that
+followed another target's phase was then counted as command time, which in
+use case 1 is nearly every output, so the table gives the engine's busy time
+and the polls, and the data share follows from the throughput instead. The
+monitor now keeps a kind per target, so such an output counts as read
+data.
 
 Use case 2
 ----------
