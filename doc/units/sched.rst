@@ -1057,9 +1057,29 @@ posted only when the four contexts of the group two before it are released,
 so at most two groups fill at a time, and the release needs every member of
 31 dies staged and the parity page's data out.
 
-The stripe group lifetimes could not be obtained from these runs. The
-group report comes only after the model's final wait for idle, and the runs
-were stopped for lack of time before it printed.
+The stripe group lifetimes come from seed 301 (the seed 302 run was
+stopped before its group report). Times are in microseconds, and a group's
+lifetime runs from the release of the group before it in the same four
+contexts.
+
+=================== ====== ====== ====== ====== ====== ====== ========
+Contexts and use    0-3/0  0-3/1  0-3/2  4-7/0  4-7/1  4-7/2  Mean of
+                                                              reuses
+=================== ====== ====== ====== ====== ====== ====== ========
+firmware polling    first  0.3    0.2    first  0.2    0.4    0.3
+member staging      785.2  744.6  750.5  1132.5 804.3  766.4  766.5
+wait, last member   1.7    8.2    294.4  81.2   12.1   234.8  137.4
+parity staging      12.6   2.8    14.7   3.0    13.6   2.8    8.5
+parity data out     24.6   11.9   24.7   11.9   24.7   11.9   18.3
+lifetime            824.2  1170.0 1084.3 1258.5 854.6  1105.5 1053.6
+=================== ====== ====== ====== ====== ====== ====== ========
+
+Member staging, from the first member's token to the accumulation of all
+but the last member, takes about 750 us, four times the 184 us of bus time
+a group needs on each channel. The parity page and the firmware model add
+little. This agrees with the busy die cause above: members are accumulated
+only when they are staged, and a LUN whose members go one plane at a time
+stages its next member only after the array time of the one before.
 
 Design changes
 --------------

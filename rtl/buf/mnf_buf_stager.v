@@ -213,12 +213,13 @@ module mnf_buf_stager #(
   reg [SLOTS-1:0] chan_pick  [0:NCH-1];
   reg [SLOTS-1:0] alloc_above[0:NCH-1];
 
-  always @(*) begin : unit_grant
+  // The request and the grant use separate blocks, because the allocator
+  // answers in the same cycle and one block for both looks like a loop.
+  always @(*) begin : unit_request
     integer c;
     integer s;
     reg [SLOTS-1:0] upper;
     reg [SLOTS-1:0] pool;
-    alloc_hit = {SLOTS{1'b0}};
     for (c = 0; c < NCH; c = c + 1) begin
       for (s = 0; s < SLOTS; s = s + 1) begin
         chan_alloc[c][s] = in_alloc[s] && (chan_reg[s] == c[2:0]);
@@ -227,6 +228,13 @@ module mnf_buf_stager #(
       pool = (|upper) ? upper : chan_alloc[c];
       chan_pick[c] = pool & ~(pool - 1'b1);
       alloc_req[c] = (|chan_alloc[c]) && !ch_reset_req[c];
+    end
+  end
+
+  always @(*) begin : unit_grant
+    integer c;
+    alloc_hit = {SLOTS{1'b0}};
+    for (c = 0; c < NCH; c = c + 1) begin
       if (stage_grant[c] && !ch_reset_req[c]) alloc_hit = alloc_hit | chan_pick[c];
     end
   end
