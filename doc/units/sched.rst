@@ -990,6 +990,14 @@ none. A read group needs two queued reads of one page in different planes of
 the same block group, and the random rows of use case 1 almost never give
 that.
 
+On this revision ``make uc1`` at seed 201 gives 10.02 GB/s again, with the
+bus split per target: 90.9 % read data, 7.1 % command and address, 0.9 %
+polls and 1.1 % idle (all of it a requested phase). The runs with a rule
+turned off in turn (``SCHED_CTRL`` 6 for cache read, 3 for multi-plane,
+which also turns off the pair wait and the read-group holds, and 2 for
+both, as the tests ``uc1_cache_off``, ``uc1_groups_off`` and
+``uc1_both_off``) were not run on this revision for lack of time.
+
 The figures above were taken when the monitor kept one phase kind per
 channel and reset it when the chip select moved. A data output that
 followed another target's phase was then counted as command time, which in

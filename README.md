@@ -109,7 +109,7 @@ They are listed in `dv/tests/cases/known_failures.list`, reported as
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Use case 1 user throughput over the last 1.5 ms of a 2 ms run | at least 10.2 GB/s | 10.02 GB/s at seed 201 and 10.17 GB/s at seed 202, missed; 10.51 GB/s at seed 201 with cache read off, which costs about 0.6 us of bus time per read (see the sched unit document, Throughput breakdown) | `make uc1` |
+| Use case 1 user throughput over the last 1.5 ms of a 2 ms run | at least 10.2 GB/s | 10.02 GB/s at seed 201 (again on the current revision, where seed 202 was not rerun) and 10.17 GB/s at seed 202 on the revision before, missed; 10.51 GB/s at seed 201 with cache read off, which costs about 0.6 us of bus time per read (see the sched unit document, Throughput breakdown) | `make uc1` |
 | Decoder busy cycles per codeword in use case 1 (RBER 1e-3, includes time a result waits to be taken) | | 276.7 and 275.2 for the two BF decoders | `make uc1` |
 | BF decoder cycles per codeword at RBER 2e-3, jobs back to back | at most 288 | 167.2 | `make test-units` (`tb_bf`) |
 | BF decoder cycles per codeword at RBER 1e-3 | | 154.4 | `make test-units` (`tb_bf`) |
