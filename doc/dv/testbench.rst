@@ -33,6 +33,9 @@ File                            Content
 ``dv/tb/tests_rr.svh``          read recovery tests
 ``dv/tb/tests_move.svh``        relocation tests, described in the Relocation
                                 section of the units
+``dv/tb/tests_cb.svh``          copy-back move test
+``dv/tb/tests_fail.svh``        program failures in cache chains, staging for a
+                                failed LUN, suspend of a chain's last page
 ``dv/tb/mnf_tb_pkg.sv``         constants, DPI imports, host memory, AXI model
                                 settings, the codeword, page and command classes
 ``dv/tb/mnf_tb_ref.svh``        reference model and scoreboard, included into the
