@@ -114,6 +114,7 @@
   `include "tests_cache.svh"
   `include "tests_cb.svh"
   `include "tests_fail.svh"
+  `include "tests_ver.svh"
 
   // Cycle budget and bus mode of each test, overridden by +max_cycles, +ddr and +scale
   function automatic void test_defaults();
@@ -140,6 +141,7 @@
     if (cache_defaults(test_name)) return;
     if (cb_defaults(test_name)) return;
     if (fail_defaults(test_name)) return;
+    if (ver_defaults(test_name)) return;
   endfunction
 
   task automatic run_test();
@@ -183,6 +185,8 @@
     cb_run(test_name, found);
     if (found) return;
     fail_run(test_name, found);
+    if (found) return;
+    ver_run(test_name, found);
     if (found) return;
     $display("TEST %s FAIL: unknown test", test_name);
     $fatal(1, "unknown test %s", test_name);
