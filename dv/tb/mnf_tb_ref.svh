@@ -148,11 +148,15 @@
     endfunction
 
     // Dies of a read's stripe, from the descriptor fields that carry them
+    // A move carries them in its metadata pointer and feature data, because
+    // its destination fields are taken.
     static function bit [63:0] stripe_dies(nfc_cmd cmd);
+      if (cmd.opcode == OP_MOVE) return 64'(cmd.meta_ptr);
       return {cmd.fdata, 32'(cmd.drow)};
     endfunction
 
     static function int stripe_parity_die(nfc_cmd cmd);
+      if (cmd.opcode == OP_MOVE) return int'(cmd.fdata[5:0]);
       return cmd.dch * 8 + cmd.dtgt;
     endfunction
 
@@ -458,6 +462,7 @@
       plans.delete(cmd.cid);
       cmd.unc_must = 0;
       cmd.unc_may = 0;
+      cmd.lost_mask = 0;
       exact = plan.page != null && plan.page.kind == PAGE_DATA && die_matches(cmd, plan);
       for (int k = 0; k < 4; k++) begin
         cw_image decided;
@@ -475,7 +480,10 @@
         end
       end
       cmd.status_set = 0;
-      if (cmd.unc_must != 0) begin
+      if (cmd.lost_mask != 0) begin
+        cmd.status_set[cmd.lost_status[3:0]] = 1;
+        if (cmd.unc_must != 0 || cmd.unc_may != 0) cmd.status_set[ST_UNCORR] = 1;
+      end else if (cmd.unc_must != 0) begin
         cmd.status_set[ST_UNCORR] = 1;
       end else begin
         cmd.status_set[ST_OK] = 1;
@@ -960,6 +968,15 @@
           check(!mnf_nand_pkg::page_programmed(cmd.dch, cmd.dtgt, cmd.dlunsel, 20'(cmd.drow)),
                 $sformatf("%s: destination row %05h programmed although the source is uncorrectable",
                           cmd.describe(), cmd.drow));
+          model.pages.delete(ref_model::key(dest_lun, cmd.drow));
+        end
+      end else if (cmd.lost_mask != 0 && status == cmd.lost_status) begin
+        // A source recovery read that landed nothing ends the move unprogrammed
+        check(unc == 0, $sformatf("%s: move %02h with uncorrectable mask %h", cmd.describe(), status, unc));
+        if (cmd.nand_expect_erased) begin
+          check(!mnf_nand_pkg::page_programmed(cmd.dch, cmd.dtgt, cmd.dlunsel, 20'(cmd.drow)),
+                $sformatf("%s: destination row %05h programmed although the source recovery ended %02h",
+                          cmd.describe(), cmd.drow, status));
           model.pages.delete(ref_model::key(dest_lun, cmd.drow));
         end
       end
