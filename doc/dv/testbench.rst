@@ -875,6 +875,55 @@ every command as the model predicts, but no SUSPEND reached a LUN after its
 program had ended, so it fails its own check and is on the known-failures
 list. The die logged eight RESUMEs with nothing to resume in that run.
 
+Lost soft reads, armed deadlines and program pairs
+--------------------------------------------------
+
+These tests in ``tests_ver.svh`` run in NV-DDR3. The three ``ver_rcv_soft``
+tests repeat the hole tests of lost recovery reads with ``RR_CTRL`` 2 (soft
+read only, no ladder), so that the read that lands nothing is the first soft
+read. Each then reads a dead codeword on another channel, whose soft reads
+need the soft staging region, so a region left owned by the lost recovery
+shows up as a hang.
+
+======================= ================================================ ================================================
+Test                    Drives                                           Checks
+======================= ================================================ ================================================
+ver_rcv_soft_timeout    ``LTIM_TIMEOUT`` 40,000, a dead codeword read;   the read ends TIMEOUT without an uncorrectable
+                        once the host read is on the die, tR becomes     bit and with untouched buffers, soft read 0 set
+                        100,000 cycles                                   once and soft read 1 never, the LUN's bit in
+                                                                         CH_STATUS, cleared by a RESET, then the second
+                                                                         dead read as the model predicts
+ver_rcv_soft_aborted    as above with the usual timeout; a channel       the read ends ABORTED with untouched buffers, no
+                        reset once soft read 0 is on the die             second soft read, the channel retrained, then
+                                                                         the second dead read as the model predicts
+ver_rcv_soft_fail       tBERS 10,000,000 and an erase of the read's LUN  the erase ends TIMEOUT, the read LUN_FAILED with
+                        fetched while the read is on the die, so the     untouched buffers, no soft read on the die,
+                        soft read finds the LUN failed                   CH_STATUS cleared by a RESET, then the second
+                                                                         dead read
+ver_deadline_two        ``SUSP_MIN_TIME`` 60,000, tBERS 160,000, long    at least 128 confirms in the 60,000 cycles
+                        erases on 126 LUNs and a program on each of two  before each victim erase, each victim erase
+                        victims, then an erase of each victim with a     suspended 60,000 to 62,000 cycles after its
+                        read posted as soon as the erase is confirmed    confirm, each read completed before its erase
+ver_pair_groups         tR 4,000, tPROG 30,000, ``AGING_LIMIT`` 100,000, every program completed within
+                        three rounds of a four-plane program group on    ``AGING_LIMIT`` plus 16 tPROG of its post, every
+                        each LUN of target 5 of channel 3, with a        read as the model predicts
+                        single-codeword read of one of the two LUNs
+                        every 1,000 to 2,000 cycles
+======================= ================================================ ================================================
+
+``ver_pair_groups`` was written for the hang of use case 3 at 1:64:256
+(seed 332), in which four-plane program groups stayed uncompleted, as the
+case where a group must wait for the other LUN of its target to be quiet
+while reads of both LUNs keep arriving. On seed 805 it stops at cycle
+140,585 on ``a_final_has_op`` of ``mnf_sched_chk`` instead, the assertion
+that stops use case 3 at 1:64:512 (seed 333), so it is a one-target case of
+that failure and is on the known-failures list. Whether the 1:64:256 hang
+follows once it is fixed is open.
+
+``ver_rcv_soft_timeout`` (seed 801) and ``ver_rcv_soft_aborted`` (802)
+pass, each run alone with ``top-one``, and in each the min-sum checker
+checked the one soft decode of the second dead read.
+
 Cover points
 ============
 
