@@ -36,7 +36,7 @@ row whose test does not exist yet says so.
      - Reads at the 1:64:512 mix need more than the whole bus with 1.33 us of overhead each
      - serious
      - 0.9 us read budget: first poll from the tR timer, output with 00h after the status, other targets' commands in gaps
-     - per-read bus time from the die-model trace on an idle channel: ``ddr_read_bus_time`` (727.5 ns); use case 3 with the per-read bus time from the die trace: ``make uc3``, which has not produced a figure yet (see the testbench document)
+     - per-read bus time from the die-model trace on an idle channel: ``ddr_read_bus_time`` (727.5 ns); use case 3 with the per-read bus time from the die trace: ``make uc3``, which has not produced a figure yet. ``uc3_512`` (seed 333) stops at cycle 416,518 on ``a_final_has_op`` of ``mnf_sched_chk`` before it reports, and ``ver_pair_groups`` (seed 805) stops on the same assertion with one target, a known failure (see the README)
    * - 5
      - Two page slots per channel queue reads and programs for slots
      - serious

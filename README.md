@@ -203,4 +203,4 @@ to -297 ps. OpenSTA needed 9 GB and 6 minutes for the linked top.
 | Timing of the whole top at 400 MHz | -301 ps without mnf_bf (`make synth`). The path runs from `lun_reg` of a slot in `u_pipe/u_slots` through the 128-bit slot decode `lun_slot`, the channel pick and grant, the dispatch LUN mux `disp_lun` and `u_pipe` into `state_reg` of `u_susp`, about 50 cells. Registering the dispatch LUN or the slot decode before the suspend table would cut it. mnf_bf was not synthesized in the last run for lack of time on the shared machine, so the decoders are not in the figure, and mnf_rr alone misses by 13 ps on a path from its `dr0_valid` input that the top would time only with mnf_bf |
 | Mutants | M39 and M40 (ms) are waived as equivalent, the table's only two waivers, because their eqy proofs on mnf_ms_dec have not finished (three runs of M39 stopped after 33, 40 and 34 minutes, none with a failed partition). Every other live row is killed or proved equivalent, and the rows of all nine units run in CI. The proofs of M03, M10, M11 and M28 are not rerun by `make mutants` |
 | CI time | a whole `.ci/run` has not been timed on an idle machine. Its steps were timed on the shared machine (`doc/dv/ci.rst`). From those figures we expect the chain of `make test-top` alone to take about 25 minutes on eight idle cores, most of it the 95 top-level runs, so CI as a whole is likely to stay over its half-hour aim |
-| Top-level test ver_pair_groups | seed 805 stops at cycle 140,585 on `mnf_sched_chk` `a_final_has_op`, a final event for a LUN that has no operation outstanding in sched, which is the assertion that stops uc3_512 (seed 333). It needs only one target: a four-plane program group on each of its two LUNs per round, with single-codeword reads of both LUNs every 1,000 to 2,000 cycles and suspend on. The cause is not traced |
+| Top-level test ver_pair_groups | seed 805 stops at cycle 140,585 on `mnf_sched_chk` `a_final_has_op`, a final event for a LUN that has no operation outstanding in sched, which is the assertion that stops uc3_512 (seed 333), now at cycle 416,518 (`make top-one-uc3_512:333`). It needs only one target: a four-plane program group on each of its two LUNs per round, with single-codeword reads of both LUNs every 1,000 to 2,000 cycles and suspend on. The cause is not traced |
