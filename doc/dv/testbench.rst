@@ -36,6 +36,8 @@ File                            Content
 ``dv/tb/tests_cb.svh``          copy-back move test
 ``dv/tb/tests_fail.svh``        program failures in cache chains, staging for a
                                 failed LUN, suspend of a chain's last page
+``dv/tb/tests_ver.svh``         lost soft reads, suspend with every deadline armed,
+                                program groups on both LUNs of a target
 ``dv/tb/mnf_tb_pkg.sv``         constants, DPI imports, host memory, AXI model
                                 settings, the codeword, page and command classes
 ``dv/tb/mnf_tb_ref.svh``        reference model and scoreboard, included into the
