@@ -922,9 +922,12 @@ that stops use case 3 at 1:64:512 (seed 333), so it is a one-target case of
 that failure and is on the known-failures list. Whether the 1:64:256 hang
 follows once it is fixed is open.
 
-``ver_rcv_soft_timeout`` (seed 801) and ``ver_rcv_soft_aborted`` (802)
-pass, each run alone with ``top-one``, and in each the min-sum checker
-checked the one soft decode of the second dead read.
+``ver_rcv_soft_timeout`` (seed 801), ``ver_rcv_soft_aborted`` (802) and
+``ver_rcv_soft_fail`` (803) pass, each run alone with ``top-one``, and in
+the first two the min-sum checker checked the one soft decode of the second
+dead read. ``ver_deadline_two`` (804) passes. Its victim erases were
+confirmed with 128 and 129 confirms in the window before them, and each was
+suspended 60,049 cycles after its confirm.
 
 Cover points
 ============
