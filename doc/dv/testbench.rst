@@ -924,8 +924,8 @@ follows once it is fixed is open.
 
 ``ver_rcv_soft_timeout`` (seed 801), ``ver_rcv_soft_aborted`` (802) and
 ``ver_rcv_soft_fail`` (803) pass, each run alone with ``top-one``, and in
-the first two the min-sum checker checked the one soft decode of the second
-dead read. ``ver_deadline_two`` (804) passes. Its victim erases were
+each the min-sum checker checked the one soft decode of the second dead
+read. ``ver_deadline_two`` (804) passes. Its victim erases were
 confirmed with 128 and 129 confirms in the window before them, and each was
 suspended 60,049 cycles after its confirm.
 
