@@ -31,7 +31,7 @@ row whose test does not exist yet says so.
      - One completion entry per write caps completions below use case 1's rate; the same for descriptor fetch
      - serious
      - completion entries ready together go out as one burst of consecutive slots; a fetch reads every posted descriptor
-     - top-level ``dr3_cq_burst_wrap``. Six completions wait behind a full ring of eight and must go out as two bursts, slots 4 to 7 and 0 to 1. ``cq_wrap`` wraps the ring but never forces a burst across its end
+     - top-level ``dr3_cq_burst_wrap``. Six completions wait behind a full ring of eight and must go out as two bursts, slots 4 to 7 and 0 to 1. It passes on seed 703 (``make top-one-dr3_cq_burst_wrap:703``). ``cq_wrap`` wraps the ring but never forces a burst across its end
    * - 4
      - Reads at the 1:64:512 mix need more than the whole bus with 1.33 us of overhead each
      - serious
