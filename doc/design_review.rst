@@ -41,7 +41,7 @@ row whose test does not exist yet says so.
      - Two page slots per channel queue reads and programs for slots
      - serious
      - each channel's pair of slots is handed out in eight codeword units
-     - top-level ``dr5_alloc_mixed``, with 4 KiB reads and page programs on every LUN of one channel and slow AXI writes and reads. Reads must get units while staging is open, and staged programs must go out while a read waits. Use case 3 (``make uc3``) has no figure yet
+     - top-level ``dr5_alloc_mixed``, with 4 KiB reads and page programs on every LUN of one channel and slow AXI writes and reads. Reads must get units while staging is open, and staged programs must go out while a read waits. It passes on seed 705 (``make top-one-dr5_alloc_mixed:705``). Use case 3 (``make uc3``) has no figure yet
    * - 6
      - Program data staged for a busy LUN fills both slots, a read then suspends the LUN and the channel hangs
      - blocker
