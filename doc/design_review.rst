@@ -51,7 +51,7 @@ row whose test does not exist yet says so.
      - Parity encoded while a member is not yet staged, the context reused, both stripes wrong
      - blocker
      - per-context count of fetched but unaccumulated members; PROG_PARITY waits for zero; late members get INV_CTX
-     - top-level ``dr7_parity_erase``. A member LUN erases for 160,000 cycles while its PROG_PARITY is posted, the context is reused as soon as it reads free, and every member of both stripes is then rebuilt
+     - top-level ``dr7_parity_erase``. A member LUN erases for 160,000 cycles while its PROG_PARITY is posted, the context is reused as soon as it reads free, and every member of both stripes is then rebuilt. It passes on seed 707 (``make top-one-dr7_parity_erase:707``)
    * - 8
      - Crossed moves each hold a relocation slot and wait for the other
      - blocker

@@ -927,7 +927,8 @@ follows once it is fixed is open.
 each the min-sum checker checked the one soft decode of the second dead
 read. ``ver_deadline_two`` (804) passes. Its victim erases were
 confirmed with 128 and 129 confirms in the window before them, and each was
-suspended 60,049 cycles after its confirm.
+suspended 60,049 cycles after its confirm. On the same revision
+``holes_rec_timeout`` (701) and ``holes_rec_aborted`` (702) still pass.
 
 Cover points
 ============
