@@ -928,7 +928,8 @@ each the min-sum checker checked the one soft decode of the second dead
 read. ``ver_deadline_two`` (804) passes. Its victim erases were
 confirmed with 128 and 129 confirms in the window before them, and each was
 suspended 60,049 cycles after its confirm. On the same revision
-``holes_rec_timeout`` (701) and ``holes_rec_aborted`` (702) still pass.
+``holes_rec_timeout`` (701), ``holes_rec_aborted`` (702) and
+``holes_rec_fail`` (703) still pass.
 
 Cover points
 ============
