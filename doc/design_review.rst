@@ -31,17 +31,17 @@ row whose test does not exist yet says so.
      - One completion entry per write caps completions below use case 1's rate; the same for descriptor fetch
      - serious
      - completion entries ready together go out as one burst of consecutive slots; a fetch reads every posted descriptor
-     - top-level ``dr3_cq_burst_wrap``. Six completions wait behind a full ring of eight and must go out as two bursts, slots 4 to 7 and 0 to 1. ``cq_wrap`` wraps the ring but never forces a burst across its end
+     - top-level ``dr3_cq_burst_wrap``. Six completions wait behind a full ring of eight and must go out as two bursts, slots 4 to 7 and 0 to 1. It passes on seed 703 (``make top-one-dr3_cq_burst_wrap:703``). ``cq_wrap`` wraps the ring but never forces a burst across its end
    * - 4
      - Reads at the 1:64:512 mix need more than the whole bus with 1.33 us of overhead each
      - serious
      - 0.9 us read budget: first poll from the tR timer, output with 00h after the status, other targets' commands in gaps
-     - per-read bus time from the die-model trace on an idle channel: ``ddr_read_bus_time`` (727.5 ns); use case 3 with the per-read bus time from the die trace: ``make uc3``, which has not produced a figure yet (see the testbench document)
+     - per-read bus time from the die-model trace on an idle channel: ``ddr_read_bus_time`` (727.5 ns); use case 3 with the per-read bus time from the die trace: ``make uc3``, which has not produced a figure yet. ``uc3_512`` (seed 333) stops at cycle 416,518 on ``a_final_has_op`` of ``mnf_sched_chk`` before it reports, and ``ver_pair_groups`` (seed 805) stops on the same assertion with one target, a known failure (see the README)
    * - 5
      - Two page slots per channel queue reads and programs for slots
      - serious
      - each channel's pair of slots is handed out in eight codeword units
-     - top-level ``dr5_alloc_mixed``, with 4 KiB reads and page programs on every LUN of one channel and slow AXI writes and reads. Reads must get units while staging is open, and staged programs must go out while a read waits. Use case 3 (``make uc3``) has no figure yet
+     - top-level ``dr5_alloc_mixed``, with 4 KiB reads and page programs on every LUN of one channel and slow AXI writes and reads. Reads must get units while staging is open, and staged programs must go out while a read waits. It passes on seed 705 (``make top-one-dr5_alloc_mixed:705``). Use case 3 (``make uc3``) has no figure yet
    * - 6
      - Program data staged for a busy LUN fills both slots, a read then suspends the LUN and the channel hangs
      - blocker
@@ -51,7 +51,7 @@ row whose test does not exist yet says so.
      - Parity encoded while a member is not yet staged, the context reused, both stripes wrong
      - blocker
      - per-context count of fetched but unaccumulated members; PROG_PARITY waits for zero; late members get INV_CTX
-     - top-level ``dr7_parity_erase``. A member LUN erases for 160,000 cycles while its PROG_PARITY is posted, the context is reused as soon as it reads free, and every member of both stripes is then rebuilt
+     - top-level ``dr7_parity_erase``. A member LUN erases for 160,000 cycles while its PROG_PARITY is posted, the context is reused as soon as it reads free, and every member of both stripes is then rebuilt. It passes on seed 707 (``make top-one-dr7_parity_erase:707``)
    * - 8
      - Crossed moves each hold a relocation slot and wait for the other
      - blocker

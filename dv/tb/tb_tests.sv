@@ -115,6 +115,7 @@
   `include "tests_cb.svh"
   `include "tests_fail.svh"
   `include "tests_hang.svh"
+  `include "tests_ver.svh"
 
   // Cycle budget and bus mode of each test, overridden by +max_cycles, +ddr and +scale
   function automatic void test_defaults();
@@ -142,6 +143,7 @@
     if (cb_defaults(test_name)) return;
     if (fail_defaults(test_name)) return;
     if (hang_defaults(test_name)) return;
+    if (ver_defaults(test_name)) return;
   endfunction
 
   task automatic run_test();
@@ -187,6 +189,7 @@
     fail_run(test_name, found);
     if (found) return;
     hang_run(test_name, found);
+    ver_run(test_name, found);
     if (found) return;
     $display("TEST %s FAIL: unknown test", test_name);
     $fatal(1, "unknown test %s", test_name);
