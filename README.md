@@ -142,13 +142,13 @@ slack here optimistic. The cell counts
 include the macros, and the reports are in `build/synth/<block>.timing.rpt`.
 The figures were measured on the tree before this revision's changes to
 mnf_sched (suspend deadlines, read marks, cache program), mnf_chan (read
-groups, cache program), mnf_buf and mnf_rr (channel reset, REGEN_PARITY),
-which have not been synthesized yet.
+groups, cache program) and mnf_buf, which have not been synthesized yet.
+The mnf_rr row is from the current revision.
 
 | Block | In the top | Cells | Macros | Worst slack alone | Register to register | Yosys time, peak memory |
 | --- | --- | --- | --- | --- | --- | --- |
 | mnf_xor | 1 | 43,492 | none | +731 ps | +1,566 ps | 2 min, 0.2 GB |
-| mnf_rr | 1 | 40,766 | none | -13 ps | +325 ps | 4 min, 0.2 GB |
+| mnf_rr | 1 | 44,545 | none | +149 ps | +383 ps | 8 min, 0.2 GB |
 | mnf_q | 1 | 42,004 | 24 fakeregfile_128x64, 4 fakeram7_256x256 | +562 ps | +1,332 ps | 4 min, 0.2 GB |
 | mnf_sched | 1 | 149,400 | 22 fakeregfile_128x64 | -834 ps | -301 ps | 24 min, 0.6 GB |
 | mnf_chan | 8 | 120,705 | none | +617 ps | +935 ps | 12 min, 0.6 GB |
@@ -159,10 +159,10 @@ which have not been synthesized yet.
 
 Each row was measured by `make syn-<block>`, which `make synth` runs for
 every block. The machine was shared with test builds and Yosys had between
-39 % and 75 % of a core, which explains the long times. The worst path of
-mnf_rr alone starts at its `dr0_valid` input and depends on the assumed port
-delay, while the misses of mnf_sched and mnf_ms lie inside the blocks (see
-known issues).
+39 % and 75 % of a core, which explains the long times. mnf_rr registers its
+`dr0` and `dr1` results at the block edge, and its worst path now runs from
+the `msr_valid` input into the part FIFO. The misses of mnf_sched and mnf_ms
+lie inside the blocks (see known issues).
 
 The linked top holds 2,316,223 cells and 298 macros (88 fakeram7_256x256 and
 210 fakeregfile_128x64) without mnf_bf, and its worst slack is -301 ps, with
