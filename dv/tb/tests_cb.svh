@@ -17,7 +17,8 @@
   endfunction
 
   // Between the 35h and the 85h the LUN may only see its own data output,
-  // column changes and status polls
+  // column changes, status polls and the data input of the 85h itself, which
+  // the die logs before the 10h
   function automatic int cb_intruders(move_lun_t lun, int source_row, int dest_row);
     bit open;
     int intruders;
@@ -33,7 +34,8 @@
       end
       if (entry.kind == mnf_nand_pkg::TR_COPYBACK_PROGRAM && entry.row == 20'(dest_row)) open = 0;
       if (!open) continue;
-      if (entry.kind inside {mnf_nand_pkg::TR_DATA_OUT, mnf_nand_pkg::TR_CHANGE_COL, mnf_nand_pkg::TR_STATUS,
+      if (entry.kind inside {mnf_nand_pkg::TR_DATA_OUT, mnf_nand_pkg::TR_DATA_IN, mnf_nand_pkg::TR_CHANGE_COL,
+                             mnf_nand_pkg::TR_STATUS,
                              mnf_nand_pkg::TR_STATUS_EN, mnf_nand_pkg::TR_DONE, mnf_nand_pkg::TR_BUS})
         continue;
       $display("CB intruder at %0d: %s", entry.cycle, entry.sprint());

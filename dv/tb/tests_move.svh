@@ -271,10 +271,8 @@
       case (entry.kind)
         mnf_nand_pkg::TR_COPYBACK_READ: if (entry.row == 20'h04a10 && copy_read < 0) copy_read = i;
         mnf_nand_pkg::TR_READ: if (entry.row == 20'h04a11 && plain_read < 0) plain_read = i;
-        mnf_nand_pkg::TR_PROGRAM: begin
-          if (entry.row == 20'h04e05) copy_program = i;
-          if (entry.row == 20'h04f06) plain_program = i;
-        end
+        mnf_nand_pkg::TR_COPYBACK_PROGRAM: if (entry.row == 20'h04e05) copy_program = i;
+        mnf_nand_pkg::TR_PROGRAM: if (entry.row == 20'h04f06) plain_program = i;
         default: ;
       endcase
     end
@@ -300,10 +298,147 @@
     end
   endtask
 
+  // Source pages whose best read level sits 6 above the default, so every
+  // failing codeword fails at ladder level 0 and passes at level 1
+  localparam int MOVE_DRIFT = 6;
+
+  // A weak source fixed by the ladder. The first move stays in its plane and
+  // would use copy-back, but its recovery reads reach the LUN between the
+  // source read and the program, so it must program with 80h-10h.
+  task automatic test_move_rcv_ladder();
+    move_lun_t lun;
+    move_lun_t far_source;
+    nfc_cmd moves[$];
+    bit [3:0] weak_same;
+    bit [3:0] weak_far;
+    int failing;
+    rec_model rec;
+    rec = rec_model::get();
+    lun = move_lun(2, 3, 0);
+    far_source = move_lun(1, 4, 1);
+    mnf_nand_pkg::set_rber(1e-3);
+    sb.keep_trace = 1;
+    bring_up();
+    rec_configure(32'h1, '{-MOVE_DRIFT, MOVE_DRIFT}, 8'h89);
+    weak_same = rr_weak_page(lun.ch, lun.tgt, lun.lunsel, 20'h04a10, MOVE_DRIFT, 1.0, 2);
+    weak_far = rr_weak_page(far_source.ch, far_source.tgt, far_source.lunsel, 20'h04b22, MOVE_DRIFT, 1.0, 2);
+    sb.check(weak_same != 4'h0 && weak_far != 4'h0, "no weak source page found");
+    failing = $countones(weak_same) + $countones(weak_far);
+
+    moves.push_back(make_move(lun, 20'h04a10, lun, 20'h04e05));
+    moves.push_back(make_move(far_source, 20'h04b22, move_lun(5, 6, 1), 20'h05c01));
+    move_batch(moves);
+    sb.check_trace();
+    sb.check(rec.fixed[2] == failing, $sformatf("the model saw %0d codewords fixed at level 1, %0d failed first",
+                                                rec.fixed[2], failing));
+    sb.check(rec_feature_count(rec.level[1]) == failing,
+             $sformatf("%0d reads at level 1 for %0d failing codewords", rec_feature_count(rec.level[1]), failing));
+    sb.check(cb_count(mnf_nand_pkg::TR_COPYBACK_PROGRAM, lun, 20'h04e05) == 0,
+             "a move whose source needed recovery was programmed with 85h");
+    sb.check(cb_count(mnf_nand_pkg::TR_PROGRAM, lun, 20'h04e05) == 1,
+             "the recovered same-plane move was not programmed once with 80h-10h");
+    sb.check(mnf_nand_pkg::error_count("copyback") == 0, "the die flagged a copy-back program");
+    rec_check_restored();
+  endtask
+
+  // Noisy sources that no hard read decodes and the soft read does. The
+  // corrected codeword is copied from the soft region into the slot.
+  task automatic test_move_rcv_soft();
+    nfc_cmd moves[$];
+    int failing;
+    rec_model rec;
+    rec = rec_model::get();
+    mnf_nand_pkg::set_rber(1e-3);
+    sb.keep_trace = 1;
+    bring_up();
+    rec_configure(32'h3, '{-MOVE_DRIFT}, 8'h89);
+    failing = 0;
+    for (int i = 0; i < 2; i++) begin
+      bit [3:0] weak;
+      move_lun_t source;
+      source = move_lun(3 + 2 * i, 1 + i, i);
+      weak = rr_weak_page(source.ch, source.tgt, source.lunsel, 20'h05610 + i, 0, 4.0, rec_model::STEP_SOFT);
+      sb.check(weak != 4'h0, $sformatf("no noisy source page found on ch%0d", source.ch));
+      failing += $countones(weak);
+      moves.push_back(make_move(source, 20'h05610 + i, move_lun(6 - i, 2, 1 - i), 20'h05710 + i));
+    end
+    move_batch(moves);
+    sb.check(rec.fixed[rec_model::STEP_SOFT] == failing,
+             $sformatf("the model saw %0d codewords fixed by the soft read, %0d failed first",
+                       rec.fixed[rec_model::STEP_SOFT], failing));
+    sb.check_trace();
+    for (int n = 0; n < 3; n++)
+      sb.check(rec_feature_count(rec.soft_offset[n]) == failing,
+               $sformatf("%0d soft reads %0d for %0d failing codewords", rec_feature_count(rec.soft_offset[n]), n,
+                         failing));
+    rec_check_restored();
+  endtask
+
+  // The source read outlasts LTIM_TIMEOUT. The move completes TIMEOUT and
+  // the destination stays erased, then a RESET of the target clears the
+  // failed LUN and a move from it works again.
+  task automatic test_move_src_timeout();
+    mnf_nand_pkg::mnf_nand_cfg cfg;
+    move_lun_t source;
+    move_lun_t dest;
+    nfc_cmd bad;
+    nfc_cmd moves[$];
+    bit [31:0] value;
+    source = move_lun(4, 5, 1);
+    dest = move_lun(7, 2, 0);
+    fw.ltim[7] = 40_000;
+    mnf_nand_pkg::set_rber(1e-3);
+    bring_up();
+    cfg = mnf_nand_pkg::nand_cfg();
+    void'(model.preload(source.ch, source.tgt, source.lunsel, 20'h06a20));
+    bad = make_move(source, 20'h06a20, dest, 20'h06b20);
+    fw.post(bad);
+    // The outcome is the specification's, not the page model's
+    model.plans.delete(bad.cid);
+    bad.status_set = 0;
+    bad.status_set[ST_TIMEOUT] = 1;
+    cfg.t_r = 100_000;
+    move_beats_start();
+    fw.doorbell(2);
+    fw.wait_idle(600_000);
+    void'(move_data_beats(1));
+    sb.check(bad.got_status == ST_TIMEOUT, $sformatf("%s: status %02h, expected TIMEOUT", bad.describe(),
+                                                     bad.got_status));
+    sb.check(!mnf_nand_pkg::page_programmed(dest.ch, dest.tgt, dest.lunsel, 20'h06b20),
+             "the destination of a move whose source read timed out was programmed");
+
+    cfg.t_r = 2000;
+    fw.submit(fw.new_cmd(OP_RESET, source.ch, source.tgt, 0, 0, 4'h0));
+    fw.wait_idle(300_000);
+    fw.read_reg(R_CH0 + 16'(16 * source.ch + 4), value);
+    sb.check(value[15:0] == 16'h0, $sformatf("CH_STATUS of channel %0d reads %04h after the reset", source.ch,
+                                             value[15:0]));
+    void'(model.preload(source.ch, source.tgt, source.lunsel, 20'h06a21));
+    moves.push_back(make_move(source, 20'h06a21, dest, 20'h06b21));
+    move_batch(moves);
+  endtask
+
+  // A move of a page fetched after a program of that page must read what
+  // the program wrote
+  task automatic test_move_src_after_program();
+    nfc_cmd program;
+    nfc_cmd moves[$];
+    move_lun_t source;
+    source = move_lun(5, 2, 0);
+    mnf_nand_pkg::set_rber(1e-3);
+    bring_up();
+    program = make_program(source.ch, source.tgt, source.lunsel, 20'h07c04);
+    move_post_fetched(program);
+    moves.push_back(make_move(source, 20'h07c04, move_lun(0, 3, 1), 20'h07d04));
+    move_batch(moves);
+    sb.check(program.got_status == ST_OK, $sformatf("%s: status %02h", program.describe(), program.got_status));
+  endtask
+
   function automatic bit move_defaults(string name);
     case (name)
       "move_channels", "move_within_channel", "move_crossed_luns", "move_crossed_channels",
-      "move_host_writes", "move_uncorrectable", "move_copyback": begin
+      "move_host_writes", "move_uncorrectable", "move_copyback", "move_rcv_ladder", "move_rcv_soft",
+      "move_src_timeout", "move_src_after_program": begin
         use_ddr = 1;
         max_cycles = 1_500_000;
       end
@@ -322,6 +457,10 @@
       "move_host_writes": test_move_host_writes();
       "move_uncorrectable": test_move_uncorrectable();
       "move_copyback": test_move_copyback();
+      "move_rcv_ladder": test_move_rcv_ladder();
+      "move_rcv_soft": test_move_rcv_soft();
+      "move_src_timeout": test_move_src_timeout();
+      "move_src_after_program": test_move_src_after_program();
       default: found = 1'b0;
     endcase
   endtask
