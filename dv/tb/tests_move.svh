@@ -419,19 +419,28 @@
   endtask
 
   // A move of a page fetched after a program of that page must read what
-  // the program wrote
+  // the program wrote. The program's own data beats fall in the window, so
+  // the beats are not counted here.
   task automatic test_move_src_after_program();
     nfc_cmd program;
-    nfc_cmd moves[$];
+    nfc_cmd move;
     move_lun_t source;
+    move_lun_t dest;
     source = move_lun(5, 2, 0);
+    dest = move_lun(0, 3, 1);
     mnf_nand_pkg::set_rber(1e-3);
     bring_up();
     program = make_program(source.ch, source.tgt, source.lunsel, 20'h07c04);
     move_post_fetched(program);
-    moves.push_back(make_move(source, 20'h07c04, move_lun(0, 3, 1), 20'h07d04));
-    move_batch(moves);
+    move = make_move(source, 20'h07c04, dest, 20'h07d04);
+    fw.post(move);
+    fw.doorbell(2);
+    fw.wait_idle(2_000_000);
     sb.check(program.got_status == ST_OK, $sformatf("%s: status %02h", program.describe(), program.got_status));
+    sb.check(move.got_status == ST_OK, $sformatf("%s: status %02h", move.describe(), move.got_status));
+    fw.post(make_read(dest.ch, dest.tgt, dest.lunsel, 20'h07d04, 4'hf));
+    fw.doorbell(0);
+    fw.wait_idle(2_000_000);
   endtask
 
   function automatic bit move_defaults(string name);
