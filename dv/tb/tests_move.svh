@@ -354,12 +354,12 @@
     rec_configure(32'h3, '{-MOVE_DRIFT}, 8'h89);
     failing = 0;
     for (int i = 0; i < 2; i++) begin
-      bit [3:0] weak;
+      bit [3:0] weak_mask;
       move_lun_t source;
       source = move_lun(3 + 2 * i, 1 + i, i);
-      weak = rr_weak_page(source.ch, source.tgt, source.lunsel, 20'h05610 + i, 0, 4.0, rec_model::STEP_SOFT);
-      sb.check(weak != 4'h0, $sformatf("no noisy source page found on ch%0d", source.ch));
-      failing += $countones(weak);
+      weak_mask = rr_weak_page(source.ch, source.tgt, source.lunsel, 20'h05610 + i, 0, 4.0, rec_model::STEP_SOFT);
+      sb.check(weak_mask != 4'h0, $sformatf("no noisy source page found on ch%0d", source.ch));
+      failing += $countones(weak_mask);
       moves.push_back(make_move(source, 20'h05610 + i, move_lun(6 - i, 2, 1 - i), 20'h05710 + i));
     end
     move_batch(moves);
@@ -422,7 +422,7 @@
   // the program wrote. The program's own data beats fall in the window, so
   // the beats are not counted here.
   task automatic test_move_src_after_program();
-    nfc_cmd program;
+    nfc_cmd write_cmd;
     nfc_cmd move;
     move_lun_t source;
     move_lun_t dest;
@@ -430,13 +430,13 @@
     dest = move_lun(0, 3, 1);
     mnf_nand_pkg::set_rber(1e-3);
     bring_up();
-    program = make_program(source.ch, source.tgt, source.lunsel, 20'h07c04);
-    move_post_fetched(program);
+    write_cmd = make_program(source.ch, source.tgt, source.lunsel, 20'h07c04);
+    move_post_fetched(write_cmd);
     move = make_move(source, 20'h07c04, dest, 20'h07d04);
     fw.post(move);
     fw.doorbell(2);
     fw.wait_idle(2_000_000);
-    sb.check(program.got_status == ST_OK, $sformatf("%s: status %02h", program.describe(), program.got_status));
+    sb.check(write_cmd.got_status == ST_OK, $sformatf("%s: status %02h", write_cmd.describe(), write_cmd.got_status));
     sb.check(move.got_status == ST_OK, $sformatf("%s: status %02h", move.describe(), move.got_status));
     fw.post(make_read(dest.ch, dest.tgt, dest.lunsel, 20'h07d04, 4'hf));
     fw.doorbell(0);
