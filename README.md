@@ -181,7 +181,7 @@ to -297 ps. OpenSTA needed 9 GB and 6 minutes for the linked top.
 | global_reset runs in SDR | its doorbell in the first cycle after reset reaches dies still in NV-DDR3 while the block is back in SDR, and FFh cannot bring them back (ONFI 4 keeps NV-DDR3 across FFh); `chan_global_reset_ddr` is the NV-DDR3 variant, with the dies power cycled with the block |
 | Top-level test channel_reset | on seed 221 the reset no longer frees a unit twice: staged programs that have not reached seq keep their units and run after the reset, and the buffer waits for rr before it frees. The test still fails. Decoder and DMA of the reset channel are empty at the reset, because the channel completes little work while reads, members and recoveries are queued on it (61 refills in 400,000 cycles), and after the reset has completed the run hits the cycle watchdog with a command left. That hang is not traced; random_mix hangs on similar mixed traffic |
 | REGEN_PARITY | a regeneration does not wait for programs of its member pages, so firmware posts it after they have completed, and posts a program or PROG_PARITY naming its context only after it has completed |
-| MOVE gaps | a source codeword that fails its first decode ends the move UNCORR without recovery; the source read does not wait for earlier programs of its page; a failed source read is not tested. Copy-back (00h-35h, 85h-10h) is built for moves within one LUN and plane whose program heads the LUN's write list; its LUN is held against every other command, recovery reads included, from the source read to the program, so a source recovery must pass that hold once it is built, and a channel reset inside the hold is not tested. sched still sends a copy-back program as a cache page when another program of its LUN follows; seq confirms it with 10h, and the next page's staged data then waits one tPROG in seq holding four channel units |
+| MOVE gaps | a source codeword that fails its first decode now goes through the ladder, the soft read and the rebuild into its relocation slot, and a move that is still uncorrectable, or whose source or recovery read ends without data, completes with that status and programs nothing. A copy-back move whose source needs recovery falls back to 80h-10h. None of this has passed a top-level test yet (see the move test rows below). The rebuild of a move source reads its stripe from dwords 5 to 7 of the MOVE descriptor, which the reference model does not know, so it has no test. The source read does not wait for earlier programs of its page (a change in mnf_sched, `move_src_after_program`). A channel reset inside a copy-back hold is not tested. sched still sends a copy-back program as a cache page when another program of its LUN follows; seq confirms it with 10h, and the next page's staged data then waits one tPROG in seq holding four channel units (a change in mnf_sched and mnf_sched_pipe) |
 | PROG_PARITY wait | a parity page that waits for members holds its LUN and a stager slot until they are accumulated, so reads of that LUN wait with it. A channel reset in that wait completes it ABORTED and leaves its context closing in q with its members, so the context is lost until a block reset. Keeping the PROG_PARITY in sched until its members are in needs a per-LUN flag in the sched pipeline, which is not built |
 | Member count | a member whose staging is still waiting for units when its channel is reset is cancelled from its context's count and completes ABORTED, but `xor_member_reset` did not bring a member into that state (its member got units), so this path has no passing test. A member on a LUN marked failed is staged and accumulated before seq answers LUN_FAILED, so it needs no cancel, and `xor_member_failed` shows its PROG_PARITY going |
 | Parity page aborted by a channel reset | a parity page that seq has taken is aborted, and the reset frees its units and so releases its context; firmware then regenerates the parity with REGEN_PARITY. No test runs this sequence. A parity page still staged in sched keeps its units and is programmed after the reset |
@@ -195,8 +195,9 @@ to -297 ps. OpenSTA needed 9 GB and 6 minutes for the linked top.
 | Parity page read with recovery | recovery reads carry no NOCRC, so a parity codeword read with NO_CRC that fails its first decode is recovered with CRC checking on and ends uncorrectable; firmware should set NO_RCV with NO_CRC on a parity read |
 | Use case 1 after cache read | `make uc1` (seed 201) now reaches 10.02 GB/s against 10.2 GB/s, where it reached 10.51 GB/s before this revision. The firmware model turns cache read on (`SCHED_CTRL` reset value 7), so random reads queued for one LUN now run as cache read chains, and sched also holds a third read-group member and waits for the other LUN of a target before a program group; which of these costs the throughput has not been measured |
 | Use case 2, listed miss | `make uc2` (seed 301) runs to its end with no scoreboard error but reaches 3.88 GB/s against 9.37 GB/s. Only five stripe groups were posted in the 800,000 cycles, because the firmware model waited for contexts to be released. The likely cause, from reasoning and not yet traced, is that a group takes both LUNs of each of its targets while a program group starts only when the other LUN of its target is quiet, so the second LUN's members, and with them the parity page and the context release, wait for a whole tPROG |
+| Move tests on this revision | `cb_move` (seed 521) and `move_copyback` (seed 507) failed on the integration revision on checks of their own (the 85h data input counted as an intruder, the copy-back program looked for as TR_PROGRAM), which are corrected but not run again. `move_rcv_ladder` (seed 508) stopped at cycle 24,000 on an rr checker assertion made stale by the edge registers, since replaced. `move_rcv_soft`, `move_src_timeout` and `move_src_after_program` (seeds 509 to 511) have not been run |
 | Rebuild limits | a stripe member that fails its BF decode ends the rebuild (members get no ladder or soft read), and members are read one at a time |
-| Recovery pending table | when its 16 entries are full, host reads on every channel wait until recovery catches up |
+| Recovery pending table | when its 16 entries are full, host codewords on every channel wait in rr's main queue. seq lands a channel's codewords in order, so a recovery codeword behind a waiting host codeword cannot land, no context finishes and the wait never ends (random_mix seed 201 hangs so, traced in the hang dump). A separate landing port for recovery codewords from seq to rr is needed and not built |
 | Soft read with reset registers | with RR_CTRL at its reset value (7) and no ladder levels, a failing codeword goes to a soft read with a zero LLR table, costing three reads and a min-sum decode before it is reported uncorrectable |
 | Allocator free in the free_all cycle | the formal proof of `mnf_buf_alloc` needs the assumption that no unit of a channel is freed in the cycle of that channel's `free_all`; without it a unit can be granted twice. mnf_buf now ties `free_all` low and frees a reset channel's held units through the mask port after the channel has drained, so the assumption only matters for the allocator on its own |
 | Timing of mnf_ms at 400 MHz | -82 ps alone (`make syn-mnf_ms`). The read enable of the P memory in `u_p_ram` drives the `ren_in` pins of 32 fakeregfile_128x64 macros from one NOR2x1 with 1.0 ns of slew, after `u_dec` `p_raddr[3]` has already driven 70 loads. It may close once placement buffers the net. If not, the enable can be registered once per macro column |
