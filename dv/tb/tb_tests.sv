@@ -189,6 +189,7 @@
     fail_run(test_name, found);
     if (found) return;
     hang_run(test_name, found);
+    if (found) return;
     ver_run(test_name, found);
     if (found) return;
     $display("TEST %s FAIL: unknown test", test_name);
