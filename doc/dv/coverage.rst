@@ -125,8 +125,7 @@ M32  xor   does not build, ``!|arm_hit[...]`` puts a logical not directly in
 
 That leaves 38 live rows, 21 of them in control logic. A survivor that eqy
 proves equivalent is marked ``equivalent`` in its note, with the proof named.
-At most two rows may be ``waived`` on an argument alone, and M39 and M40
-are.
+At most two rows may be ``waived`` on an argument alone, and none is.
 
 ``make mutants`` runs the rows of the units in ``dv/mutants/enabled.list``.
 A row keeps its drawn line number. When the file has changed since the draw,
@@ -186,8 +185,8 @@ Results
 
 In this revision every row of the table was run on one schemata build and
 on the unit copies. The rows of all nine units are killed, except M03, M10,
-M11 and M28, which eqy proves equivalent, and the two waived rows M39 and
-M40. The times are wall-clock times on the shared machine, with a load
+M11 and M28, which eqy proves equivalent, and M39 and M40, which were
+waived then and are proved equivalent since. The times are wall-clock times on the shared machine, with a load
 average between 17 and 20, and a clean run of a test took 17 s
 (``xor_stripe``) to 57 s (``read_preload``) there.
 
@@ -263,53 +262,18 @@ their lines:
   stripe members, so no ACC or COPY job is issued. ``xor_stripe`` exercises
   the issue path and kills it.
 
-M39 and
-M40 turn ``<`` into ``<=`` at the lower saturation bound of the check-node
-update (``mnf_ms_dec``) and are equivalent, because a value of exactly -127
-saturates to -127 either way. Both are waived on that argument, the only
-two waivers in the table. Their eqy proofs on the whole of ``mnf_ms_dec``
-(3,864 partitions, most of them one lane of a register) have not finished.
-A run with sat on every partition was stopped after 33 minutes, with sat
-stuck for 17 minutes on ``cur_old_reg`` and ``done_index_reg``, whose
-partitions hold every lane (1.3 million variables in the induction step).
-A run with abc on every partition was stopped after 40 minutes, with 29
-partitions proved. ``dv/mutants/eqy/M39.eqy`` and ``M40.eqy`` now send
-only the 26 whole-register partitions to abc and the rest to sat. A run of
-M39 with that split was stopped after 34 minutes, with 187 partitions
-proved (10 of them whole-register ones, at up to five minutes each) and the
-lanes of ``r3_q_reg``, which hold the mutated comparison, not yet reached.
-No partition failed in any run. At that pace the lane partitions alone
-would take several hours on the shared machine.
-
-Since then both saturations were rewritten as one line each
-(``(q_full < P_MIN) ? P_MIN : q_full`` inside the ``q_sat`` and ``p_sat``
-wires), so the two rows now point at lines 339 and 596 with the same
-change. ``make mutants`` also checks that a waived or proved row still finds
-its line, which these two had not. The proofs now use Yosys's equiv passes
-instead of eqy (``dv/mutants/eqy/M39.ys`` and ``M40.ys``). The macros behind
-the RAM wrappers are turned into ports on both sides, ``equiv_make`` matches
-every named wire of the flattened module, and a forward structural merge
-joins the identical cells of the two sides, so that only the cone of the
-mutated comparison is left to ``equiv_simple`` and ``equiv_induct``. The
-proof passes only when the last ``equiv_status`` finds no unproven cell.
-Before we used it on M39 we tried the same script on M13 (``mnf_sched_pick``,
-a killed row), where it failed with 25 unproven cells, and on an unchanged
-copy of that module, where it passed.
-
-On the loaded machine neither proof finished. Without the structural merge,
-``equiv_simple -seq 5`` on the 207,897 cells of M39 proved about one cell a
-second, and a run that merged only the black-box cells left 96,921 cells to
-``equiv_simple``, which proved 173 a minute. The runs with the merge
-(``python3 dv/mutants/eqy/prove.py M39`` and ``M40``, started together at
-``nice`` 10) took 70 minutes to read, prepare and merge the two sides, and
-the merge left 88,622 cells. Despite ``-fwd`` it also made 512 backward
-merges, each of which adds an ``$equiv`` cell on the inputs of a merged
-pair, and ``equiv_simple`` failed on every one of the 83 such cells it had
-tried when the runs were stopped after 74 minutes. Those cells compare mux
-inputs that need not be equal, so the script as it stands is likely to end
-in a false FAIL, and the backward merges must be kept out before it can
-prove anything. A FAIL from it is still a failure of ``make mutants-eqy``.
-Both rows stay waived on the argument above.
+M39 and M40 turn ``<`` into ``<=`` at the lower saturation bound of the
+check-node lanes (``mnf_ms_check``) and of the posterior update
+(``mnf_ms_update``). They are equivalent, because a value of exactly -127
+saturates to -127 either way. Proofs on the whole of ``mnf_ms_dec`` never
+finished, with eqy partitions or with Yosys's equiv passes, because the
+module holds every lane and its memories (about 200,000 cells). Once the
+lane arithmetic moved into its own modules, ``dv/mutants/eqy/M39.ys`` and
+``M40.ys`` prove each on its small module with ``equiv_make``,
+``equiv_simple`` and ``equiv_induct``, and ``equiv_status -assert`` finds no
+unproven cell (``make mutants-eqy EQY_ROWS="M39 M40"``: 333 s and 34 s on
+the loaded machine). Both rows are now marked ``equivalent``, and the table
+has no waived row.
 
 The other survivors are proved equivalent:
 

@@ -1013,8 +1013,8 @@ Row   Module                  Partitions       Time        Result
 ===== ======================= ================ =========== =====================
 M03   ``mnf_bf_load``         3,384            5 min 53 s  PASS
 M28   ``mnf_enc_acc``         14               4 min 54 s  PASS
-M39   ``mnf_ms_dec``          3,864            over 21 min not finished
-M40   ``mnf_ms_dec``          3,864            over 16 min not finished
+M39   ``mnf_ms_check``        equiv passes     5 min 33 s  PASS
+M40   ``mnf_ms_update``       equiv passes     34 s        PASS
 ===== ======================= ================ =========== =====================
 
 In M03 and M28 the mutated generate loop runs one pass past the end of a
@@ -1022,12 +1022,10 @@ vector. slang rejects that selection by default, so the gate side reads the
 copy with ``-Wno-error=range-oob``, and the extra pass then drives nothing.
 M39 and M40 move the -127 saturation bound of the min-sum decoder from ``<``
 to ``<=``, which cannot change a result because a value of exactly -127
-saturates to itself. Their proofs are set up the same way. In ``mnf_ms_dec``
-every partition of ``r3_q_reg`` (M39) was proved, but several wide register partitions
-(``done_index_reg``, ``cur_old_reg``, ``min2_reg``, ``next_old_reg`` and
-others) were not proved by sat within one minute and went to abc, and neither
-run had finished when we stopped it. Both rows stay open until a run
-finishes, and ``make mutants`` fails on them.
+saturates to itself. Their eqy runs on the whole of ``mnf_ms_dec`` never
+finished. Since the lane arithmetic lives in ``mnf_ms_check`` and
+``mnf_ms_update``, Yosys's equiv passes prove each row on its small module
+(``dv/mutants/eqy/M39.ys`` and ``M40.ys``).
 
 The M03 and M28 times were measured with sat alone and no time limit, where
 the slowest partition (``rows_reg`` of M28) took a little over two minutes.

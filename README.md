@@ -125,7 +125,7 @@ They are listed in `dv/tests/cases/known_failures.list`, reported as
 | Use case 6, bring-up from random state, then traffic | pass on several seeds | seeds 601, 602 and 603 pass (64 parameter pages with good CRCs each, taps at the middle of every random window, no scoreboard error) | `make uc6` |
 | Line and branch coverage of `rtl/` from the unit testbenches and the passing top-level tests | at least 90 % each | 97.3 % of lines, 95.2 % of branches; 52 of 56 cover points hit, on an earlier revision (not rerun in this one) | `make coverage` |
 | Testbench speed, four top-level runs side by side | 2 ms run under 30 minutes | about 5,800 cycles a second; the 2 ms `uc1` run took 4 minutes | `make uc1` |
-| Mutant rows killed, proved equivalent or waived | every live row, at most two waived | 32 of 38 killed, 4 proved equivalent, M39 and M40 waived, on an earlier revision; 15 min 1 s for the unit rows and 23 min 50 s for the top-level rows with their 791 s schemata build, on the loaded machine. In this revision only the enc rows (M26 and M27 killed, 329 s with their schemata build) and M29 and M31 (`xor_stripe:1`, M29 by the cycle watchdog, after a top-level schemata build of 4,592 s with `JOBS=2`) were rerun | `make mutants` |
+| Mutant rows killed, proved equivalent or waived | every live row, at most two waived | 32 of 38 killed and 4 proved equivalent on an earlier revision, and M39 and M40, waived then, proved equivalent in this one (`make mutants-eqy`), so no row is waived; 15 min 1 s for the unit rows and 23 min 50 s for the top-level rows with their 791 s schemata build, on the loaded machine. In this revision only the enc rows (M26 and M27 killed, 329 s with their schemata build) and M29 and M31 (`xor_stripe:1`, M29 by the cycle watchdog, after a top-level schemata build of 4,592 s with `JOBS=2`) were rerun | `make mutants` |
 
 ### Synthesis
 
@@ -210,7 +210,7 @@ to -297 ps. OpenSTA needed 9 GB and 6 minutes for the linked top.
 | Allocator free in the free_all cycle | the formal proof of `mnf_buf_alloc` needs the assumption that no unit of a channel is freed in the cycle of that channel's `free_all`; without it a unit can be granted twice. mnf_buf now ties `free_all` low and frees a reset channel's held units through the mask port after the channel has drained, so the assumption only matters for the allocator on its own |
 | Timing of mnf_ms at 400 MHz | -82 ps alone (`make syn-mnf_ms`) on the revision before the posterior and sign memories took their read pins a cycle ahead from per-column flops. That change targets the path from `u_dec` `p_raddr[3]` to the `ren_in` pins of the 32 fakeregfile_128x64 macros of `u_p_ram`, and the unit document gives +647 ps for it. A `make syn-mnf_ms` of this revision, which also splits the lane arithmetic out of mnf_ms_dec, was started to confirm the figure and had not finished at the stop (still in ABC after 70 minutes on the loaded machine), so the closure is not confirmed here |
 | Timing of the whole top at 400 MHz | -301 ps without mnf_bf (`make synth`). The path runs from `lun_reg` of a slot in `u_pipe/u_slots` through the 128-bit slot decode `lun_slot`, the channel pick and grant, the dispatch LUN mux `disp_lun` and `u_pipe` into `state_reg` of `u_susp`, about 50 cells. Registering the dispatch LUN or the slot decode before the suspend table would cut it. mnf_bf was not synthesized in that run, and a later `make syn-mnf_bf` stopped at its time-out, so the decoders are not in the figure, and mnf_rr alone misses by 13 ps on a path from its `dr0_valid` input that the top would time only with mnf_bf |
-| Mutants | M39 and M40 (ms) are waived as equivalent, the table's only two waivers, because no proof of theirs has finished. Their eqy runs stopped after 33 to 40 minutes with no failed partition. The Yosys equiv script that replaces them (`make mutants-eqy EQY_ROWS="M39 M40"`) was stopped after 74 minutes on the loaded machine, and its structural merge adds $equiv cells from backward merges that `equiv_simple` cannot prove, so it is likely to end in a false FAIL until those merges are kept out (`doc/dv/coverage.rst`). Every other live row was killed or proved equivalent on an earlier revision, and the rows of all nine units run in CI. The proofs of M03, M10, M11 and M28 are not rerun by `make mutants` |
+| Mutants | no row is waived. M39 and M40 (ms) are proved equivalent on the small modules that now hold their lines (`make mutants-eqy EQY_ROWS="M39 M40"`). Every other live row was killed or proved equivalent on an earlier revision, and the rows of all nine units run in CI. The proofs of M03, M10, M11, M28, M39 and M40 are not rerun by `make mutants` |
 | CI time | a whole `.ci/run` has not been timed in this revision. `make test` now builds the top-level testbench beside the model self-test and the unit testbenches, and the unit mutant rows take one build per testbench (four) instead of one per row (eleven), but the two top-level builds and the top-level runs remain, so CI is likely to stay over its half-hour aim. The steps were timed with `JOBS=2` on the shared machine at load averages of 25 to 33 (`doc/dv/ci.rst`) |
 | Lint | `make lint` fails on this revision with one warning in both Verilator runs: UNOPTFLAT on `alloc_req` in `mnf_buf_stager`, a loop at vector level from the stager's unit grant through the stage grant of `mnf_buf_alloc` and back. Not fixed in this revision |
 | Coverage figures | the last whole `make coverage` (52 of 56 cover points) is from an earlier revision, and none was run in this one. Its four misses (`c_reset_done` in `mnf_rr_chk` and `mnf_seq_chk`, `c_raw`, `c_decode_synz_crc_fail`) were each hit by its own test run alone here (`doc/dv/coverage.rst`). The checkers now hold 59 cover points |
