@@ -212,7 +212,6 @@ to -297 ps. OpenSTA needed 9 GB and 6 minutes for the linked top.
 | Timing of the whole top at 400 MHz | -301 ps without mnf_bf (`make synth`). The path runs from `lun_reg` of a slot in `u_pipe/u_slots` through the 128-bit slot decode `lun_slot`, the channel pick and grant, the dispatch LUN mux `disp_lun` and `u_pipe` into `state_reg` of `u_susp`, about 50 cells. Registering the dispatch LUN or the slot decode before the suspend table would cut it. mnf_bf was not synthesized in that run, and a later `make syn-mnf_bf` stopped at its time-out, so the decoders are not in the figure, and mnf_rr alone misses by 13 ps on a path from its `dr0_valid` input that the top would time only with mnf_bf |
 | Mutants | no row is waived. M39 and M40 (ms) are proved equivalent on the small modules that now hold their lines (`make mutants-eqy EQY_ROWS="M39 M40"`). Every other live row was killed or proved equivalent on an earlier revision, and the rows of all nine units run in CI. The proofs of M03, M10, M11, M28, M39 and M40 are not rerun by `make mutants` |
 | CI time | a whole `.ci/run` has not been timed in this revision. `make test` now builds the top-level testbench beside the model self-test and the unit testbenches, and the unit mutant rows take one build per testbench (four) instead of one per row (eleven), but the two top-level builds and the top-level runs remain, so CI is likely to stay over its half-hour aim. The steps were timed with `JOBS=2` on the shared machine at load averages of 25 to 33 (`doc/dv/ci.rst`) |
-| Lint | `make lint` fails on this revision with one warning in both Verilator runs: UNOPTFLAT on `alloc_req` in `mnf_buf_stager`, a loop at vector level from the stager's unit grant through the stage grant of `mnf_buf_alloc` and back. Not fixed in this revision |
 | Coverage figures | the last whole `make coverage` (52 of 56 cover points) is from an earlier revision, and none was run in this one. Its four misses (`c_reset_done` in `mnf_rr_chk` and `mnf_seq_chk`, `c_raw`, `c_decode_synz_crc_fail`) were each hit by its own test run alone here (`doc/dv/coverage.rst`). The checkers now hold 59 cover points |
 | Timing of mnf_bf at 400 MHz | no figure. `make syn-mnf_bf` of the tree before the `CIRC` parameter ran into its 5,400 s time-out in ABC, partway through the submodules of the decode engine, with the shared machine at a load of about 30. An earlier form of the decoder met 400 MHz alone with +1,097 ps (see the BF unit document), but that does not stand for this revision. The reduced build with `CIRC` 32 meets 400 MHz with +1,083 ps and has 187,445 cells, still past 40,000, because its 20 codeword memory lanes fall under the RAM wrapper's 4,096-bit limit and are built from flops (`make syn-mnf_bf BUILD=build/reduced MNF_TOP_PARAMS="CIRC 32"`) |
 | Late SUSPEND in seq | a SUSPEND that reaches seq after it has reported its write's final event (it met the final poll) is answered with a FAIL final event, not with SUSPENDED as the interface requires, and `a_final_has_op` fires. sched now sends no further SUSPEND once an answer shows nothing suspended (`holes_susp_late`, unit test U6), so only a SUSPEND sent in the short window of seq's final poll can meet it, and sched cannot see that window. Found by reading `mnf_seq_lun`, not seen in a run |
