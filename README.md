@@ -142,29 +142,32 @@ which does not depend on them, is given as well. There is no wire load and
 no buffering of high-fanout nets beyond what ABC inserts, which makes every
 slack here optimistic. The cell counts
 include the macros, and the reports are in `build/synth/<block>.timing.rpt`.
-The mnf_sched and mnf_rr rows were measured on this revision. The other
-figures were measured on the tree before this revision's changes to mnf_chan
-(read groups, cache program, copy-back), mnf_buf and mnf_ms, which have not
-been synthesized yet.
+The mnf_sched row was measured on this revision. The rows of mnf_xor,
+mnf_rr, mnf_q, mnf_chan, mnf_ms and mnf_buf come from one `make synth` of
+the tree before this revision's changes to mnf_chan (staged programs on a
+failed LUN), mnf_buf, mnf_bf, mnf_enc and mnf_ms (parameters and the split of
+the lane arithmetic). The mnf_enc row is older. "Not read" marks a block whose
+report lists only port paths among its worst, so its register-to-register
+slack was not taken from it.
 
 | Block | In the top | Cells | Macros | Worst slack alone | Register to register | Yosys time, peak memory |
 | --- | --- | --- | --- | --- | --- | --- |
-| mnf_xor | 1 | 43,492 | none | +731 ps | +1,566 ps | 2 min, 0.2 GB |
-| mnf_rr | 1 | 44,545 | none | +149 ps | +383 ps | 8 min, 0.2 GB |
-| mnf_q | 1 | 42,004 | 24 fakeregfile_128x64, 4 fakeram7_256x256 | +562 ps | +1,332 ps | 4 min, 0.2 GB |
+| mnf_xor | 1 | 43,679 | none | +624 ps | not read | 2 min, 0.2 GB |
+| mnf_rr | 1 | 41,310 | none | -171 ps | +126 ps | 3 min, 0.2 GB |
+| mnf_q | 1 | 42,306 | 24 fakeregfile_128x64, 4 fakeram7_256x256 | +581 ps | not read | 42 min, 0.2 GB |
 | mnf_sched | 1 | 153,099 | 22 fakeregfile_128x64 | -245 ps | -245 ps | 66 min, 0.6 GB |
-| mnf_chan | 8 | 120,705 | none | +617 ps | +935 ps | 12 min, 0.6 GB |
-| mnf_ms | 1 | 432,275 | 164 fakeregfile_128x64, 20 fakeram7_256x256 | -82 ps | -82 ps | 34 min, 2.3 GB |
-| mnf_buf | 1 | 423,994 | 64 fakeram7_256x256 | +355 ps | +975 ps | 15 min, 1.2 GB |
+| mnf_chan | 8 | 174,783 | none | +581 ps | +601 ps | 19 min, 1.2 GB |
+| mnf_ms | 1 | 434,169 | 164 fakeregfile_128x64, 20 fakeram7_256x256 | +647 ps | +647 ps | 30 min, 2.3 GB |
+| mnf_buf | 1 | 424,072 | 64 fakeram7_256x256 | +350 ps | not read | 24 min, 1.1 GB |
 | mnf_enc | 1 | 218,642 | none | +1,296 ps | +1,296 ps | 16 min, 0.9 GB |
 | mnf_bf | 2 | no figure | | | | stopped by the 5,400 s time-out, see known issues |
 
 Each row was measured by `make syn-<block>`, which `make synth` runs for
 every block. The machine was shared with test builds and Yosys had between
-39 % and 75 % of a core, which explains the long times. mnf_rr registers its
-`dr0` and `dr1` results at the block edge, and its worst path now runs from
-the `msr_valid` input into the part FIFO. The misses of mnf_sched and mnf_ms
-lie inside the blocks (see known issues).
+39 % and 75 % of a core, which explains the long times. The worst path of
+mnf_rr alone starts at its `dr1_valid` input and depends on the assumed port
+delay, and its register-to-register slack is positive. The miss of mnf_sched
+lies inside the block (see known issues).
 
 The circulant width of mnf_bf and mnf_enc (`CIRC`) and the lane count of
 mnf_ms (`LANES`) are parameters for reduced-size builds, which
@@ -192,7 +195,7 @@ to -297 ps. OpenSTA needed 9 GB and 6 minutes for the linked top.
 | global_reset runs in SDR | its doorbell in the first cycle after reset reaches dies still in NV-DDR3 while the block is back in SDR, and FFh cannot bring them back (ONFI 4 keeps NV-DDR3 across FFh); `chan_global_reset_ddr` is the NV-DDR3 variant, with the dies power cycled with the block |
 | Top-level test channel_reset | on seed 221 the reset no longer frees a unit twice: staged programs that have not reached seq keep their units and run after the reset, and the buffer waits for rr before it frees. The test still fails. In its last run decoder and DMA of the reset channel were empty at the reset while reads, members and recoveries were queued on it (61 refills in 400,000 cycles), most likely because two staged programs, each holding four units until seq takes it, held all eight units of the channel (reasoned, not traced), and after the reset had completed the run hit the cycle watchdog (then 2,000,000 cycles) with a command left. The test now posts a member only while no staged program of the channel holds units, slows AXI W to 40 % while it waits for the stages, and has a budget of 6,000,000 cycles. That did not help: on seed 221 the six stages never held work in the same cycle within 800,000 cycles (137 refills, 44 members), and the reset fired with work only in the die (15) and recovery (2). That run was stopped after the reset without a result, and the hang is not traced. random_mix hangs on similar mixed traffic |
 | REGEN_PARITY | a regeneration does not wait for programs of its member pages, so firmware posts it after they have completed, and posts a program or PROG_PARITY naming its context only after it has completed |
-| MOVE gaps | a source codeword that fails its first decode now goes through the ladder, the soft read and the rebuild into its relocation slot, and a move that is still uncorrectable, or whose source or recovery read ends without data, completes with that status and programs nothing. A copy-back move whose source needs recovery falls back to 80h-10h. None of this has passed a top-level test yet (see the move test rows below). The rebuild of a move source reads its stripe from dwords 5 to 7 of the MOVE descriptor, which the reference model does not know, so it has no test. The source read does not wait for earlier programs of its page (a change in mnf_sched, `move_src_after_program`). A channel reset inside a copy-back hold is not tested. sched still sends a copy-back program as a cache page when another program of its LUN follows; seq confirms it with 10h, and the next page's staged data then waits one tPROG in seq holding four channel units (a change in mnf_sched and mnf_sched_pipe) |
+| MOVE gaps | a source codeword that fails its first decode ends the move UNCORR without recovery. Recovery of a move source into its relocation slot was written, but with it `move_uncorrectable` (seed 506) stopped on `mnf_sched_chk` `a_flight_leave` (a write leaving sched with none in flight), so it is not in this revision. The source read does not wait for earlier programs of its page. Copy-back (00h-35h, 85h-10h) is built for moves within one LUN and plane whose program heads the LUN's write list, and sched sends the copy-back program as a lone page with nothing staged behind it. Its LUN is held against every other command, recovery reads included, from the source read to the program, so a source recovery must pass that hold once it is built. A channel reset inside the hold is not tested |
 | PROG_PARITY wait | a parity page that waits for members holds its LUN and a stager slot until they are accumulated, so reads of that LUN wait with it. A channel reset in that wait completes it ABORTED, and the context is released once its last member is in (`xor_parity_wait_reset`, seed 1, passes). Keeping the PROG_PARITY in sched until its members are in needs a per-LUN flag in the sched pipeline, which is not built |
 | Member count | a member whose staging is still waiting for units when its channel is reset is cancelled from its context's count and completes ABORTED without IN_PARITY, and the context's PROG_PARITY then goes (`xor_member_reset`, seed 1, passes). A member on a LUN marked failed is staged and accumulated before seq answers LUN_FAILED, so it needs no cancel, and `xor_member_failed` shows its PROG_PARITY going |
 | Parity page aborted by a channel reset | a parity page that seq has taken is aborted, and the reset frees its units and so releases its context; firmware then regenerates the parity with REGEN_PARITY. No test runs this sequence. A parity page still staged in sched keeps its units and is programmed after the reset |
@@ -203,12 +206,11 @@ to -297 ps. OpenSTA needed 9 GB and 6 minutes for the linked top.
 | Parity page read with recovery | recovery reads carry no NOCRC, so a parity codeword read with NO_CRC that fails its first decode is recovered with CRC checking on and ends uncorrectable; firmware should set NO_RCV with NO_CRC on a parity read |
 | Use case 1 after cache read | `make uc1` (seed 201) now reaches 10.02 GB/s against 10.2 GB/s, where it reached 10.51 GB/s before this revision. The firmware model turns cache read on (`SCHED_CTRL` reset value 7), so random reads queued for one LUN now run as cache read chains, and sched also holds a third read-group member and waits for the other LUN of a target before a program group; which of these costs the throughput has not been measured |
 | Use case 2, listed miss | `make uc2` reaches 4.45 GB/s (seed 301) and 4.31 GB/s (seed 302) against 9.37 GB/s. The bus monitor charges 35 % to 38 % of the window to a busy die with work queued behind it and 17 % to 19 % to a group member waiting in its sched slot for the next member's staging. The likely cause of the first, reasoned from the RTL and not traced, is that while one LUN of a channel forms a program group the other LUNs of the channel send their programs alone (`form_other`), each plane with its own tPROG. Staging that takes units codeword by codeword, a member that goes to seq before the next member's `std`, and a PROG_PARITY that waits in sched are not built |
-| Move tests on this revision | `cb_move` (seed 521) and `move_copyback` (seed 507) failed on the integration revision on checks of their own (the 85h data input counted as an intruder, the copy-back program looked for as TR_PROGRAM), which are corrected but not run again. `move_rcv_ladder` (seed 508) stopped at cycle 24,000 on an rr checker assertion made stale by the edge registers, since replaced. `move_rcv_soft`, `move_src_timeout` and `move_src_after_program` (seeds 509 to 511) have not been run |
+| Move tests on this revision | `move_rcv_ladder`, `move_rcv_soft`, `move_src_timeout` and `move_src_after_program` (seeds 508 to 511) test source recovery, a failed source read and the source hazard, and stay on the known-failures list until source recovery is built. `cb_move` (seed 521), `move_copyback` (seed 507), `move_src_timeout` and `move_src_after_program` passed on the revision with the source recovery, `move_rcv_ladder` and `move_rcv_soft` failed there, and none of the six has been run on this revision |
 | Rebuild limits | a stripe member that fails its BF decode ends the rebuild (members get no ladder or soft read), and members are read one at a time |
 | Recovery pending table | when its 16 entries are full, host codewords on every channel wait in rr's main queue. seq lands a channel's codewords in order, so a recovery codeword behind a waiting host codeword cannot land, no context finishes and the wait never ends (random_mix seed 201 hangs so, traced in the hang dump). A separate landing port for recovery codewords from seq to rr is needed and not built |
 | Soft read with reset registers | with RR_CTRL at its reset value (7) and no ladder levels, a failing codeword goes to a soft read with a zero LLR table, costing three reads and a min-sum decode before it is reported uncorrectable |
 | Allocator free in the free_all cycle | the formal proof of `mnf_buf_alloc` needs the assumption that no unit of a channel is freed in the cycle of that channel's `free_all`; without it a unit can be granted twice. mnf_buf now ties `free_all` low and frees a reset channel's held units through the mask port after the channel has drained, so the assumption only matters for the allocator on its own |
-| Timing of mnf_ms at 400 MHz | -82 ps alone (`make syn-mnf_ms`) on the revision before the posterior and sign memories took their read pins a cycle ahead from per-column flops. That change targets the path from `u_dec` `p_raddr[3]` to the `ren_in` pins of the 32 fakeregfile_128x64 macros of `u_p_ram`, and the unit document gives +647 ps for it. A `make syn-mnf_ms` of this revision, which also splits the lane arithmetic out of mnf_ms_dec, was started to confirm the figure and had not finished at the stop (still in ABC after 70 minutes on the loaded machine), so the closure is not confirmed here |
 | Timing of the whole top at 400 MHz | -301 ps without mnf_bf (`make synth`). The path runs from `lun_reg` of a slot in `u_pipe/u_slots` through the 128-bit slot decode `lun_slot`, the channel pick and grant, the dispatch LUN mux `disp_lun` and `u_pipe` into `state_reg` of `u_susp`, about 50 cells. Registering the dispatch LUN or the slot decode before the suspend table would cut it. mnf_bf was not synthesized in that run, and a later `make syn-mnf_bf` stopped at its time-out, so the decoders are not in the figure, and mnf_rr alone misses by 13 ps on a path from its `dr0_valid` input that the top would time only with mnf_bf |
 | Mutants | no row is waived. M39 and M40 (ms) are proved equivalent on the small modules that now hold their lines (`make mutants-eqy EQY_ROWS="M39 M40"`). Every other live row was killed or proved equivalent on an earlier revision, and the rows of all nine units run in CI. The proofs of M03, M10, M11, M28, M39 and M40 are not rerun by `make mutants` |
 | CI time | a whole `.ci/run` has not been timed in this revision. `make test` now builds the top-level testbench beside the model self-test and the unit testbenches, and the unit mutant rows take one build per testbench (four) instead of one per row (eleven), but the two top-level builds and the top-level runs remain, so CI is likely to stay over its half-hour aim. The steps were timed with `JOBS=2` on the shared machine at load averages of 25 to 33 (`doc/dv/ci.rst`) |
