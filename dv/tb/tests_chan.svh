@@ -879,7 +879,7 @@
       "chan_train_skew": max_cycles = 1_000_000;
       "chan_feat_reselect": max_cycles = 1_500_000;
       "chan_global_reset_ddr": max_cycles = 2_000_000;
-      "channel_reset": max_cycles = 6_000_000;
+      "channel_reset": max_cycles = 2_000_000;
       default: return 1'b0;
     endcase
     use_ddr = 1;
