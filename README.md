@@ -143,10 +143,10 @@ no buffering of high-fanout nets beyond what ABC inserts, which makes every
 slack here optimistic. The cell counts
 include the macros, and the reports are in `build/synth/<block>.timing.rpt`.
 The mnf_sched row was measured on this revision. The rows of mnf_xor,
-mnf_rr, mnf_q, mnf_chan, mnf_ms and mnf_buf come from one `make synth` of
+mnf_rr, mnf_q, mnf_chan, mnf_ms, mnf_buf and mnf_enc come from one `make synth` of
 the tree before this revision's changes to mnf_chan (staged programs on a
 failed LUN), mnf_buf, mnf_bf, mnf_enc and mnf_ms (parameters and the split of
-the lane arithmetic). The mnf_enc row is older. "Not read" marks a block whose
+the lane arithmetic). "Not read" marks a block whose
 report lists only port paths among its worst, so its register-to-register
 slack was not taken from it.
 
