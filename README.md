@@ -159,7 +159,7 @@ slack was not taken from it.
 | mnf_chan | 8 | 174,783 | none | +581 ps | +601 ps | 19 min, 1.2 GB |
 | mnf_ms | 1 | 434,169 | 164 fakeregfile_128x64, 20 fakeram7_256x256 | +647 ps | +647 ps | 30 min, 2.3 GB |
 | mnf_buf | 1 | 424,072 | 64 fakeram7_256x256 | +350 ps | not read | 24 min, 1.1 GB |
-| mnf_enc | 1 | 218,642 | none | +1,296 ps | +1,296 ps | 16 min, 0.9 GB |
+| mnf_enc | 1 | 218,642 | none | +1,296 ps | +1,296 ps | 45 min, 0.9 GB |
 | mnf_bf | 2 | no figure | | | | stopped by the 5,400 s time-out, see known issues |
 
 Each row was measured by `make syn-<block>`, which `make synth` runs for
