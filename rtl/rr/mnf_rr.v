@@ -17,6 +17,9 @@ module mnf_rr (
     input  wire [           `MNF_NCH-1:0] cwl_valid,
     output wire [           `MNF_NCH-1:0] cwl_ready,
     input  wire [`MNF_NCH*`MNF_CWL_W-1:0] cwl_data,
+    input  wire [           `MNF_NCH-1:0] rcl_valid,
+    output wire [           `MNF_NCH-1:0] rcl_ready,
+    input  wire [`MNF_NCH*`MNF_CWL_W-1:0] rcl_data,
 
     // Decoders
     output wire                 dj0_valid,
@@ -130,43 +133,45 @@ module mnf_rr (
   localparam CWL_LEN_HI = 63;
   localparam CWL_LEN_LO = 56;
 
-  // Landed codewords into the queues. Recovery reads have their own short
-  // queue, so they never wait behind host codewords that are held back until
-  // recovery has room for them.
+  // Landed codewords into the queues. Recovery reads land on their own
+  // ports into a short queue of their own, so they never wait behind host
+  // codewords that are held back until recovery has room for them.
   wire [  NCH-1:0] cwl_grant;
   wire [  NCH-1:0] cwl_req;
-  wire [  NCH-1:0] port_rcv;
   wire             queue_in_ready;
-  wire             rq_in_ready;
   wire             cwl_take = |cwl_req;
   reg  [CWL_W-1:0] queue_in_cwl;
   reg  [ CH_W-1:0] queue_in_channel;
-  wire             queue_in_rcv = |(cwl_grant & port_rcv);
+  wire [  NCH-1:0] rcl_grant;
+  wire [  NCH-1:0] rcl_req;
+  wire             rq_in_ready;
+  wire             rcl_take = |rcl_req;
+  reg  [CWL_W-1:0] rq_in_cwl;
+  reg  [ CH_W-1:0] rq_in_channel;
 
-  genvar gp;
-  generate
-    for (gp = 0; gp < NCH; gp = gp + 1) begin : g_port
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [CWL_W-1:0] port_cwl = cwl_data[gp*CWL_W+:CWL_W];
-      /* verilator lint_on UNUSEDSIGNAL */
-      assign port_rcv[gp] = (port_cwl[`MNF_CWL_PURPOSE] == `MNF_PURP_RCV) && !port_cwl[`MNF_CWL_RAW];
-      assign cwl_req[gp] = cwl_valid[gp] && rst_n && (port_rcv[gp] ? rq_in_ready : queue_in_ready);
-    end
-  endgenerate
+  assign cwl_req = cwl_valid & {NCH{queue_in_ready && rst_n}};
+  assign rcl_req = rcl_valid & {NCH{rq_in_ready && rst_n}};
 
   integer port;
   always @(*) begin
     queue_in_cwl     = {CWL_W{1'b0}};
     queue_in_channel = {CH_W{1'b0}};
+    rq_in_cwl        = {CWL_W{1'b0}};
+    rq_in_channel    = {CH_W{1'b0}};
     for (port = 0; port < NCH; port = port + 1) begin
       if (cwl_grant[port]) begin
         queue_in_cwl     = cwl_data[port*CWL_W+:CWL_W];
         queue_in_channel = port[CH_W-1:0];
       end
+      if (rcl_grant[port]) begin
+        rq_in_cwl     = rcl_data[port*CWL_W+:CWL_W];
+        rq_in_channel = port[CH_W-1:0];
+      end
     end
   end
 
   assign cwl_ready = cwl_grant & cwl_req;
+  assign rcl_ready = rcl_grant & rcl_req;
 
   mnf_rr_arb #(
       .N(NCH)
@@ -176,6 +181,16 @@ module mnf_rr (
       .req    (cwl_req),
       .advance(cwl_take),
       .grant  (cwl_grant)
+  );
+
+  mnf_rr_arb #(
+      .N(NCH)
+  ) u_rcl_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (rcl_req),
+      .advance(rcl_take),
+      .grant  (rcl_grant)
   );
 
   wire               queue_valid;
@@ -197,7 +212,7 @@ module mnf_rr (
   ) u_queue (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(cwl_take && !queue_in_rcv),
+      .s_valid(cwl_take),
       .s_ready(queue_in_ready),
       .s_data ({queue_in_channel, queue_in_cwl}),
       .m_valid(queue_valid),
@@ -213,9 +228,9 @@ module mnf_rr (
   ) u_rcv_queue (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(cwl_take && queue_in_rcv),
+      .s_valid(rcl_take),
       .s_ready(rq_in_ready),
-      .s_data ({queue_in_channel, queue_in_cwl}),
+      .s_data ({rq_in_channel, rq_in_cwl}),
       .m_valid(rq_valid),
       .m_ready(rq_pop),
       .m_data (rq_head),
@@ -733,18 +748,20 @@ module mnf_rr (
   genvar channel;
   generate
     for (channel = 0; channel < NCH; channel = channel + 1) begin : g_channel
-      wire arrive = cwl_valid[channel] && cwl_ready[channel];
-      wire leave = (raw_take && (head_channel == channel)) ||
-                   ((soft_take || orphan_take) && (rq_channel == channel)) ||
-                   (result_decoded && (result_channel == channel));
+      // A host and a recovery codeword can arrive in the same cycle, and a
+      // soft read can leave beside a decoded result, so both sides are sums.
+      wire [1:0] arrive = {1'b0, cwl_valid[channel] && cwl_ready[channel]} +
+                          {1'b0, rcl_valid[channel] && rcl_ready[channel]};
+      wire [1:0] leave = {1'b0, raw_take && (head_channel == channel)} +
+                         {1'b0, (soft_take || orphan_take) && (rq_channel == channel)} +
+                         {1'b0, result_decoded && (result_channel == channel)};
 
       always @(posedge clk) begin
         if (!rst_n) begin
           jobs_reg[channel]       <= {JOBS_W{1'b0}};
           reset_done_reg[channel] <= 1'b0;
         end else begin
-          if (arrive && !leave) jobs_reg[channel] <= jobs_reg[channel] + 1'b1;
-          else if (leave && !arrive) jobs_reg[channel] <= jobs_reg[channel] - 1'b1;
+          jobs_reg[channel] <= jobs_reg[channel] + {{(JOBS_W - 2) {1'b0}}, arrive} - {{(JOBS_W - 2) {1'b0}}, leave};
           reset_done_reg[channel] <= ch_reset_req[channel] && (jobs_reg[channel] == {JOBS_W{1'b0}}) && outputs_empty;
         end
       end

@@ -26,6 +26,9 @@ module mnf_seq #(
     output wire                    cwl_valid,
     input  wire                    cwl_ready,
     output wire [  `MNF_CWL_W-1:0] cwl_data,
+    output wire                    rcl_valid,
+    input  wire                    rcl_ready,
+    output wire [  `MNF_CWL_W-1:0] rcl_data,
     output wire                    prt_valid,
     input  wire                    prt_ready,
     output wire [  `MNF_PRT_W-1:0] prt_data,
@@ -383,6 +386,9 @@ module mnf_seq #(
       .cwl_valid (cwl_valid),
       .cwl_ready (cwl_ready),
       .cwl_data  (cwl_data),
+      .rcl_valid (rcl_valid),
+      .rcl_ready (rcl_ready),
+      .rcl_data  (rcl_data),
       .idle      (land_idle)
   );
 

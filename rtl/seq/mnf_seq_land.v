@@ -3,8 +3,9 @@
 // The beats that mnf_if captures come back in the order the phases were
 // issued, so we match them against landing descriptors pushed by the phase
 // generator. Status bytes and feature or ID data go to their LUN context,
-// codeword and raw data go to the buffer through nwr, and cwl is sent for a
-// codeword once its last word is acknowledged.
+// codeword and raw data go to the buffer through nwr, and a codeword is
+// announced once its last word is acknowledged. Recovery codewords go out on
+// rcl from their own queue, so they never wait behind a host codeword.
 `include "mnf_defs.vh"
 `include "mnf_seq_phase.vh"
 
@@ -40,6 +41,9 @@ module mnf_seq_land #(
     output wire                    cwl_valid,
     input  wire                    cwl_ready,
     output wire [  `MNF_CWL_W-1:0] cwl_data,
+    output wire                    rcl_valid,
+    input  wire                    rcl_ready,
+    output wire [  `MNF_CWL_W-1:0] rcl_data,
     output wire                    idle
 );
 
@@ -47,6 +51,12 @@ module mnf_seq_land #(
   // Raw transfers carry their length in words in the reserved top byte of cwl
   localparam CWL_LEN_HI = 63;
   localparam CWL_LEN_LO = 56;
+  // The host queue has a place for a codeword in each of the channel's eight
+  // units and each of the eight relocation slot codewords, so the bus never
+  // waits for rr on it. The order queue holds one bit per entry of both.
+  localparam HOST_DEPTH = 16;
+  localparam RCV_DEPTH = 4;
+  localparam ORDER_DEPTH = 20;
 
   // Descriptor queue
   wire                 desc_valid;
@@ -77,17 +87,27 @@ module mnf_seq_land #(
   wire                  last_beat = (beat_reg == desc[`MNF_LD_BEATS] - 11'd1);
 
   // Landed codewords waiting for their acknowledge
-  wire                  cwq_ready;
-  wire                  cwq_valid;
-  wire [`MNF_CWL_W-1:0] cwq_data;
-  wire [           2:0] cwq_count;
+  wire                  host_in_ready;
+  wire                  host_valid;
+  wire [`MNF_CWL_W-1:0] host_data;
+  wire [           4:0] host_count;
+  wire                  rcv_in_ready;
+  wire                  rcv_valid;
+  wire [`MNF_CWL_W-1:0] rcv_data;
+  wire [           2:0] rcv_count;
+  wire                  order_in_ready;
   reg  [`MNF_CWL_W-1:0] cwl_entry;
 
-  wire                  room = !last_beat || cwq_ready;
+  wire                  entry_rcv = (kind == `MNF_LDK_CW) && (desc[`MNF_LD_PURPOSE] == `MNF_PURP_RCV);
+  wire                  queue_room = entry_rcv ? rcv_in_ready : host_in_ready;
+  wire                  room = !last_beat || (queue_room && order_in_ready);
   wire                  beat_valid = desc_valid && rd_valid;
   wire                  buffer_fire = beat_valid && to_buffer && room && nwr_ready;
   wire                  local_fire = beat_valid && !to_buffer;
   wire                  beat_fire = buffer_fire || local_fire;
+  wire                  entry_push = buffer_fire && last_beat;
+  wire                  cwl_fire = cwl_valid && cwl_ready;
+  wire                  rcl_fire = rcl_valid && rcl_ready;
 
   assign desc_pop   = beat_fire && last_beat;
   assign rd_ready   = desc_valid && (to_buffer ? (room && nwr_ready) : 1'b1);
@@ -132,34 +152,82 @@ module mnf_seq_land #(
 
   mnf_fifo #(
       .WIDTH(`MNF_CWL_W),
-      .DEPTH(4),
-      .CNT_W(3)
+      .DEPTH(HOST_DEPTH),
+      .CNT_W(5)
   ) u_cwl_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(buffer_fire && last_beat),
-      .s_ready(cwq_ready),
+      .s_valid(entry_push && !entry_rcv),
+      .s_ready(host_in_ready),
       .s_data (cwl_entry),
-      .m_valid(cwq_valid),
-      .m_ready(cwl_valid && cwl_ready),
-      .m_data (cwq_data),
-      .count  (cwq_count)
+      .m_valid(host_valid),
+      .m_ready(cwl_fire),
+      .m_data (host_data),
+      .count  (host_count)
+  );
+
+  mnf_fifo #(
+      .WIDTH(`MNF_CWL_W),
+      .DEPTH(RCV_DEPTH),
+      .CNT_W(3)
+  ) u_rcl_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(entry_push && entry_rcv),
+      .s_ready(rcv_in_ready),
+      .s_data (cwl_entry),
+      .m_valid(rcv_valid),
+      .m_ready(rcl_fire),
+      .m_data (rcv_data),
+      .count  (rcv_count)
+  );
+
+  // Acknowledge order. The buffer acknowledges last words in the order they
+  // were written, which interleaves the two queues, so we keep one bit per
+  // codeword written and not yet acknowledged.
+  wire       order_valid;
+  wire       order_rcv;
+  // The queues already count every codeword in flight
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [4:0] order_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mnf_fifo #(
+      .WIDTH(1),
+      .DEPTH(ORDER_DEPTH),
+      .CNT_W(5)
+  ) u_order_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(entry_push),
+      .s_ready(order_in_ready),
+      .s_data (entry_rcv),
+      .m_valid(order_valid),
+      .m_ready(nwr_ack),
+      .m_data (order_rcv),
+      .count  (order_count)
   );
 
   // Acknowledged entries
-  reg  [2:0] acked_reg;
-  wire       cwl_fire = cwl_valid && cwl_ready;
+  reg  [4:0] host_acked_reg;
+  reg  [2:0] rcv_acked_reg;
+  wire       host_ack = nwr_ack && order_valid && !order_rcv;
+  wire       rcv_ack = nwr_ack && order_valid && order_rcv;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      acked_reg <= 3'd0;
+      host_acked_reg <= 5'd0;
+      rcv_acked_reg  <= 3'd0;
     end else begin
-      acked_reg <= acked_reg + {2'd0, nwr_ack} - {2'd0, cwl_fire};
+      host_acked_reg <= host_acked_reg + {4'd0, host_ack} - {4'd0, cwl_fire};
+      rcv_acked_reg  <= rcv_acked_reg + {2'd0, rcv_ack} - {2'd0, rcl_fire};
     end
   end
 
-  assign cwl_valid = cwq_valid && (acked_reg != 3'd0);
-  assign cwl_data  = cwq_data;
-  assign idle      = (desc_count == 4'd0) && (cwq_count == 3'd0);
+  assign cwl_valid = host_valid && (host_acked_reg != 5'd0);
+  assign cwl_data  = host_data;
+  assign rcl_valid = rcv_valid && (rcv_acked_reg != 3'd0);
+  assign rcl_data  = rcv_data;
+  assign idle      = (desc_count == 4'd0) && (host_count == 5'd0) && (rcv_count == 3'd0);
 
 endmodule

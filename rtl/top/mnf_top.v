@@ -130,6 +130,9 @@ module mnf_top (
   wire [           NCH-1:0] cwl_valid;
   wire [           NCH-1:0] cwl_ready;
   wire [NCH*`MNF_CWL_W-1:0] cwl_data;
+  wire [           NCH-1:0] rcl_valid;
+  wire [           NCH-1:0] rcl_ready;
+  wire [NCH*`MNF_CWL_W-1:0] rcl_data;
 
   // Decode jobs and results
   wire                      dj0_valid;
@@ -483,6 +486,9 @@ module mnf_top (
           .cwl_valid      (cwl_valid[ch]),
           .cwl_ready      (cwl_ready[ch]),
           .cwl_data       (cwl_data[ch*`MNF_CWL_W+:`MNF_CWL_W]),
+          .rcl_valid      (rcl_valid[ch]),
+          .rcl_ready      (rcl_ready[ch]),
+          .rcl_data       (rcl_data[ch*`MNF_CWL_W+:`MNF_CWL_W]),
           .prt_valid      (prt_seq_valid[ch]),
           .prt_ready      (prt_seq_ready[ch]),
           .prt_data       (prt_seq_data[ch*`MNF_PRT_W+:`MNF_PRT_W]),
@@ -835,6 +841,9 @@ module mnf_top (
       .cwl_valid      (cwl_valid),
       .cwl_ready      (cwl_ready),
       .cwl_data       (cwl_data),
+      .rcl_valid      (rcl_valid),
+      .rcl_ready      (rcl_ready),
+      .rcl_data       (rcl_data),
       .dj0_valid      (dj0_valid),
       .dj0_ready      (dj0_ready),
       .dj0_data       (dj0_data),
