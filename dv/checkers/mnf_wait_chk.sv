@@ -1,4 +1,4 @@
-// Wait bounds of the unit streams inside mnf_top
+// Wait bounds of the unit streams inside mnf_top, and the landing queues of seq
 `include "mnf_defs.vh"
 
 module mnf_wait_chk (
@@ -26,6 +26,8 @@ module mnf_wait_chk (
     input logic [                  7:0] ualloc_ready,
     input logic [                  7:0] cwl_valid,
     input logic [                  7:0] cwl_ready,
+    input logic [                  7:0] rcl_valid,
+    input logic [                  7:0] rcl_ready,
     input logic                         rcv_valid,
     input logic                         rcv_ready,
     input logic [       `MNF_RCV_W-1:0] rcv_data,
@@ -107,6 +109,7 @@ module mnf_wait_chk (
   staging_t staging          [$];
   longint   unit_wait_start  [8];
   longint   cwl_wait_start   [8];
+  longint   rcl_wait_start   [8];
   longint   recovery_start   [128];
   longint   bf_jobs          [2][$];
   longint   bf_last_result   [2];
@@ -120,6 +123,7 @@ module mnf_wait_chk (
   logic     parity_late_q;
   logic     unit_late_q;
   logic     cwl_late_q;
+  logic     rcl_late_q;
   logic     recovery_late_q;
   logic     bf_late_q;
   logic     ms_late_q;
@@ -149,6 +153,7 @@ module mnf_wait_chk (
     parity_late_q <= 1'b0;
     unit_late_q <= 1'b0;
     cwl_late_q <= 1'b0;
+    rcl_late_q <= 1'b0;
     recovery_late_q <= 1'b0;
     bf_late_q <= 1'b0;
     ms_late_q <= 1'b0;
@@ -159,6 +164,7 @@ module mnf_wait_chk (
       for (int c = 0; c < 8; c++) begin
         unit_wait_start[c] <= NEVER;
         cwl_wait_start[c] <= NEVER;
+        rcl_wait_start[c] <= NEVER;
         for (int l = 0; l < 16; l++) begin
           lun_ops[c][l].delete();
           lun_last_final[c][l] <= 0;
@@ -233,6 +239,17 @@ module mnf_wait_chk (
           end
         end else begin
           cwl_wait_start[c] <= NEVER;
+        end
+
+        // Recovery codewords offered to rr
+        if (rcl_valid[c] && !rcl_ready[c]) begin
+          if (rcl_wait_start[c] == NEVER) rcl_wait_start[c] <= now;
+          else if (now - rcl_wait_start[c] > unit_bound[c]) begin
+            rcl_late_q <= 1'b1;
+            late($sformatf("recovery codeword of channel %0d", c), now - rcl_wait_start[c], unit_bound[c]);
+          end
+        end else begin
+          rcl_wait_start[c] <= NEVER;
         end
       end
 
@@ -338,6 +355,9 @@ module mnf_wait_chk (
   a_wait_cwl :
   assert property (!cwl_late_q)
   else $error("%s waited %0d cycles, bound %0d", late_what, late_age, late_bound);
+  a_wait_rcl :
+  assert property (!rcl_late_q)
+  else $error("%s waited %0d cycles, bound %0d", late_what, late_age, late_bound);
   a_wait_staging :
   assert property (!staging_late_q)
   else $error("%s waited %0d cycles, bound %0d", late_what, late_age, late_bound);
@@ -384,6 +404,8 @@ bind mnf_top mnf_wait_chk u_mnf_wait_chk (
     .ualloc_ready   (ualloc_ready),
     .cwl_valid      (cwl_valid),
     .cwl_ready      (cwl_ready),
+    .rcl_valid      (rcl_valid),
+    .rcl_ready      (rcl_ready),
     .rcv_valid      (rcv_valid),
     .rcv_ready      (rcv_ready),
     .rcv_data       (rcv_data),
@@ -404,4 +426,49 @@ bind mnf_top mnf_wait_chk u_mnf_wait_chk (
     .dmo_valid      (dmo_valid),
     .dmo_ready      (dmo_ready),
     .xor_ctx_pending(xor_ctx_pending)
+);
+
+// Landing queues of one channel
+module mnf_land_chk (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   entry_push,
+    input logic                   entry_rcv,
+    input logic                   host_in_ready,
+    input logic                   nwr_ack,
+    input logic                   order_valid,
+    input logic                   rcl_valid,
+    input logic                   rcl_ready,
+    input logic [`MNF_CWL_W-1:0] rcl_data
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // The host queue is sized for every unit and relocation codeword of the
+  // channel. A full queue here would stop the bus inside a data output.
+  a_land_host_room :
+  assert property (entry_push && !entry_rcv |-> host_in_ready);
+  a_land_ack_known :
+  assert property (nwr_ack |-> order_valid);
+  a_rcl_hold :
+  assert property (rcl_valid && !rcl_ready |=> rcl_valid && $stable(rcl_data));
+  a_rcl_recovery_only :
+  assert property (rcl_valid |-> rcl_data[`MNF_CWL_PURPOSE] == `MNF_PURP_RCV && !rcl_data[`MNF_CWL_RAW]);
+
+endmodule
+
+bind mnf_seq_land mnf_land_chk u_mnf_land_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .entry_push   (entry_push),
+    .entry_rcv    (entry_rcv),
+    .host_in_ready(host_in_ready),
+    .nwr_ack      (nwr_ack),
+    .order_valid  (order_valid),
+    .rcl_valid    (rcl_valid),
+    .rcl_ready    (rcl_ready),
+    .rcl_data     (rcl_data)
 );

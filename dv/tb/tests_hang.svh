@@ -66,13 +66,17 @@
         $display("  unit %0d held %0d cycles:%s", u, cycle - hang_unit_since[unit], hang_unit_note[unit]);
       else $display("  unit %0d free", u);
     end
-    $display("  rr: pending %0d, host decodes in flight %0d, decode IDs busy %04h, queue %0d, slots %0d%0d",
+    $display("  rr: pending %0d, host decodes in flight %0d, decode IDs busy %04h, queue %0d, recovery queue %0d, slots %0d%0d",
              u_dut.u_rr.pend_count, u_dut.u_rr.host_flight_reg, u_dut.u_rr.ctx_busy_reg, u_dut.u_rr.queue_count,
-             u_dut.u_rr.slot0_valid_reg, u_dut.u_rr.slot1_valid_reg);
+             u_dut.u_rr.rq_count, u_dut.u_rr.slot0_valid_reg, u_dut.u_rr.slot1_valid_reg);
     for (int c = 0; c < 8; c++)
       $display("  channel %0d: free %08b, LUN states %s, cwl valid %0d ready %0d tag %0d lun %0d purpose %0d", c,
                hang_free_mask(c), hang_lun_states(c), u_dut.cwl_valid[c], u_dut.cwl_ready[c],
                u_dut.cwl_data[65*c+:9], u_dut.cwl_data[65*c+45+:7], u_dut.cwl_data[65*c+52+:2]);
+    for (int c = 0; c < 8; c++)
+      if (u_dut.rcl_valid[c])
+        $display("  channel %0d: rcl ready %0d tag %0d lun %0d addr %0d", c, u_dut.rcl_ready[c],
+                 u_dut.rcl_data[65*c+:9], u_dut.rcl_data[65*c+45+:7], u_dut.rcl_data[65*c+9+:14]);
     for (int c = 0; c < 4; c++)
       $display("  rr context %0d state %0d tag %0d LUN %0d", c, u_dut.u_rr.u_rcv.state_reg[c],
                u_dut.u_rr.u_rcv.tag_reg[c], u_dut.u_rr.u_rcv.lun_reg[c]);
@@ -112,6 +116,10 @@
           hang_note(u_dut.cwl_data[65*c+9+:14], $sformatf("landed tag %0d cw %0d lun %0d purpose %0d",
                                                           u_dut.cwl_data[65*c+:9], u_dut.cwl_data[65*c+23+:2],
                                                           u_dut.cwl_data[65*c+45+:7], u_dut.cwl_data[65*c+52+:2]));
+        if (u_dut.rcl_valid[c] && u_dut.rcl_ready[c])
+          hang_note(u_dut.rcl_data[65*c+9+:14], $sformatf("recovery landed tag %0d cw %0d lun %0d",
+                                                          u_dut.rcl_data[65*c+:9], u_dut.rcl_data[65*c+23+:2],
+                                                          u_dut.rcl_data[65*c+45+:7]));
         if (u_dut.lop_valid[c] && u_dut.lop_ready[c] && u_dut.lop_data[160*c+145] &&
             u_dut.lop_data[160*c+9+:4] == 4'd1)
           for (int k = 0; k < 4; k++)
