@@ -718,6 +718,7 @@ Stream           From          To             Payload (``mnf_defs.vh`` prefix)
 ``stg``          sched         buf            staging job (``MNF_STG_``)
 ``std``          buf           sched          staging done (``MNF_STD_``)
 ``cwl`` x8       seq           rr             codeword landed (``MNF_CWL_``)
+``rcl`` x8       seq           rr             recovery codeword landed (``MNF_CWL_``)
 ``dj`` x2        rr            bf             decode job (``MNF_DJ_``)
 ``dr`` x2        bf            rr             decode result (``MNF_DR_``)
 ``dmo``          rr            buf            DMA-out job (``MNF_DMO_``)
@@ -907,7 +908,13 @@ Field       Bits      Meaning
 sched turns it into a READ LUN operation with ``CWMASK`` holding only bit
 ``CWIDX``, ``PURPOSE`` RCV, ``LAST`` set, ``CW0`` from ``ADDR`` and the other
 fields copied. seq's final event for it settles nothing in sched's lists. The
-landed codeword comes back to rr on ``cwl`` with ``PURPOSE`` RCV and ``ADDR``.
+landed codeword comes back to rr on the channel's ``rcl`` port with
+``PURPOSE`` RCV and ``ADDR``, in the ``cwl`` format and after the ``nwr_ack``
+of its last word. Host, move and raw codewords never use ``rcl``, and a
+recovery codeword never waits behind one of them on ``cwl``. seq holds up to
+16 codewords on ``cwl`` per channel (one for each channel unit and each
+relocation codeword), so the bus of a channel never stops because rr holds
+back host codewords.
 
 A recovery read of a LUN whose channel is reset is held by sched until the
 reset has ended and is then issued. sched reports the final event of every
@@ -1145,7 +1152,7 @@ finished and holds it while the request stays high.
   out.
 
 ``mnf_chan`` (x8, parameter ``CHANNEL``), which holds ``mnf_seq`` and ``mnf_if``
-  ``lop`` in; ``lev`` out; ``cwl`` out; ``prt`` out; ``ualloc_valid`` out,
+  ``lop`` in; ``lev`` out; ``cwl`` out; ``rcl`` out; ``prt`` out; ``ualloc_valid`` out,
   ``ualloc_ready`` in, ``ualloc_addr`` (14) in; ``ufree_valid`` and
   ``ufree_addr`` out; ``udrop_valid`` and ``udrop_addr`` (56) out;
   ``nwr_valid``, ``nwr_addr``, ``nwr_beat``, ``nwr_data``,
@@ -1190,7 +1197,7 @@ finished and holds it while the request stays high.
   ``cfg_max_iter`` (8) in.
 
 ``mnf_rr``
-  ``cwl`` in (x8, ``MNF_CWL_W``); ``dj0`` and ``dj1`` out, ``dr0`` and
+  ``cwl`` and ``rcl`` in (x8, ``MNF_CWL_W``); ``dj0`` and ``dj1`` out, ``dr0`` and
   ``dr1`` in; ``dmo`` out; ``prt`` out; ``rr`` buffer port (out side:
   ``rr_req_*``, in side: ``rr_rsp_*``); ``rlk`` out, ``rlr`` in;
   ``rcv`` out, ``rcv_end`` in; ``msj`` out, ``msr`` in; ``slot_free_valid`` and

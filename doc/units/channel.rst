@@ -31,8 +31,8 @@ Module                Job
 ``mnf_seq_group``     the stored members of a context's multi-plane group
 ``mnf_seq_phase``     phase arbiter and item generator
 ``mnf_seq_train``     read DQ training windows and the delay taps
-``mnf_seq_land``      matches read bytes to their destination, ``nwr`` and
-                      ``cwl``
+``mnf_seq_land``      matches read bytes to their destination, ``nwr``,
+                      ``cwl`` and ``rcl``
 ``mnf_if``            bus engine, chip select, timing, program data queue
 ``mnf_if_cap``        byte capture, packing and descrambling
 ``mnf_if_scr``        xorshift32 step and seed
@@ -402,12 +402,24 @@ buffer's parts after decoding. ``cwl`` for a codeword goes out after the
 come from the READ's LUN operation, through the phase request and the
 landing descriptor.
 
-Codewords of recovery reads (purpose ``RCV``) use the same ``cwl`` port and
-its four-entry queue, so they wait behind any host codeword of the channel
-that rr has not yet taken. A landed codeword holds its channel unit until rr
-takes it, so it must be taken within the channel unit bound ``U`` under "Wait
-bounds" in the specification. ``mnf_wait_chk`` checks this as ``a_wait_cwl``,
-from the first cycle ``cwl_valid`` is high without ``cwl_ready``.
+Codewords of recovery reads (purpose ``RCV``) go out on their own port,
+``rcl``, from a four-entry queue, so they never wait behind a host codeword
+that rr holds back while its pending table is full. Everything else (host,
+move and raw) goes out on ``cwl`` from a 16-entry queue. That is one entry
+for each of the channel's eight units and each of the eight relocation
+codewords, so the host queue can never be full when a codeword lands, and
+the bus never stops in a data output because of rr. Note that the buffer
+acknowledges last words in write order across both queues, so
+``mnf_seq_land`` keeps one bit per written codeword to know which queue an
+``nwr_ack`` belongs to.
+
+A landed codeword holds its channel unit until rr takes it, so it must be
+taken within the channel unit bound ``U`` under "Wait bounds" in the
+specification. ``mnf_wait_chk`` checks this as ``a_wait_cwl`` and
+``a_wait_rcl``, from the first cycle the port's valid is high without ready.
+The landing checker ``mnf_land_chk`` (in the same file, bound to
+``mnf_seq_land``) asserts that a host codeword never finds its queue full
+(``a_land_host_room``) and that ``rcl`` carries only recovery codewords.
 
 The only non-final event is ``BUSY``. It goes out once for every program or
 erase, when the confirm of its last plane (10h, 15h or D0h) has left the

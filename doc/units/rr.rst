@@ -22,6 +22,8 @@ Port                         Width Direction Meaning
 ============================ ===== ========= ======================================
 ``cwl_valid/ready``          8     in/out    codeword landed, one per channel
 ``cwl_data``                 8x65  in        ``MNF_CWL_`` fields
+``rcl_valid/ready``          8     in/out    recovery codeword landed, one per channel
+``rcl_data``                 8x65  in        ``MNF_CWL_`` fields
 ``dj0_*``, ``dj1_*``         24    out       decode job to BF0 and BF1
 ``dr0_*``, ``dr1_*``         48    in        decode result from BF0 and BF1
 ``dmo_*``                    48    out       DMA-out job to buf
@@ -46,8 +48,11 @@ Job flow
 
 The eight ``cwl`` ports are served round-robin, one codeword per cycle, into
 a 16-entry queue that keeps arrival order. Recovery reads (purpose ``RCV``)
-go into a separate four-entry queue instead, so they never wait behind host
-codewords. The unit records the channel with each entry.
+land on the eight ``rcl`` ports instead, which have their own round-robin
+into a separate four-entry recovery queue. The two intakes can each take a
+codeword in the same cycle, and a full main queue never blocks ``rcl``. The
+unit records the channel with each entry, and its per-channel job count for
+the soft reset counts arrivals on both.
 
 Each decoder has a one-job slot in front of it. When a decode ID is free and
 a slot is empty, the head of the recovery queue moves into a slot, or else
@@ -123,7 +128,7 @@ Reset
 
 While ``rst_n`` is low every ready and valid output of the unit is low, and
 the queue, the slots and the job contexts are emptied, so every job held by
-the unit is lost. The unit accepts a ``cwl`` in the first cycle after reset.
+the unit is lost. The unit accepts a ``cwl`` or ``rcl`` in the first cycle after reset.
 
 Measured results
 ================
@@ -165,7 +170,7 @@ ended:
 1. Retry ladder. For each level ``n`` from 0 to ``RR_LEVELS - 1`` the context
    sends one ``rcv`` with ``LEVEL`` ``n + 1``, ``FDATA`` from ``RR_LEVELn`` and
    its slot as ``ADDR``. seq sets the offset, reads the codeword into the slot
-   and restores ``RR_DEFAULT``. The codeword comes back on ``cwl`` with
+   and restores ``RR_DEFAULT``. The codeword comes back on ``rcl`` with
    purpose ``RCV``, is matched to its context by LUN, and is decoded by BF
    like any other job. A recovery read that matches no context is dropped,
    which the bound checker flags. The first pass ends the recovery.
