@@ -201,7 +201,7 @@ to -297 ps. OpenSTA needed 9 GB and 6 minutes for the linked top.
 | Parity page aborted by a channel reset | a parity page that seq has taken is aborted, and the reset frees its units and so releases its context; firmware then regenerates the parity with REGEN_PARITY. No test runs this sequence. A parity page still staged in sched keeps its units and is programmed after the reset |
 | Suspend after a cache chain | the 10h page that ends a cache program chain is never suspended, because the suspend state in sched takes the final event of the page before it as the end of the running write; reads of that LUN then wait for the whole tPROG of the last page. `fail_susp_cache_last` (seed 524, tPROG 20,000 cycles) measures it: a read posted 44 cycles after the last page entered the array got no suspend and reached the die 20,193 cycles later, after that page had ended |
 | Read DQ training | a sweep waits for the whole channel to go idle |
-| Top-level test random_mix | seeds 201 to 206 still fail. Recovery codewords now land on their own `rcl` port into rr's recovery queue, and seq's host landing queue has 16 entries (every channel unit and relocation codeword), so neither waits behind a held host codeword and the bus no longer stops in a data output. On seed 204 the run still ends on `a_wait_staging` (tag 69 of channel 1, 333,665 cycles). The hang dump shows rr's pending table full (16) and its main queue full (16) with both decoders idle from cycle 55,952 to at least 98,966, while the recovery contexts still move (a ladder read of LUN 114 landed on `rcl` between cycles 73,711 and 84,495, and the soft region passed to the context of LUN 68). Host codewords are not handed out while the table is full, so units, staging and LUN operations waiting for units wait on recovery, and a recovery read of a LUN that holds such an operation waits for it. This is reasoned from the dump and not traced to the end. Seed 201 runs much further than before and ends on `a_wait_staging` at 2,768 us of simulated time (tag 235 of channel 1, 333,665 cycles), where seed 204 stops at 899 us. Seed 201 was not traced, and seeds 202, 203, 205 and 206 were not run on this revision |
+| Top-level test random_mix | seeds 201 to 206 still fail. Recovery codewords now land on their own `rcl` port into rr's recovery queue, and seq's host landing queue has 16 entries (every channel unit and relocation codeword), so neither waits behind a held host codeword and the bus no longer stops in a data output. On seed 204 the run still ends on `a_wait_staging` (tag 69 of channel 1, 333,665 cycles). The hang dump shows rr's pending table full (16) and its main queue full (16) with both decoders idle from cycle 55,952 to at least 98,966, while the recovery contexts still move (a ladder read of LUN 114 landed on `rcl` between cycles 73,711 and 84,495, and the soft region passed to the context of LUN 68). Host codewords are not handed out while the table is full, so units, staging and LUN operations waiting for units wait on recovery, and a recovery read of a LUN that holds such an operation waits for it. This is reasoned from the dump and not traced to the end. Seed 201 ends on `a_wait_staging` at 2,768 us of simulated time (tag 235 of channel 1, 333,665 cycles), where seed 204 stops at 899 us. Seed 201 was not traced, and seeds 202, 203, 205 and 206 were not run on this revision |
 | Use case 3 runs | uc3_512 (seed 333) now stops at cycle 297,186 on `mnf_sched_chk` `a_final_has_op` with no UNCORR before it. On channel 6, target 4, LUN 1 a four-plane program ended on the die at cycle 261,464, a SUSPEND reached the LUN 2,476 cycles later (the die logged nothing to suspend), a read was served, and its RESUME found nothing to resume 4,649 cycles before the assertion; `holes_susp_late` (seed 707) now drives that case on four LUNs and passes: each LUN got exactly one SUSPEND, which found nothing to suspend, and no SUSPEND after it. The use case itself has not been rerun. uc3_256 (seed 332) left four-plane program groups uncompleted for 2.8 M cycles |
 | Parity page read with recovery | recovery reads carry no NOCRC, so a parity codeword read with NO_CRC that fails its first decode is recovered with CRC checking on and ends uncorrectable; firmware should set NO_RCV with NO_CRC on a parity read |
 | Use case 1 after cache read | `make uc1` (seed 201) now reaches 10.02 GB/s against 10.2 GB/s, where it reached 10.51 GB/s before this revision. The firmware model turns cache read on (`SCHED_CTRL` reset value 7), so random reads queued for one LUN now run as cache read chains, and sched also holds a third read-group member and waits for the other LUN of a target before a program group; which of these costs the throughput has not been measured |
