@@ -283,7 +283,7 @@ coverage: $(if $(wildcard $(TB_DIR)/*.res),,test-units test-top)
 		$(foreach tb,$(UNIT_TBS),$(BUILD)/unit/$(tb)/coverage.dat) \
 		$$(grep -l "^PASS" $(TB_DIR)/*.res | sed 's/\.log\.res$$/.dat/')
 
-# Mutants of the enabled units. The top-level rows share one build of a copy
+# Every row of the mutant table. The top-level rows share one build of a copy
 # of the tree in which each mutated line holds both versions, picked at run
 # time with +mutant=N; the unit rows build one copy each.
 MUTANT_JOBS ?= $(JOBS)

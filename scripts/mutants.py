@@ -14,7 +14,6 @@ import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
-ENABLED = ROOT / "dv" / "mutants" / "enabled.list"
 PACKAGE = ROOT / "dv" / "mutants" / "mnf_mutant_pkg.sv"
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "note"]
 
@@ -539,14 +538,14 @@ def run_unit(name, rows, args, work):
     return results
 
 
+# A tool's proof is named in an equivalent row's note
+PROOF = re.compile(r"\beqy\b|\bequiv passes\b|scripts/mutants\.py prove")
+
+
 def cmd_run(args):
-    enabled = set()
-    if ENABLED.exists():
-        enabled = {line.strip() for line in ENABLED.read_text().splitlines()
-                   if line.strip() and not line.startswith("#")}
     args.build_jobs = args.build_jobs or args.jobs
-    units = set(args.units) if args.units else enabled
-    rows = [r for r in read_table() if r["unit"] in units]
+    table = read_table()
+    rows = [r for r in table if not args.units or r["unit"] in args.units]
     if args.only:
         rows = [r for r in rows if r["id"] in args.only]
     if args.test:
@@ -558,17 +557,17 @@ def cmd_run(args):
     results = {}
     active = []
     for row in rows:
+        note = row["note"]
         # A waived or proved row must still point at its line, or its
         # argument or proof no longer holds for the file as it is
-        if row["note"].startswith(("waived", "equivalent")) and \
+        if note.startswith(("waived", "equivalent")) and \
                 locate(row, (ROOT / row["file"]).read_text().splitlines()) is None:
             results[row["id"]] = "line not found"
-        elif row["note"].startswith("waived"):
+        elif note.startswith("waived"):
             results[row["id"]] = "waived"
-        elif row["note"].startswith("equivalent"):
-            results[row["id"]] = "equivalent"
-        elif row["note"].startswith(("gone", "does not build")):
-            results[row["id"]] = "gone"
+        elif note.startswith("equivalent"):
+            # Equivalence on argument alone is a waiver
+            results[row["id"]] = "equivalent" if PROOF.search(note) else "waived"
         else:
             active.append(row)
 
@@ -592,20 +591,30 @@ def cmd_run(args):
     with (work / "results.tsv").open("w") as handle:
         for row in rows:
             handle.write(f"{row['id']}\t{row['unit']}\t{row['test']}\t{results[row['id']]}\n")
-            print(f"{row['id']:4} {row['unit']:5} {row['test']:18} {results[row['id']]}")
-    counts = {state: list(results.values()).count(state) for state in sorted(set(results.values()))}
-    print("mutants: " + ", ".join(f"{count} {state}" for state, count in counts.items()))
-    bad = [state for state in results.values() if state not in ("killed", "waived", "equivalent", "gone")]
-    table = read_table()
-    live = [r for r in table if not r["note"].startswith(("gone", "does not build"))]
-    waived = [r["id"] for r in table if r["note"].startswith("waived")]
-    if len(live) < 30:
-        print(f"mutants: the table holds {len(live)} live rows, fewer than 30")
-        bad.append("table")
+            print(f"{row['id']:4} {row['unit']:5} {row['test']:20} {results[row['id']]}")
+
+    # The four counts always print, and any other state is a row that could not run
+    states = list(results.values())
+    counts = [f"{states.count(state)} {state}" for state in ("killed", "equivalent", "waived", "survived")]
+    others = sorted(set(states) - {"killed", "equivalent", "waived", "survived"})
+    counts += [f"{states.count(state)} {state}" for state in others]
+    print(f"mutants: {len(rows)} rows, " + ", ".join(counts))
+    failed = False
+    if others:
+        print("mutants: rows that could not run " + " ".join(r["id"] for r in rows if results[r["id"]] in others))
+        failed = True
+    if "survived" in states:
+        print("mutants: survivors " + " ".join(r["id"] for r in rows if results[r["id"]] == "survived"))
+        failed = True
+    waived = [r["id"] for r in table if r["note"].startswith("waived")
+              or (r["note"].startswith("equivalent") and not PROOF.search(r["note"]))]
     if len(waived) > 2:
         print(f"mutants: {len(waived)} rows are waived ({' '.join(waived)}), more than two")
-        bad.append("waivers")
-    return 1 if bad else 0
+        failed = True
+    if not args.units and not args.only and len(table) < 30:
+        print(f"mutants: the table holds {len(table)} rows, fewer than 30")
+        failed = True
+    return 1 if failed else 0
 
 
 def cmd_prove(args):

@@ -109,30 +109,55 @@ The mutants are one-line faults in ``dv/mutants/mutants.tsv``, drawn with
 <name:seed>``. The script picks the lines with ``shuf`` from a fixed byte
 stream, half of them from control logic where the unit has enough, and takes
 each fault from a fixed list of operators. Each row names the line, its old
-and new text and the test that must fail on it. Later draws only add rows.
-A row leaves the table only when its mutant does not build or its line is
-gone. These rows have left:
+and new text and the test that must fail on it. Later draws only add rows,
+and no row is taken out of the table.
 
-==== ===== ================================================================
-Row  Unit  Reason
-==== ===== ================================================================
-M05  rr    line gone, ``cwl_ready`` is now the grant masked by the request
-M30  xor   line gone, the two-phase ACC issue (``issue_phase_reg``) was
-           replaced by the source port
-M32  xor   does not build, ``!|arm_hit[...]`` puts a logical not directly in
-           front of a reduction operator, which Verilog does not allow
-==== ===== ================================================================
+When a row's line is rewritten, we keep the fault and move it to the line
+that now does the same job. Where the old row cannot be carried over, the
+fault comes back as a new row under the next free id. Three rows left the
+table in earlier revisions and have come back this way:
 
-That leaves 38 live rows, 21 of them in control logic. A survivor that eqy
-proves equivalent is marked ``equivalent`` in its note, with the proof named.
-At most two rows may be ``waived`` on an argument alone, and none is.
+==== ===== ===== ===============================================================
+Old  New   Unit  What was done
+==== ===== ===== ===============================================================
+M05  M42   rr    ``queue_in_ready && rst_n`` made ``||`` in the ``cwl_ready``
+                 line, which was rewritten when recovery reads got their own
+                 queue. The ready now comes from the ``cwl_req`` line of
+                 ``mnf_rr.v``, so the fault is put there as
+                 ``cwl_valid[gp] && (rst_n || (...))``. The parentheses keep
+                 the ``cwl_valid`` term, so only the gating on queue space is
+                 lost, as in M05.
+M30  M43   xor   ``issue_phase_reg <= 1'b1`` made ``1'b0``, so an ACC word
+                 never got its second read. Commit 7ee1479 replaced the two
+                 phases with the source port, which reads the codeword in the
+                 same cycle as the context. The fault is put on the line that
+                 issues that read (``src_valid_reg <= 1'b1`` made ``1'b0``).
+M32  M44   xor   ``if (|arm_hit[...]) arm_chan`` inverted. The drawn text
+                 ``!|arm_hit`` does not parse, so the same inversion is
+                 written ``!(|arm_hit[...])``.
+==== ===== ===== ===============================================================
 
-``make mutants`` runs the rows of the units in ``dv/mutants/enabled.list``.
-A row keeps its drawn line number. When the file has changed since the draw,
-the script follows the line through ``git diff`` from the commit that added
-the row, and takes the only exact match of the old text when there is no
-history. A line that cannot be found this way is reported ``line not
-found`` and fails the run until the row leaves the table.
+Two other rows were rewritten. M39 and M40 first named the saturation lines
+of ``mnf_ms_dec``. When the lane arithmetic moved into ``mnf_ms_check`` and
+``mnf_ms_update``, both rows were moved to the lines there that hold the
+same lower-bound compare, with the same ``<`` made ``<=``. M41 is the rr row
+on ``slot1_valid_reg`` that a parallel branch had numbered M37, renumbered
+when the ms rows took M37 to M40. Several rows name a kill test other than
+the one they were drawn with (M06, M20, M22, M29, M36, M42, M43, M44), which
+changes no fault.
+
+The table holds 41 rows, 23 of them in control logic. A survivor that a tool
+proves equivalent (eqy, or Yosys's equiv passes) is marked ``equivalent`` in
+its note, with the proof named. At most two rows may be ``waived`` on an
+argument alone, and a row marked ``equivalent`` whose note names no tool's
+proof counts as waived. No row is waived.
+
+``make mutants`` runs every row of the table, in every unit. A row keeps
+its drawn line number. When the file has changed since the draw, the script
+follows the line through ``git diff`` from the commit that added the row,
+and takes the only exact match of the old text when there is no history. A
+line that cannot be found this way is reported ``line not found`` and fails
+the run.
 
 Rows tested by a unit testbench (``tb_bf``, ``tb_enc``, ``tb_sched``,
 ``tb_ms``) share one copy of the tree per testbench, built the same way as
