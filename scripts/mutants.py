@@ -14,6 +14,7 @@ import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+ENABLED = ROOT / "dv" / "mutants" / "enabled.list"
 PACKAGE = ROOT / "dv" / "mutants" / "mnf_mutant_pkg.sv"
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "note"]
 
@@ -554,13 +555,22 @@ def cmd_run(args):
         print("mutants: no rows to run")
         return 1
 
+    enabled = set()
+    if ENABLED.exists():
+        enabled = {line.strip() for line in ENABLED.read_text().splitlines()
+                   if line.strip() and not line.startswith("#")}
+
     results = {}
     active = []
     for row in rows:
         note = row["note"]
+        # A row of a unit that has not joined CI is reported and fails the
+        # run, so no unit drops out of the counts unseen
+        if row["unit"] not in enabled:
+            results[row["id"]] = "not enabled"
         # A waived or proved row must still point at its line, or its
         # argument or proof no longer holds for the file as it is
-        if note.startswith(("waived", "equivalent")) and \
+        elif note.startswith(("waived", "equivalent")) and \
                 locate(row, (ROOT / row["file"]).read_text().splitlines()) is None:
             results[row["id"]] = "line not found"
         elif note.startswith("waived"):

@@ -110,7 +110,8 @@ The mutants are one-line faults in ``dv/mutants/mutants.tsv``, drawn with
 stream, half of them from control logic where the unit has enough, and takes
 each fault from a fixed list of operators. Each row names the line, its old
 and new text and the test that must fail on it. Later draws only add rows,
-and no row is taken out of the table.
+and no row is taken out of the table any more, although the requirements
+allow a row to leave when it does not build or its line is gone.
 
 When a row's line is rewritten, we keep the fault and move it to the line
 that now does the same job. Where the old row cannot be carried over, the
@@ -121,12 +122,10 @@ table in earlier revisions and have come back this way:
 Old  New   Unit  What was done
 ==== ===== ===== ===============================================================
 M05  M42   rr    ``queue_in_ready && rst_n`` made ``||`` in the ``cwl_ready``
-                 line, which was rewritten when recovery reads got their own
-                 queue. The ready now comes from the ``cwl_req`` line of
-                 ``mnf_rr.v``, so the fault is put there as
-                 ``cwl_valid[gp] && (rst_n || (...))``. The parentheses keep
-                 the ``cwl_valid`` term, so only the gating on queue space is
-                 lost, as in M05.
+                 line. That line was rewritten when recovery reads got their
+                 own queue, and the term now gates the host landing request
+                 (``assign cwl_req = cwl_valid & {NCH{queue_in_ready &&
+                 rst_n}}``), where M42 makes the same change.
 M30  M43   xor   ``issue_phase_reg <= 1'b1`` made ``1'b0``, so an ACC word
                  never got its second read. Commit 7ee1479 replaced the two
                  phases with the source port, which reads the codeword in the
@@ -152,7 +151,7 @@ its note, with the proof named. At most two rows may be ``waived`` on an
 argument alone, and a row marked ``equivalent`` whose note names no tool's
 proof counts as waived. No row is waived.
 
-``make mutants`` runs every row of the table, in every unit. A row keeps
+``make mutants`` runs every row of the table. A row keeps
 its drawn line number. When the file has changed since the draw, the script
 follows the line through ``git diff`` from the commit that added the row,
 and takes the only exact match of the old text when there is no history. A
@@ -204,6 +203,20 @@ is no kill and fails the run.
 
 Rows run ``JOBS`` at a time (``MUTANT_JOBS`` overrides it). The results go to
 ``build/mutants/results.tsv``.
+
+Waived and equivalent rows are not simulated. Their result comes from the
+note, once the script has found that their line is still there. At the end
+the script prints how many rows were killed, proved equivalent, waived and
+survived, in a line of the form
+
+.. code-block:: text
+
+   mutants: <n> rows, <k> killed, <e> equivalent, <w> waived, <s> survived
+
+and names any row that could not run (``line not found``, ``no schema``,
+``no build``, ``no baseline``, ``timeout`` or ``error``). It fails on a
+survivor, on a row that could not run, on more than two waived rows in the
+table, and on a table of fewer than 30 rows.
 
 Results
 -------
@@ -322,9 +335,11 @@ alone take about 18 minutes with two jobs. ``make mutants-eqy`` runs them.
 CI and its time
 ---------------
 
-``dv/mutants/enabled.list`` names the units whose rows run in CI. All nine
-units are on it: bf, enc, sched, chan, q, buf, xor and ms from before, and
-rr since M41 is killed.
+CI runs ``make mutants``, which takes every row of the table.
+``dv/mutants/enabled.list`` names the units that have joined CI, each in
+the landing where its own tests first passed, and all nine are on it. A row
+of a unit that is not on the list is reported ``not enabled`` and fails the
+run, so a unit cannot drop out of the counts unseen.
 
 The schemata build took 791 s: 284 s in Verilator and 507 s for the C++
 compile and link with two jobs. The 63 minutes of the revision before were
@@ -342,5 +357,4 @@ copies at a time. The top-level rows (``--units rr chan q buf xor --jobs 3
 --build-jobs 2``), that is the schemata build, seven clean runs and 21
 rows, took 23 min 50 s. ``make mutants`` starts both parts together and
 runs ``JOBS`` simulations at a time, and a whole ``make mutants`` on an idle
-machine has not been timed. The script fails when the table holds fewer than
-30 live rows or more than two waived ones.
+machine has not been timed.
