@@ -89,7 +89,7 @@ described in `doc/dv/ci.rst`.
 | `make elab` | Yosys elaboration, failing on latches, combinational loops, and undriven or multiply driven nets |
 | `make elab-reduced` | the same elaboration checks on mnf_bf, mnf_enc and mnf_ms at 32-bit circulants (`syn/reduced.ys`, outside CI) |
 | `make coverage` | line and branch coverage of `rtl/` and the cover points, merged from the runs of `make test` and judged against 90 % (`doc/dv/coverage.rst`) |
-| `make mutants` | the mutants of `dv/mutants/mutants.tsv` for the units in `dv/mutants/enabled.list`, the top-level rows in one shared build of a copy and the rows of each unit testbench in one build of their own |
+| `make mutants` | every row of `dv/mutants/mutants.tsv`, the top-level rows in one shared build of a copy and the rows of each unit testbench in one build of their own, and prints the rows killed, proved equivalent, waived and survived |
 | `make mutants-eqy` | the equivalence proofs of the mutant rows that no test can kill (outside CI; `EQY_ROWS` picks the rows) |
 | `make formal` | the SymbiYosys proofs of `formal/`, described in `doc/dv/formal.rst` |
 | `make model` | the three Murphi models of the scheduler (outside CI, needs rumur) |
