@@ -221,10 +221,11 @@ table, and on a table of fewer than 30 rows.
 Results
 -------
 
-In this revision every row of the table was run on one schemata build and
-on the unit copies. The rows of all nine units are killed, except M03, M10,
-M11 and M28, which eqy proves equivalent, and M39 and M40, which were
-waived then and are proved equivalent since. The times are wall-clock times on the shared machine, with a load
+The table below is the last run of the whole table, on the revision before
+M42 to M44 came back and before recovery codewords got their own landing
+port. Every row of the nine units was killed there, except M03, M10, M11 and
+M28, which eqy proves equivalent, and M39 and M40, which were waived then
+and are proved equivalent since. The times are wall-clock times on the shared machine, with a load
 average between 17 and 20, and a clean run of a test took 17 s
 (``xor_stripe``) to 57 s (``read_preload``) there.
 
@@ -271,6 +272,40 @@ codewords at once to use both decoders, and ``a_contexts_match_decoders``
 in ``mnf_rr_chk`` finds rr's count of jobs on the decoders out of step with
 the decoders themselves. The same test with no mutant passes, so rr's rows
 now run in CI.
+
+On this revision we ran the three rows that came back and the rr rows on
+the rewritten landing intake, on one schemata build (``python3
+scripts/mutants.py run --only M06 M07 M41 M42 M43 M44 --jobs 2 --build-jobs
+2``). The build took 1,935 s at a load average of about 17, and the clean
+runs of the four tests passed in 66 s to 132 s. The other rows of the table
+have not been run on this revision.
+
+==== ===== ========================== ====== ==========================================================
+Row  Unit  Test                       Time   Outcome
+==== ===== ========================== ====== ==========================================================
+M06  rr    axi_write_stall:601        19 s   killed, ``a_jobs_bounded`` in ``mnf_rr_chk``
+M07  rr    read_preload:102           1 s    killed, ``a_reset_done_needs_request`` in ``mnf_rr_chk``
+M41  rr    read_preload:102           15 s   killed, ``a_contexts_match_decoders`` in ``mnf_rr_chk``
+M42  rr    axi_write_stall:601        24 s   killed, ``a_jobs_bounded`` in ``mnf_rr_chk``
+M43  xor   xor_stripe:1               20 s   killed, ``a_src_with_acc`` in ``mnf_xor_chk``
+M44  xor   xor_ctx_release:602        88 s   killed, watchdog after 134,400 cycles
+==== ===== ========================== ====== ==========================================================
+
+The rows that came back are killed as follows:
+
+* M42 lets a host codeword land while rr's host queue is full. The queue
+  does not take it, but the channel sees it accepted, so it is lost.
+  ``axi_write_stall`` fills the queue while ``WREADY`` is held low, and
+  ``a_jobs_bounded`` finds more host codewords open than rr can hold. M06
+  fails the same assertion in the same cycle, because both let the first
+  codeword that the channel offers after rr is full land.
+* M43 never issues the source read of an ACC word, so the word's context
+  read waits for a source word that never comes. ``a_src_with_acc`` in
+  ``mnf_xor_chk`` fires at the first ACC word of ``xor_stripe``.
+* M44 points ``arm_chan`` at the last channel that holds none of the parity
+  page's units, so the context waits for units to be freed on the wrong
+  channel and never reads free. ``xor_ctx_release`` polls
+  ``XOR_CTX_FREE`` until the cycle watchdog stops it.
 
 The rows that survived earlier revisions are killed by tests that reach
 their lines:
