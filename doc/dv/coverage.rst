@@ -299,8 +299,8 @@ The rows that came back are killed as follows:
   ``a_jobs_bounded`` finds more host codewords open than rr can hold. M06
   fails the same assertion in the same cycle, because both let the first
   codeword that the channel offers after rr is full land.
-* M43 never issues the source read of an ACC word, so the word's context
-  read waits for a source word that never comes. ``a_src_with_acc`` in
+* M43 never issues the source read of an ACC word, so the combined write
+  waits for a source word that never comes. ``a_src_with_acc`` in
   ``mnf_xor_chk`` fires at the first ACC word of ``xor_stripe``.
 * M44 points ``arm_chan`` at the last channel that holds none of the parity
   page's units, so the context waits for units to be freed on the wrong
