@@ -277,8 +277,12 @@ On this revision we ran the three rows that came back and the rr rows on
 the rewritten landing intake, on one schemata build (``python3
 scripts/mutants.py run --only M06 M07 M41 M42 M43 M44 --jobs 2 --build-jobs
 2``). The build took 1,935 s at a load average of about 17, and the clean
-runs of the four tests passed in 66 s to 132 s. The other rows of the table
-have not been run on this revision.
+runs of the four tests passed in 66 s to 132 s. The unit rows were run
+too (``python3 scripts/mutants.py run --units bf enc sched ms --jobs 2
+--build-jobs 2``, 13 min), and M01, M02, M04, M12 to M15, M26, M27, M37 and
+M38 were killed as in the table above, with M03, M28, M39 and M40 taken as
+equivalent from their notes. The other top-level rows (M08 to M11, M16 to
+M25, M29, M31 and M33 to M36) have not been run on this revision.
 
 ==== ===== ========================== ====== ==========================================================
 Row  Unit  Test                       Time   Outcome

@@ -125,7 +125,7 @@ They are listed in `dv/tests/cases/known_failures.list`, reported as
 | Use case 6, bring-up from random state, then traffic | pass on several seeds | seeds 601, 602 and 603 pass (64 parameter pages with good CRCs each, taps at the middle of every random window, no scoreboard error) | `make uc6` |
 | Line and branch coverage of `rtl/` from the unit testbenches and the passing top-level tests | at least 90 % each | 98.6 % of lines (5,176 of 5,250), 97.1 % of branches (2,868 of 2,955); 59 of 59 cover points hit, in one `.ci/run` | `make coverage` |
 | Testbench speed, four top-level runs side by side | 2 ms run under 30 minutes | about 5,800 cycles a second; the 2 ms `uc1` run took 4 minutes | `make uc1` |
-| Mutant rows killed, proved equivalent or waived | every row, at most two waived | 35 of 41 killed, 6 proved equivalent, none waived. 29 of the kills are from one `.ci/run` on the revision before M42 to M44 (1,510 s, with its top-level schemata build of 1,048 s), and M06, M07, M41, M42, M43 and M44 were killed on this revision (`python3 scripts/mutants.py run --only M06 M07 M41 M42 M43 M44`) | `make mutants` |
+| Mutant rows killed, proved equivalent or waived | every row, at most two waived | 35 of 41 killed, 6 proved equivalent, none waived. 18 of the kills are only from one `.ci/run` on the revision before M42 to M44 (1,510 s, with its top-level schemata build of 1,048 s), and M06, M07, M41, M42, M43, M44 and the 11 rows of the unit testbenches were killed on this revision (`python3 scripts/mutants.py run --only M06 M07 M41 M42 M43 M44` and `--units bf enc sched ms`) | `make mutants` |
 
 ### Synthesis
 
@@ -212,7 +212,7 @@ to -297 ps. OpenSTA needed 9 GB and 6 minutes for the linked top.
 | Soft read with reset registers | with RR_CTRL at its reset value (7) and no ladder levels, a failing codeword goes to a soft read with a zero LLR table, costing three reads and a min-sum decode before it is reported uncorrectable |
 | Allocator free in the free_all cycle | the formal proof of `mnf_buf_alloc` needs the assumption that no unit of a channel is freed in the cycle of that channel's `free_all`; without it a unit can be granted twice. mnf_buf now ties `free_all` low and frees a reset channel's held units through the mask port after the channel has drained, so the assumption only matters for the allocator on its own |
 | Timing of the whole top at 400 MHz | -301 ps without mnf_bf (`make synth`). The path runs from `lun_reg` of a slot in `u_pipe/u_slots` through the 128-bit slot decode `lun_slot`, the channel pick and grant, the dispatch LUN mux `disp_lun` and `u_pipe` into `state_reg` of `u_susp`, about 50 cells. Registering the dispatch LUN or the slot decode before the suspend table would cut it. mnf_bf was not synthesized in that run, and a later `make syn-mnf_bf` stopped at its time-out, so the decoders are not in the figure, and mnf_rr alone misses by 13 ps on a path from its `dr0_valid` input that the top would time only with mnf_bf |
-| Mutants | no row is waived. M42, M43 and M44 bring back the faults of M05, M30 and M32, which had left the table, and are killed. The whole table has not been run since they came back and since recovery codewords got their own landing port, only M06, M07, M41 and M42 to M44. The proofs of M03, M10, M11, M28, M39 and M40 are not rerun by `make mutants`, which takes their results from the table after finding their lines |
+| Mutants | no row is waived. M42, M43 and M44 bring back the faults of M05, M30 and M32, which had left the table, and are killed. The whole table has not been run since they came back and since recovery codewords got their own landing port. On this revision the unit rows and M06, M07, M41 and M42 to M44 were run, and the other top-level rows (M08 to M11, M16 to M25, M29, M31, M33 to M36) were not. The proofs of M03, M10, M11, M28, M39 and M40 are not rerun by `make mutants`, which takes their results from the table after finding their lines |
 | CI time | one whole `.ci/run` on this machine, beside a synthesis run on one core, took 3,358 s against the half-hour aim. `make test` took 3,345 s of it, most of that the 114 top-level runs at eight jobs, while lint (490 s), elab (522 s), formal (421 s) and mutants (1,510 s) ran beside it |
 | Timing of mnf_bf at 400 MHz | no figure. `make syn-mnf_bf` of the tree before the `CIRC` parameter ran into its 5,400 s time-out in ABC, partway through the submodules of the decode engine, with the shared machine at a load of about 30. An earlier form of the decoder met 400 MHz alone with +1,097 ps (see the BF unit document), but that does not stand for this revision. The reduced build with `CIRC` 32 meets 400 MHz with +1,083 ps and has 187,445 cells, still past 40,000, because its 20 codeword memory lanes fall under the RAM wrapper's 4,096-bit limit and are built from flops (`make syn-mnf_bf BUILD=build/reduced MNF_TOP_PARAMS="CIRC 32"`) |
 | Late SUSPEND in seq | a SUSPEND that reaches seq after it has reported its write's final event (it met the final poll) is answered with a FAIL final event, not with SUSPENDED as the interface requires, and `a_final_has_op` fires. sched now sends no further SUSPEND once an answer shows nothing suspended (`holes_susp_late`, unit test U6), so only a SUSPEND sent in the short window of seq's final poll can meet it, and sched cannot see that window. Found by reading `mnf_seq_lun`, not seen in a run |
