@@ -109,30 +109,54 @@ The mutants are one-line faults in ``dv/mutants/mutants.tsv``, drawn with
 <name:seed>``. The script picks the lines with ``shuf`` from a fixed byte
 stream, half of them from control logic where the unit has enough, and takes
 each fault from a fixed list of operators. Each row names the line, its old
-and new text and the test that must fail on it. Later draws only add rows.
-A row leaves the table only when its mutant does not build or its line is
-gone. These rows have left:
+and new text and the test that must fail on it. Later draws only add rows,
+and no row is taken out of the table any more, although the requirements
+allow a row to leave when it does not build or its line is gone.
 
-==== ===== ================================================================
-Row  Unit  Reason
-==== ===== ================================================================
-M05  rr    line gone, ``cwl_ready`` is now the grant masked by the request
-M30  xor   line gone, the two-phase ACC issue (``issue_phase_reg``) was
-           replaced by the source port
-M32  xor   does not build, ``!|arm_hit[...]`` puts a logical not directly in
-           front of a reduction operator, which Verilog does not allow
-==== ===== ================================================================
+When a row's line is rewritten, we keep the fault and move it to the line
+that now does the same job. Where the old row cannot be carried over, the
+fault comes back as a new row under the next free id. Three rows left the
+table in earlier revisions and have come back this way:
 
-That leaves 38 live rows, 21 of them in control logic. A survivor that eqy
-proves equivalent is marked ``equivalent`` in its note, with the proof named.
-At most two rows may be ``waived`` on an argument alone, and none is.
+==== ===== ===== ===============================================================
+Old  New   Unit  What was done
+==== ===== ===== ===============================================================
+M05  M42   rr    ``queue_in_ready && rst_n`` made ``||`` in the ``cwl_ready``
+                 line. That line was rewritten when recovery reads got their
+                 own queue, and the term now gates the host landing request
+                 (``assign cwl_req = cwl_valid & {NCH{queue_in_ready &&
+                 rst_n}}``), where M42 makes the same change.
+M30  M43   xor   ``issue_phase_reg <= 1'b1`` made ``1'b0``, so an ACC word
+                 never got its second read. Commit 7ee1479 replaced the two
+                 phases with the source port, which reads the codeword in the
+                 same cycle as the context. The fault is put on the line that
+                 issues that read (``src_valid_reg <= 1'b1`` made ``1'b0``).
+M32  M44   xor   ``if (|arm_hit[...]) arm_chan`` inverted. The drawn text
+                 ``!|arm_hit`` does not parse, so the same inversion is
+                 written ``!(|arm_hit[...])``.
+==== ===== ===== ===============================================================
 
-``make mutants`` runs the rows of the units in ``dv/mutants/enabled.list``.
-A row keeps its drawn line number. When the file has changed since the draw,
-the script follows the line through ``git diff`` from the commit that added
-the row, and takes the only exact match of the old text when there is no
-history. A line that cannot be found this way is reported ``line not
-found`` and fails the run until the row leaves the table.
+Two other rows were rewritten. M39 and M40 first named the saturation lines
+of ``mnf_ms_dec``. When the lane arithmetic moved into ``mnf_ms_check`` and
+``mnf_ms_update``, both rows were moved to the lines there that hold the
+same lower-bound compare, with the same ``<`` made ``<=``. M41 is the rr row
+on ``slot1_valid_reg`` that a parallel branch had numbered M37, renumbered
+when the ms rows took M37 to M40. Several rows name a kill test other than
+the one they were drawn with (M06, M20, M22, M29, M36, M42, M43, M44), which
+changes no fault.
+
+The table holds 41 rows, 23 of them in control logic. A survivor that a tool
+proves equivalent (eqy, or Yosys's equiv passes) is marked ``equivalent`` in
+its note, with the proof named. At most two rows may be ``waived`` on an
+argument alone, and a row marked ``equivalent`` whose note names no tool's
+proof counts as waived. No row is waived.
+
+``make mutants`` runs every row of the table. A row keeps
+its drawn line number. When the file has changed since the draw, the script
+follows the line through ``git diff`` from the commit that added the row,
+and takes the only exact match of the old text when there is no history. A
+line that cannot be found this way is reported ``line not found`` and fails
+the run.
 
 Rows tested by a unit testbench (``tb_bf``, ``tb_enc``, ``tb_sched``,
 ``tb_ms``) share one copy of the tree per testbench, built the same way as
@@ -180,13 +204,28 @@ is no kill and fails the run.
 Rows run ``JOBS`` at a time (``MUTANT_JOBS`` overrides it). The results go to
 ``build/mutants/results.tsv``.
 
+Waived and equivalent rows are not simulated. Their result comes from the
+note, once the script has found that their line is still there. At the end
+the script prints how many rows were killed, proved equivalent, waived and
+survived, in a line of the form
+
+.. code-block:: text
+
+   mutants: <n> rows, <k> killed, <e> equivalent, <w> waived, <s> survived
+
+and names any row that could not run (``line not found``, ``no schema``,
+``no build``, ``no baseline``, ``timeout`` or ``error``). It fails on a
+survivor, on a row that could not run, on more than two waived rows in the
+table, and on a table of fewer than 30 rows.
+
 Results
 -------
 
-In this revision every row of the table was run on one schemata build and
-on the unit copies. The rows of all nine units are killed, except M03, M10,
-M11 and M28, which eqy proves equivalent, and M39 and M40, which were
-waived then and are proved equivalent since. The times are wall-clock times on the shared machine, with a load
+The table below is the last run of the whole table, on the revision before
+M42 to M44 came back and before recovery codewords got their own landing
+port. Every row of the nine units was killed there, except M03, M10, M11 and
+M28, which eqy proves equivalent, and M39 and M40, which were waived then
+and are proved equivalent since. The times are wall-clock times on the shared machine, with a load
 average between 17 and 20, and a clean run of a test took 17 s
 (``xor_stripe``) to 57 s (``read_preload``) there.
 
@@ -233,6 +272,44 @@ codewords at once to use both decoders, and ``a_contexts_match_decoders``
 in ``mnf_rr_chk`` finds rr's count of jobs on the decoders out of step with
 the decoders themselves. The same test with no mutant passes, so rr's rows
 now run in CI.
+
+On this revision we ran the three rows that came back and the rr rows on
+the rewritten landing intake, on one schemata build (``python3
+scripts/mutants.py run --only M06 M07 M41 M42 M43 M44 --jobs 2 --build-jobs
+2``). The build took 1,935 s at a load average of about 17, and the clean
+runs of the four tests passed in 66 s to 132 s. The unit rows were run
+too (``python3 scripts/mutants.py run --units bf enc sched ms --jobs 2
+--build-jobs 2``, 13 min), and M01, M02, M04, M12 to M15, M26, M27, M37 and
+M38 were killed as in the table above, with M03, M28, M39 and M40 taken as
+equivalent from their notes. The other top-level rows (M08 to M11, M16 to
+M25, M29, M31 and M33 to M36) have not been run on this revision.
+
+==== ===== ========================== ====== ==========================================================
+Row  Unit  Test                       Time   Outcome
+==== ===== ========================== ====== ==========================================================
+M06  rr    axi_write_stall:601        19 s   killed, ``a_jobs_bounded`` in ``mnf_rr_chk``
+M07  rr    read_preload:102           1 s    killed, ``a_reset_done_needs_request`` in ``mnf_rr_chk``
+M41  rr    read_preload:102           15 s   killed, ``a_contexts_match_decoders`` in ``mnf_rr_chk``
+M42  rr    axi_write_stall:601        24 s   killed, ``a_jobs_bounded`` in ``mnf_rr_chk``
+M43  xor   xor_stripe:1               20 s   killed, ``a_src_with_acc`` in ``mnf_xor_chk``
+M44  xor   xor_ctx_release:602        88 s   killed, watchdog after 134,400 cycles
+==== ===== ========================== ====== ==========================================================
+
+The rows that came back are killed as follows:
+
+* M42 lets a host codeword land while rr's host queue is full. The queue
+  does not take it, but the channel sees it accepted, so it is lost.
+  ``axi_write_stall`` fills the queue while ``WREADY`` is held low, and
+  ``a_jobs_bounded`` finds more host codewords open than rr can hold. M06
+  fails the same assertion in the same cycle, because both let the first
+  codeword that the channel offers after rr is full land.
+* M43 never issues the source read of an ACC word, so the combined write
+  waits for a source word that never comes. ``a_src_with_acc`` in
+  ``mnf_xor_chk`` fires at the first ACC word of ``xor_stripe``.
+* M44 points ``arm_chan`` at the last channel that holds none of the parity
+  page's units, so the context waits for units to be freed on the wrong
+  channel and never reads free. ``xor_ctx_release`` polls
+  ``XOR_CTX_FREE`` until the cycle watchdog stops it.
 
 The rows that survived earlier revisions are killed by tests that reach
 their lines:
@@ -297,9 +374,11 @@ alone take about 18 minutes with two jobs. ``make mutants-eqy`` runs them.
 CI and its time
 ---------------
 
-``dv/mutants/enabled.list`` names the units whose rows run in CI. All nine
-units are on it: bf, enc, sched, chan, q, buf, xor and ms from before, and
-rr since M41 is killed.
+CI runs ``make mutants``, which takes every row of the table.
+``dv/mutants/enabled.list`` names the units that have joined CI, each in
+the landing where its own tests first passed, and all nine are on it. A row
+of a unit that is not on the list is reported ``not enabled`` and fails the
+run, so a unit cannot drop out of the counts unseen.
 
 The schemata build took 791 s: 284 s in Verilator and 507 s for the C++
 compile and link with two jobs. The 63 minutes of the revision before were
@@ -317,5 +396,4 @@ copies at a time. The top-level rows (``--units rr chan q buf xor --jobs 3
 --build-jobs 2``), that is the schemata build, seven clean runs and 21
 rows, took 23 min 50 s. ``make mutants`` starts both parts together and
 runs ``JOBS`` simulations at a time, and a whole ``make mutants`` on an idle
-machine has not been timed. The script fails when the table holds fewer than
-30 live rows or more than two waived ones.
+machine has not been timed.
