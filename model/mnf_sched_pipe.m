@@ -1,5 +1,7 @@
 -- sched event pipeline, cycle by cycle: one channel, one target, two LUNs,
--- rows 0 and 1 in block 0 and row 2 in block 1, one hazard entry per LUN
+-- rows 0 and 1 in block 0 and row 2 in block 1, one hazard entry per LUN.
+-- A move is represented by its source read, which waits for a relocation
+-- slot and then sits in the recovery table of its LUN.
 
 const
   NLUN: 2;
@@ -20,9 +22,9 @@ type
   hz_t: 0..NHZ-1;
   levi_t: 0..LEVQ-1;
   levn_t: 0..LEVQ;
-  kind_t: enum {K_READ, K_PROG, K_ERASE};
+  kind_t: enum {K_READ, K_PROG, K_ERASE, K_MOVE};
   cst_t: enum {C_FREE, C_QUEUED, C_SEQ, C_DIE, C_DONE};
-  ev_t: enum {EV_TOK, EV_LEV, EV_DISP};
+  ev_t: enum {EV_TOK, EV_LEV, EV_DISP, EV_CLAIM};
 
   hz_rec: record
     valid: boolean;
@@ -79,6 +81,7 @@ type
     kind: kind_t;
     row: row_t;
     wr: boolean;
+    rc: boolean;
     st: lst_rec;
     lnk: link_rec;
     op: op_rec;
@@ -103,6 +106,16 @@ type
     row: row_t;
   end;
 
+  -- recovery table entry of a LUN, holding a move source read
+  rcv_rec: record
+    v: boolean;
+    tag: tag_t;
+    row: row_t;
+    marked: boolean;
+    mark: cnt_t;
+    seq: cnt_t;
+  end;
+
 var
   -- tables
   lst: array [lun_t] of lst_rec;
@@ -112,6 +125,10 @@ var
   rdy_rd: array [lun_t] of boolean;
   rdy_wr: array [lun_t] of boolean;
   aged: array [lun_t] of boolean;
+  rcv: array [lun_t] of rcv_rec;
+  rcv_held: array [lun_t] of boolean;
+  claim_sel: array [lun_t] of boolean;
+  slot_wait: array [tag_t] of boolean;
 
   -- pipeline
   s1: stage_rec;
@@ -241,6 +258,11 @@ begin
   assert found "completion of a write with no hazard entry";
 end;
 
+function is_write(k: kind_t): boolean;
+begin
+  return k = K_PROG | k = K_ERASE;
+end;
+
 procedure clear_stage(var s: stage_rec);
 begin
   undefine s;
@@ -256,8 +278,8 @@ begin
   assert inseq[l] = NCMD "second operation on a busy LUN";
   for u: tag_t do
     if u < t & cmd[u].lun = l & cmd[u].st != C_DONE & cmd[u].st != C_DIE
-       & cmd[u].kind != K_READ & blk_of(cmd[u].row) = blk_of(cmd[t].row) then
-      if cmd[t].kind = K_READ then
+       & is_write(cmd[u].kind) & blk_of(cmd[u].row) = blk_of(cmd[t].row) then
+      if !is_write(cmd[t].kind) then
         assert cmd[u].kind = K_PROG & cmd[u].row != cmd[t].row
           "read passed an earlier program of its page or erase of its block";
       else
@@ -278,7 +300,7 @@ begin
     if cmd[r].st = C_QUEUED & cmd[r].kind = K_READ & cmd[r].lun = l then
       pending := false;
       for u: tag_t do
-        if u < r & cmd[u].lun = l & cmd[u].kind != K_READ
+        if u < r & cmd[u].lun = l & is_write(cmd[u].kind)
            & (cmd[u].st = C_QUEUED | cmd[u].st = C_SEQ | cmd[u].st = C_DIE) then
           pending := true;
         end;
@@ -295,6 +317,16 @@ end;
 -- input says that the write head of the LUN in stage 2 has just reached the
 -- aging limit.
 
+function rcv_ready(e: rcv_rec; h: boolean): boolean;
+begin
+  return e.v & e.marked & !h;
+end;
+
+function claim_wanted(e: rcv_rec; c: boolean): boolean;
+begin
+  return e.v & !e.marked & !c;
+end;
+
 procedure cycle(tok_v: boolean; tk: kind_t; tl: lun_t; tr: row_t; age: boolean);
 var st: lst_rec;
 var nl: link_rec;
@@ -310,6 +342,9 @@ var rdy_rd_old: array [lun_t] of boolean;
 var rdy_wr_old: array [lun_t] of boolean;
 var aged_old: array [lun_t] of boolean;
 var wb_old: wb_rec;
+var rcv_old: array [lun_t] of rcv_rec;
+var rcv_held_old: array [lun_t] of boolean;
+var claim_sel_old: array [lun_t] of boolean;
 begin
   -- The RAMs return the old word when a read meets a write.
   lst_old := lst;
@@ -319,6 +354,9 @@ begin
   rdy_wr_old := rdy_wr;
   aged_old := aged;
   wb_old := wb;
+  rcv_old := rcv;
+  rcv_held_old := rcv_held;
+  claim_sel_old := claim_sel;
 
   -- Stage 2: merge, update, write back
   clear_stage(n0);
@@ -331,7 +369,9 @@ begin
     end;
     switch s2.ev
     case EV_TOK:
-      if s2.kind = K_READ then
+      if s2.kind = K_MOVE then
+        slot_wait[s2.tag] := true;
+      elsif s2.kind = K_READ then
         if st.rt = NCMD then
           st.rh := s2.tag;
           st.rhrow := s2.row;
@@ -381,13 +421,15 @@ begin
     case EV_LEV:
       busy[s2.lun] := false;
       cmd[s2.tag].st := C_DONE;
-      if s2.op.kind != K_READ then
+      if is_write(s2.op.kind) then
         hz_leave(st, s2.op.kind, s2.op.row);
         st.wflight := st.wflight - 1;
         if st.wflight = 0 then
           undefine st.wbase;
         end;
       end;
+    case EV_CLAIM:
+      claim_sel[s2.lun] := false;
     case EV_DISP:
       -- a link written by the previous event is forwarded
       undefine nl;
@@ -400,7 +442,9 @@ begin
       check_dispatch(s2.lun, s2.tag);
       cmd[s2.tag].st := C_SEQ;
       inseq[s2.lun] := s2.tag;
-      if s2.wr then
+      if s2.rc then
+        -- taken from the recovery table at the pick
+      elsif s2.wr then
         assert st.wh = s2.tag "write head moved under a dispatch";
         if st.wflight = 0 then
           st.wbase := st.wdisp;
@@ -459,6 +503,17 @@ begin
       st.whaged := true;
     end;
 
+    -- A move source read takes the LUN's counts in the first event after it
+    -- arrives, so it is held like a host read fetched at that point.
+    if rcv[s2.lun].v & !rcv[s2.lun].marked then
+      rcv[s2.lun].marked := true;
+      rcv[s2.lun].mark := st.ovf_in;
+      rcv[s2.lun].seq := st.wfetch;
+    end;
+    if rcv[s2.lun].v then
+      rcv_held[s2.lun] := held(st, rcv[s2.lun].row, rcv[s2.lun].mark, rcv[s2.lun].seq);
+    end;
+
     rdy_rd[s2.lun] := st.rh != NCMD & !held(st, st.rhrow, st.rhmark, st.rhseq);
     rdy_wr[s2.lun] := st.wh != NCMD & !st.whnoent;
     aged[s2.lun] := st.wh != NCMD & st.whaged & (st.rh = NCMD | st.wdisp < st.rhseq);
@@ -481,7 +536,7 @@ begin
     else
       ns1.st := ram_rd;
     end;
-    if s1.ev = EV_DISP then
+    if s1.ev = EV_DISP & !s1.rc then
       if s1.wr then
         ns1.tag := ns1.st.wh;
       else
@@ -499,7 +554,7 @@ begin
   -- Stage 0: pick the event
   sel := NLUN;
   for l: lun_t do
-    if sel = NLUN & !busy_old[l] & (rdy_rd_old[l] | rdy_wr_old[l]) then
+    if sel = NLUN & !busy_old[l] & (rdy_rd_old[l] | rdy_wr_old[l] | rcv_ready(rcv_old[l], rcv_held_old[l])) then
       sel := l;
     end;
   end;
@@ -519,14 +574,29 @@ begin
     end;
     undefine levq[LEVQ - 1];
     levn := levn - 1;
+  elsif exists l: lun_t do claim_wanted(rcv_old[l], claim_sel_old[l]) end then
+    for l: lun_t do
+      if !n0.v & claim_wanted(rcv_old[l], claim_sel_old[l]) then
+        n0.v := true;
+        n0.ev := EV_CLAIM;
+        n0.lun := l;
+        claim_sel[l] := true;
+      end;
+    end;
   elsif sel != NLUN then
     dl := sel;
     n0.v := true;
     n0.ev := EV_DISP;
     n0.lun := dl;
-    n0.wr := !rdy_rd_old[dl] | (rdy_wr_old[dl] & aged_old[dl]);
+    n0.rc := rcv_ready(rcv_old[dl], rcv_held_old[dl]);
+    n0.wr := !n0.rc & (!rdy_rd_old[dl] | (rdy_wr_old[dl] & aged_old[dl]));
     busy[dl] := true;
-    if n0.wr then
+    if n0.rc then
+      n0.tag := rcv_old[dl].tag;
+      undefine rcv[dl];
+      rcv[dl].v := false;
+      rcv_held[dl] := false;
+    elsif n0.wr then
       check_write_pick(dl);
     end;
   elsif tok_v then
@@ -586,10 +656,28 @@ end;
 ruleset age: boolean do
   rule "cycle"
     s1.v | s2.v | levn > 0
-    | exists l: lun_t do !busy[l] & (rdy_rd[l] | rdy_wr[l]) end
+    | exists l: lun_t do !busy[l] & (rdy_rd[l] | rdy_wr[l] | rcv_ready(rcv[l], rcv_held[l])) | claim_wanted(rcv[l], claim_sel[l]) end
   ==>
   begin
     cycle(false, K_READ, 0, 0, age);
+  end;
+end;
+
+-- mnf_sched_move grants a slot and offers the source read
+
+ruleset t: tag_t do
+  rule "move slot granted"
+    slot_wait[t] & !rcv[cmd[t].lun].v
+  ==>
+  begin
+    slot_wait[t] := false;
+    rcv[cmd[t].lun].v := true;
+    rcv[cmd[t].lun].tag := t;
+    rcv[cmd[t].lun].row := cmd[t].row;
+    rcv[cmd[t].lun].marked := false;
+    undefine rcv[cmd[t].lun].mark;
+    undefine rcv[cmd[t].lun].seq;
+    rcv_held[cmd[t].lun] := false;
   end;
 end;
 
@@ -630,12 +718,17 @@ begin
     rdy_wr[l] := false;
     aged[l] := false;
     inseq[l] := NCMD;
+    undefine rcv[l];
+    rcv[l].v := false;
+    rcv_held[l] := false;
+    claim_sel[l] := false;
   end;
   for t: tag_t do
     undefine link[t];
     undefine op[t];
     undefine cmd[t];
     cmd[t].st := C_FREE;
+    slot_wait[t] := false;
   end;
   clear_stage(s1);
   clear_stage(s2);
