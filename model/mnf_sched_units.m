@@ -4,7 +4,7 @@
 
 const
   NLUN: 3;
-  NCMD: 6;
+  NCMD: 8;
   UNITS: 4;
   PAGE: 2;
   MAXGRP: 3;
@@ -15,6 +15,9 @@ const
   -- a program that would open a group waits for a busy other LUN instead
   -- of going alone, and that LUN gets nothing new meanwhile
   WAIT_RULE: true;
+  -- a program that would open a group waits while another LUN of the
+  -- channel forms one, instead of going alone
+  FORM_RULE: true;
 
 type
   lun_t: 0..NLUN-1;
@@ -51,6 +54,7 @@ var
   ops: array [lun_t] of grp_t;
   wrun: array [lun_t] of boolean;
   pwait: array [lun_t] of boolean;
+  fwait: array [lun_t] of boolean;
   -- channel queue and seq
   fifo: array [fifo_t] of tag_t;
   fifo_n: fifon_t;
@@ -262,18 +266,25 @@ ruleset l: lun_t do
 
   rule "dispatch program"
     head(l) != NCMD & cmd[head(l)].kind = K_PROG & !blocked(l) & !staging(l)
-    & (grp[l] | (lun_free(l) & !waited(l) & !(pwait[l] & pair_busy(l))))
+    & (grp[l] | (lun_free(l) & !waited(l) & !(pwait[l] & pair_busy(l))
+                 & !(fwait[l] & form_other(l))))
   ==>
   var h: tag_t;
   var n: tagx_t;
+  var joins: boolean;
   var more: boolean;
   begin
     h := head(l);
     n := next_after(l, h);
-    more := n != NCMD & cmd[n].kind = K_PROG & gcnt[l] < MAXGRP - 1 & !form_other(l);
-    if PAIR_RULE & WAIT_RULE & gcnt[l] = 0 & pair_busy(l) & more then
+    joins := n != NCMD & cmd[n].kind = K_PROG & gcnt[l] < MAXGRP - 1;
+    more := joins & !form_other(l);
+    if FORM_RULE & gcnt[l] = 0 & joins & form_other(l) then
+      fwait[l] := true;
+    elsif PAIR_RULE & WAIT_RULE & gcnt[l] = 0 & pair_busy(l) & more then
+      fwait[l] := false;
       pwait[l] := true;
     else
+      fwait[l] := false;
       if PAIR_RULE & gcnt[l] = 0 & pair_busy(l) then
         more := false;
       end;
@@ -478,7 +489,8 @@ end;
 procedure init();
 begin
   -- LUN 0: three programs of one page; LUN 1 (same target): a read, a
-  -- program and a read; LUN 2 (other target): a read
+  -- program and a read; LUN 2 (other target): a read and two programs of
+  -- one page
   for t: tag_t do
     cmd[t].st := C_QUEUED;
     cmd[t].units := 0;
@@ -491,12 +503,15 @@ begin
   cmd[3].kind := K_PROG; cmd[3].lun := 0;
   cmd[4].kind := K_PROG; cmd[4].lun := 1;
   cmd[5].kind := K_READ; cmd[5].lun := 2;
+  cmd[6].kind := K_PROG; cmd[6].lun := 2;
+  cmd[7].kind := K_PROG; cmd[7].lun := 2;
   for l: lun_t do
     grp[l] := false;
     gcnt[l] := 0;
     ops[l] := 0;
     wrun[l] := false;
     pwait[l] := false;
+    fwait[l] := false;
     opq_n[l] := 0;
     dst[l] := D_IDLE;
     lock[l] := false;
