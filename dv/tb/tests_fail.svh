@@ -206,8 +206,9 @@
     end
     fw.doorbell(1);
 
-    // The last page enters the array when the page before it ends
-    fail_wait_for(mnf_nand_pkg::TR_DONE, CH, TGT, LUNSEL, BASE + 1, 4 * T_PROG, last_start);
+    // The last page goes with 10h on an idle LUN, so the read is posted once
+    // that page is in the array
+    fail_wait_for(mnf_nand_pkg::TR_PROGRAM, CH, TGT, LUNSEL, BASE + 2, 4 * T_PROG, last_start);
     if (last_start == null) return;
     read_cmd = make_read(CH, TGT, LUNSEL, read_row, 4'hf);
     fw.post(read_cmd);
