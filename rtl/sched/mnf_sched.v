@@ -78,7 +78,7 @@ module mnf_sched (
   localparam [1:0] CLS_WRITE = 2'd1;
   localparam [1:0] CLS_OTHER = 2'd2;
   localparam [1:0] CTL_RECOVERY = 2'd2;
-  localparam RCV_ENTRIES = 4;
+  localparam RCV_ENTRIES = 6;
   localparam MARK_W = `MNF_TAG_W + 2;
 
   genvar gc;
@@ -194,6 +194,7 @@ module mnf_sched (
   wire [NLUN-1:0] lun_claim;
   wire [NLUN-1:0] lun_slot;
   wire [NLUN-1:0] lun_form;
+  wire [NLUN-1:0] lun_forming;
   wire [NLUN-1:0] lun_aged;
   wire [NLUN-1:0] lun_chain;
   wire [NLUN-1:0] lun_cache;
@@ -201,6 +202,7 @@ module mnf_sched (
   wire conf_valid;
   wire [LUN_W-1:0] conf_lun;
   wire [NLUN-1:0] lun_pair_wait;
+  wire [NLUN-1:0] lun_form_wait;
   /* verilator lint_off UNUSEDSIGNAL */
   // group open at seq, read by the bound checker only
   wire [NLUN-1:0] lun_open;
@@ -289,6 +291,7 @@ module mnf_sched (
       .lun_claim        (lun_claim),
       .lun_slot         (lun_slot),
       .lun_form         (lun_form),
+      .lun_forming      (lun_forming),
       .lun_open         (lun_open),
       .lun_aged         (lun_aged),
       .lun_chain        (lun_chain),
@@ -296,6 +299,7 @@ module mnf_sched (
       .lun_cprog        (lun_cprog),
       .lun_wmove        (lun_wmove),
       .lun_pair_wait    (lun_pair_wait),
+      .lun_form_wait    (lun_form_wait),
       .ch_reset_req     (ch_reset_req),
       .ch_room          (ch_room),
       .stg_room         (stg_room),
@@ -494,10 +498,12 @@ module mnf_sched (
   );
 
   // ---------------------------------------------------------------------
-  // Recovery reads, one entry per LUN. rr keeps at most four in flight, so
-  // four entries never turn one away for long. An entry is marked with its
-  // LUN's write counts in the first event of that LUN after it arrives, and
-  // goes only once marked and not held.
+  // Recovery reads and move source reads. rr keeps at most four in flight
+  // and the moves have two slots, so six entries never turn a read away for
+  // long. An entry is marked with its LUN's write counts in the first event
+  // of that LUN after it arrives, and goes only once marked and not held.
+  // Only the lowest entry of a LUN is marked, held and picked, because the
+  // pipe keeps one hold per LUN.
 
   wire [NLUN-1:0] lun_move_read;
   wire [`MNF_RCV_W-1:0] move_read_word;
@@ -508,30 +514,71 @@ module mnf_sched (
   reg [MARK_W-1:0] rcv_write_reg[0:RCV_ENTRIES-1];
   wire [RCV_ENTRIES-1:0] rcv_free = ~rcv_busy_reg;
   wire [RCV_ENTRIES-1:0] rcv_pick = rcv_free & ~(rcv_free - 1'b1);
+  wire [RCV_ENTRIES-1:0] rcv_first;
   wire [RCV_ENTRIES-1:0] rcv_hit;
   wire [RCV_ENTRIES-1:0] rcv_query_hit;
   wire [NLUN-1:0] lun_rcv;
   wire [NLUN-1:0] lun_rcv_new;
+  wire [NLUN-1:0] lun_rcv_move;
   wire rcv_take = disp_take && disp_ctl && (disp_cls == CTL_RECOVERY);
   reg [`MNF_RCV_W-1:0] rcv_out;
+
+  // Move source reads enter from mnf_sched_move when rr offers nothing, one
+  // LUN a cycle, chosen a cycle ahead
+  reg move_load_valid_reg;
+  reg [LUN_W-1:0] move_load_lun_reg;
+  reg move_load_any;
+  reg [LUN_W-1:0] move_load_lun;
+  wire move_load = move_load_valid_reg && lun_move_read[move_load_lun_reg] && !rcv_valid &&
+                   (|rcv_free);
+
+  always @* begin
+    move_load_any = 1'b0;
+    move_load_lun = {LUN_W{1'b0}};
+    for (i = NLUN - 1; i >= 0; i = i - 1) begin
+      if (lun_move_read[i]) begin
+        move_load_any = 1'b1;
+        move_load_lun = i[LUN_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) move_load_valid_reg <= 1'b0;
+    else move_load_valid_reg <= move_load_any && !move_load;
+    move_load_lun_reg <= move_load_lun;
+  end
 
   assign rcv_ready = rst_n && (|rcv_free);
 
   generate
     for (gc = 0; gc < RCV_ENTRIES; gc = gc + 1) begin : g_rcv_hit
-      assign rcv_hit[gc] = rcv_busy_reg[gc] && rcv_marked_reg[gc] && !lun_rcv_held[disp_lun] &&
+      wire [RCV_ENTRIES-1:0] below;
+      for (gl = 0; gl < RCV_ENTRIES; gl = gl + 1) begin : g_below
+        if (gl < gc) begin : g_lower
+          assign below[gl] = rcv_busy_reg[gl] &&
+                             (rcv_entry_reg[gl][`MNF_RCV_LUN] == rcv_entry_reg[gc][`MNF_RCV_LUN]);
+        end else begin : g_upper
+          assign below[gl] = 1'b0;
+        end
+      end
+      assign rcv_first[gc] = rcv_busy_reg[gc] && !(|below);
+      assign rcv_hit[gc] = rcv_first[gc] && rcv_marked_reg[gc] && !lun_rcv_held[disp_lun] &&
                            (rcv_entry_reg[gc][`MNF_RCV_LUN] == disp_lun);
-      assign rcv_query_hit[gc] = rcv_busy_reg[gc] && (rcv_entry_reg[gc][`MNF_RCV_LUN] == rcv_query_lun);
+      assign rcv_query_hit[gc] = rcv_first[gc] && (rcv_entry_reg[gc][`MNF_RCV_LUN] == rcv_query_lun);
     end
     for (gl = 0; gl < NLUN; gl = gl + 1) begin : g_rcv_lun
       wire [RCV_ENTRIES-1:0] match;
       wire [RCV_ENTRIES-1:0] fresh;
+      wire [RCV_ENTRIES-1:0] move;
       for (gc = 0; gc < RCV_ENTRIES; gc = gc + 1) begin : g_match
-        assign match[gc] = rcv_busy_reg[gc] && rcv_marked_reg[gc] && (rcv_entry_reg[gc][`MNF_RCV_LUN] == gl);
-        assign fresh[gc] = rcv_busy_reg[gc] && !rcv_marked_reg[gc] && (rcv_entry_reg[gc][`MNF_RCV_LUN] == gl);
+        assign match[gc] = rcv_first[gc] && rcv_marked_reg[gc] && (rcv_entry_reg[gc][`MNF_RCV_LUN] == gl);
+        assign fresh[gc] = rcv_first[gc] && !rcv_marked_reg[gc] && (rcv_entry_reg[gc][`MNF_RCV_LUN] == gl);
+        assign move[gc] = match[gc] && (rcv_entry_reg[gc][`MNF_RCV_LEVEL] == 4'd0);
       end
       assign lun_rcv[gl] = (|match) && !lun_rcv_held[gl];
       assign lun_rcv_new[gl] = |fresh;
+      assign lun_rcv_move[gl] = |move;
     end
   endgenerate
 
@@ -554,17 +601,17 @@ module mnf_sched (
     end
   end
 
-  assign disp_rcv = (|rcv_hit) ? rcv_out : move_read_word;
+  assign disp_rcv = rcv_out;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       rcv_busy_reg   <= {RCV_ENTRIES{1'b0}};
       rcv_marked_reg <= {RCV_ENTRIES{1'b0}};
     end else begin
-      rcv_busy_reg <= (rcv_busy_reg | ((rcv_valid && rcv_ready) ? rcv_pick : {RCV_ENTRIES{1'b0}})) &
+      rcv_busy_reg <= (rcv_busy_reg | (((rcv_valid && rcv_ready) || move_load) ? rcv_pick : {RCV_ENTRIES{1'b0}})) &
                       ~(rcv_take ? rcv_hit : {RCV_ENTRIES{1'b0}});
       for (i = 0; i < RCV_ENTRIES; i = i + 1) begin
-        if (rcv_valid && rcv_ready && rcv_pick[i]) rcv_marked_reg[i] <= 1'b0;
+        if (((rcv_valid && rcv_ready) || move_load) && rcv_pick[i]) rcv_marked_reg[i] <= 1'b0;
         if (rcv_mark_valid && rcv_query_hit[i]) rcv_marked_reg[i] <= 1'b1;
       end
     end
@@ -573,6 +620,7 @@ module mnf_sched (
   always @(posedge clk) begin
     for (i = 0; i < RCV_ENTRIES; i = i + 1) begin
       if (rcv_valid && rcv_ready && rcv_pick[i]) rcv_entry_reg[i] <= rcv_data;
+      if (move_load && rcv_pick[i]) rcv_entry_reg[i] <= move_read_word;
       if (rcv_mark_valid && rcv_query_hit[i]) begin
         rcv_overflow_reg[i] <= rcv_mark_overflow;
         rcv_write_reg[i] <= rcv_mark_write;
@@ -620,9 +668,9 @@ module mnf_sched (
       }),
       .push_dst_row(tok_s_data[`MNF_TOK_DROW]),
       .lun_read(lun_move_read),
-      .read_lun(disp_lun),
+      .read_lun(move_load_lun_reg),
       .read_word(move_read_word),
-      .read_take(rcv_take && !(|rcv_hit)),
+      .read_take(move_load),
       .verdict_valid(mvd_valid),
       .verdict_slot(mvd_slot),
       .verdict_fail(mvd_fail),
@@ -743,7 +791,11 @@ module mnf_sched (
       // is not kept waiting behind a long chain.
       wire chain = cfg_sched_reg[`MNF_SCFG_CACHE_RD] && lun_chain[gl] && !lun_grp[gl] && !lun_slot[gl] &&
                    !susp_busy[gl] && !in_scope[gl] && !lun_aged[gl] && !other_wait[gl];
-      // a copy-back move keeps its LUN from its source read to its program
+      wire [LUNS_CH-1:0] forming_ch = lun_forming[CH*LUNS_CH+:LUNS_CH];
+      wire form_elsewhere = |(forming_ch & ~({{(LUNS_CH - 1) {1'b0}}, 1'b1} << LOCAL_I));
+      // A copy-back move keeps its LUN from its source read to its program.
+      // Its source read is decided as copy-back when it enters the recovery
+      // entries, so that read itself must still go.
       wire held = move_hold[gl];
       assign elig_read[gl] = base && !held && (grp_read ? read_member :
                              ((start || susp_read_ok[gl] || chain) && lun_rdy[gl*3]));
@@ -763,11 +815,12 @@ module mnf_sched (
                               (!lun_wmove[gl] || move_go[gl] || move_drop[gl]) &&
                               (grp_write ? lun_ne[gl*2+1] :
                                ((start || cache_next) && lun_rdy[gl*3+1] &&
-                                !(lun_pair_wait[gl] && no_program_group[gl])));
+                                !(lun_pair_wait[gl] && no_program_group[gl]) &&
+                                !(lun_form_wait[gl] && form_elsewhere)));
       assign elig_other[gl] = base && !held && lun_free[gl] && lun_rdy[gl*3+2] && !other_wait[gl] &&
                               (lun_bar[gl] ? (owner && scope_idle[CH] && !bar_sent_reg[CH]) : !in_scope[gl]);
       assign elig_claim[gl] = (lun_claim[gl] || lun_rcv_new[gl]) && !lun_sel[gl] && !init_busy;
-      assign elig_recovery[gl] = base && !held && (lun_rcv[gl] || lun_move_read[gl]) && start;
+      assign elig_recovery[gl] = base && (!held || lun_rcv_move[gl]) && lun_rcv[gl] && start;
       assign elig_suspend[gl] = base && !held && suspend_ok[gl] && !other_wait[gl];
       assign elig_resume[gl] = base && resume_ok[gl];
     end

@@ -83,6 +83,7 @@ module mnf_sched_pipe (
     output wire [  `MNF_NLUN-1:0] lun_claim,
     output wire [  `MNF_NLUN-1:0] lun_slot,
     output wire [  `MNF_NLUN-1:0] lun_form,
+    output wire [  `MNF_NLUN-1:0] lun_forming,
     output wire [  `MNF_NLUN-1:0] lun_open,
     output wire [  `MNF_NLUN-1:0] lun_aged,
     output wire [  `MNF_NLUN-1:0] lun_chain,
@@ -90,6 +91,7 @@ module mnf_sched_pipe (
     output wire [  `MNF_NLUN-1:0] lun_cprog,
     output wire [  `MNF_NLUN-1:0] lun_wmove,
     output wire [  `MNF_NLUN-1:0] lun_pair_wait,
+    output wire [  `MNF_NLUN-1:0] lun_form_wait,
     output wire [   `MNF_NCH-1:0] ch_room,
     output wire                   stg_room,
     output wire [   `MNF_NCH-1:0] ch_quiet,
@@ -257,6 +259,7 @@ module mnf_sched_pipe (
   reg [NLUN-1:0] cache_reg;
   reg [NLUN-1:0] wmove_reg;
   reg [NLUN-1:0] pair_wait_reg;
+  reg [NLUN-1:0] form_wait_reg;
   reg [NLUN-1:0] rcv_held_reg;
   reg [NLUN-1:0] cprog_last_reg;
 
@@ -284,6 +287,7 @@ module mnf_sched_pipe (
   assign lun_cache = cache_reg;
   assign lun_wmove = wmove_reg;
   assign lun_pair_wait = pair_wait_reg;
+  assign lun_form_wait = form_wait_reg;
   assign lun_rcv_held = rcv_held_reg;
 
   // ---------------------------------------------------------------------
@@ -564,7 +568,8 @@ module mnf_sched_pipe (
       .form_other    (form_other),
       .lun_slot      (lun_slot),
       .ch_slot       (ch_slot),
-      .lun_form      (lun_form)
+      .lun_form      (lun_form),
+      .lun_forming   (lun_forming)
   );
 
   // Room in the output queues for events already in flight
@@ -806,7 +811,8 @@ module mnf_sched_pipe (
   // busy is put back rather than sent alone. The LUN then waits with the
   // other LUN held off until that one is quiet, and the group starts.
   wire pair_defer;
-  wire ev_disp_go = ev_disp && !pair_defer;
+  wire form_defer;
+  wire ev_disp_go = ev_disp && !pair_defer && !form_defer;
 
   // Lists
   reg [LS_W-1:0] mid;
@@ -1046,8 +1052,17 @@ module mnf_sched_pipe (
   wire same_block_group = (op_row[ROW_W-1:HZ_GROUP_LO] == next_row[ROW_W-1:HZ_GROUP_LO]) &&
                           !mask_now[next_plane] && (cur[LS_GCNT+:2] != 2'd3);
   wire same_page = (op_row[HZ_PLANE_LO-1:0] == next_row[HZ_PLANE_LO-1:0]);
-  wire program_joins = !link2[LK_NERASE] && !link2[LK_NNOENT] && same_page && !form_other &&
-                       !link2[LK_NMOVE] && (opd[OP_SRC+:2] != `MNF_SRC_RELOC);
+  wire program_fits = !link2[LK_NERASE] && !link2[LK_NNOENT] && same_page && !link2[LK_NMOVE] &&
+                      (opd[OP_SRC+:2] != `MNF_SRC_RELOC);
+  wire program_joins = program_fits && !form_other;
+
+  // A program that would open a group while another LUN of the channel
+  // forms one waits at its head instead of going alone, because a lone
+  // plane costs a whole array time and a forming group lasts only a few
+  // page transfers.
+  assign form_defer = ev_disp && s2_mk_stg_reg && (s2_cls_reg == CLS_WRITE) && !opd[OP_ERASE] &&
+                      cfg_mplane && !no_group[s2_lun_reg] && (cur_tail_write != s2_tag_reg) &&
+                      same_block_group && program_fits && form_other && !grp_reg[s2_lun_reg];
 
   assign pair_defer = ev_disp && s2_mk_stg_reg && (s2_cls_reg == CLS_WRITE) && !opd[OP_ERASE] &&
                       cfg_mplane && !no_group[s2_lun_reg] && (cur_tail_write != s2_tag_reg) &&
@@ -1330,6 +1345,7 @@ module mnf_sched_pipe (
       aged_reg <= {NLUN{1'b0}};
       wmove_reg <= {NLUN{1'b0}};
       pair_wait_reg <= {NLUN{1'b0}};
+      form_wait_reg <= {NLUN{1'b0}};
       rcv_held_reg <= {NLUN{1'b0}};
       rcv_run_reg <= {NLUN{1'b0}};
       chain_reg <= {NLUN{1'b0}};
@@ -1367,6 +1383,7 @@ module mnf_sched_pipe (
         grp_cls_reg[s2_lun_reg] <= s2_cls_reg;
       end
       if (ev_disp && (s2_cls_reg == CLS_WRITE)) pair_wait_reg[s2_lun_reg] <= pair_defer;
+      if (ev_disp && (s2_cls_reg == CLS_WRITE)) form_wait_reg[s2_lun_reg] <= form_defer;
       if (stg_push) stg_reg[s2_lun_reg] <= 1'b1;
       if (ev_std) stg_reg[s2_lun_reg] <= 1'b0;
       if (ev_std && s2_std_err_reg) grp_reg[s2_lun_reg] <= 1'b0;

@@ -63,7 +63,8 @@ module mnf_sched_slots #(
     // occupancy, jobs still at buf per channel, program groups in formation
     output reg [`MNF_NLUN-1:0] lun_slot,
     output reg [ `MNF_NCH-1:0] ch_slot,
-    output reg [`MNF_NLUN-1:0] lun_form
+    output reg [`MNF_NLUN-1:0] lun_form,
+    output reg [`MNF_NLUN-1:0] lun_forming
 );
 
   localparam CW_W = `MNF_CW_PER_PAGE * `MNF_BADDR_W;
@@ -138,11 +139,14 @@ module mnf_sched_slots #(
     end
 
     lun_slot = {`MNF_NLUN{1'b0}};
-    ch_slot  = {`MNF_NCH{1'b0}};
+    ch_slot = {`MNF_NCH{1'b0}};
     lun_form = {`MNF_NLUN{1'b0}};
+    lun_forming = {`MNF_NLUN{1'b0}};
     for (i = 0; i < SLOTS; i = i + 1) begin
       if (valid_reg[i]) lun_slot[lun_reg[i]] = 1'b1;
       if (valid_reg[i] && (more_reg[i] || staged_reg[i])) lun_form[lun_reg[i]] = 1'b1;
+      if (valid_reg[i] && (more_reg[i] || (staged_reg[i] && !flush_reg[i])))
+        lun_forming[lun_reg[i]] = 1'b1;
       if (valid_reg[i] && !staged_reg[i]) ch_slot[lun_reg[i][`MNF_LUN_W-1:`MNF_LUN_CH_W]] = 1'b1;
     end
   end
