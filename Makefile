@@ -362,7 +362,7 @@ model:
 		name=$$(basename $$m .m); \
 		rumur --output $(BUILD)/model/$$name.c $$m; \
 		cc -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread; \
-		timeout 300 $(BUILD)/model/$$name | tee $(BUILD)/model/$$name.log | tail -5; \
+		timeout 900 $(BUILD)/model/$$name | tee $(BUILD)/model/$$name.log | tail -5; \
 		grep -q "No error found" $(BUILD)/model/$$name.log; \
 	done
 

@@ -268,7 +268,13 @@ Only one LUN of a channel forms a program group at a time. A forming group
 can hold two pages of buffer units (the waiting member and the one being
 staged), which is all eight units of the channel, so two forming groups on one
 channel would wait for each other's units forever. A program of another LUN
-on that channel goes alone meanwhile.
+of that channel that would open a group is left at the head of its list
+meanwhile, and the LUN's form-wait flag is set, in the same way as the pair
+wait below. The program is picked again once no other LUN of the channel is
+forming, that is once the forming LUN's last member has gone to seq, and then
+forms its own group. Sending it alone would cost one array time per plane,
+against a few page transfers for the wait. The next write dispatch of the
+LUN clears the flag.
 
 A program group also needs the other LUN of its target to stay out of the
 way. From the first member's data to the last member's confirm, seq gives the
@@ -293,8 +299,7 @@ the waiting program cannot go before the barrier ends anyway. For example,
 with a read of LUN 1 of target 2 in seq, four programs of one page of LUN 0
 wait until that read's final event and then go as one group with ``LAST``
 0, 0, 0, 1, and a read of LUN 1 fetched meanwhile goes after the last
-member. A program that another LUN's group formation keeps from grouping
-(``form_other``) still goes alone.
+member.
 
 Cache read
 ----------
@@ -548,9 +553,13 @@ read fetched after the second program may overtake it.
 Recovery reads
 ==============
 
-Recovery reads from rr arrive on ``rcv`` and wait in a table of four
-entries, outside the linked lists, because rr never has more than four and
-never two for one LUN. A LUN with an entry is eligible for recovery when it
+Recovery reads from rr arrive on ``rcv`` and wait in a table of six
+entries, outside the linked lists. rr has at most four in flight, and the
+source reads of the two move slots take the other two. A move's source read
+is copied in from ``mnf_sched_move`` in a cycle when rr offers nothing, so
+the two never compete for an entry. A LUN can hold more than one entry, but
+only its lowest entry is marked, held and picked, because the pipe keeps one
+held flag per LUN. A LUN with an entry is eligible for recovery when it
 could take any new operation (no operation in seq, no staging, no open group,
 not suspended, no barrier), and the pick takes recovery ahead of every other
 class of that LUN. The dispatch goes through the pipeline as a control event
@@ -572,7 +581,16 @@ entry goes only once it has its marks and is not held. For example, a
 rebuild that reads the parity page of a stripe while that page's PROG_PARITY
 waits in the write list behind an erase of another block waits for the
 program's final event, although recovery is the first class of its LUN.
-The source read of a move takes the same path but is not held.
+
+The source read of a move is held the same way. Its marks are taken when it
+enters the table, after its slot was granted and so after its fetch, which
+can only make it wait for more writes than it must. A later program of the
+source page is no concern, because the read and that program may go in
+either order. For example, a PROGRAM of row 0x07c04 fetched before a MOVE of
+that row waits in the write list, and the move's source read then stays in
+the table until the program's final event (test ``move_src_after_program``).
+A copy-back move is decided when its read enters the table. The LUN then
+takes nothing else, but that read is still picked.
 
 Not built yet
 =============
@@ -642,7 +660,14 @@ ahead of the reads fetched after it. Its write counts do not wrap, because it
 restarts from reset after every three or four commands, so the compares of
 the marks are proved on their own (see `Ordering`_). It leaves out staging,
 groups, barriers, claims competing with dispatches on other channels,
-recovery reads and the round-robin order (the lowest ready LUN goes first).
+recovery reads from rr and the round-robin order (the lowest ready LUN goes
+first). A fourth command kind is the source read of a move. It is fetched in
+order like the others, waits for a slot grant that can come in any later
+cycle, and then sits in a one-entry recovery table of its LUN. A claim event
+gives it its marks, and it is picked ahead of the LUN's lists once marked
+and not held, so the read-after-program check covers it. With the held flag
+of the table forced low the model finds a move read that passes an earlier
+program of its page.
 The staging slots, program groups and the suspend rules (minimum time,
 counts) were added to the RTL after the model was run and are not in it. Some rules need four
 commands on one LUN to show, so the model is also run with ``NLUN`` 1 and
@@ -670,7 +695,10 @@ units. The constant ``WAIT_RULE`` adds the pair wait: a program that would
 open a group while the other LUN is busy waits instead of going alone, and
 the other LUN gets nothing new meanwhile. The model checks that no state is
 stuck with the wait and that the two LUNs of a target never wait at the same
-time. With ``WAIT_RULE`` false it explores 7,284 states.
+time. With ``WAIT_RULE`` false it explores 7,284 states. LUN 2 also has two
+programs of one page, and the constant ``FORM_RULE`` adds the form wait: a
+program that would open a group while another LUN of the channel forms one
+waits at its head instead of going alone.
 
 Runs
 ----
@@ -682,13 +710,17 @@ threads, on a shared machine whose load changed the time between runs:
 Model                                States    Time
 ==================================== ========= ===========
 LUN protocol                         993,263   7 s
-pipeline, two LUNs, three commands   2,000,027 50 s
+pipeline, two LUNs, three commands   7,795,726 261 s
 pipeline, one LUN, four commands     3,647,378 77 s
-units                                2,524     1 s
+units                                5,511     1 s
 ==================================== ========= ===========
 
+The two-LUN pipeline row and the units row are from the commands of ``make
+model`` with the move read and the form wait in the models, which run
+rumur's default of eight threads.
 The pipeline model with two LUNs and four commands ran past five minutes and
-25 million states, so it is not used.
+25 million states, so it is not used. The run with one LUN and four commands
+is from before the move read was added to the model and was not repeated.
 
 Counterexamples and rules
 -------------------------
