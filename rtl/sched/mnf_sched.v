@@ -502,8 +502,10 @@ module mnf_sched (
   // and the moves have two slots, so six entries never turn a read away for
   // long. An entry is marked with its LUN's write counts in the first event
   // of that LUN after it arrives, and goes only once marked and not held.
-  // Only the lowest entry of a LUN is marked, held and picked, because the
-  // pipe keeps one hold per LUN.
+  // Only the first entry of a LUN is marked, held and picked, because the
+  // pipe keeps one hold per LUN. A move's source read comes before rr's
+  // reads of its LUN, because a copy-back move holds the LUN against them
+  // from the moment its read is in the table.
 
   wire [NLUN-1:0] lun_move_read;
   wire [`MNF_RCV_W-1:0] move_read_word;
@@ -515,6 +517,7 @@ module mnf_sched (
   wire [RCV_ENTRIES-1:0] rcv_free = ~rcv_busy_reg;
   wire [RCV_ENTRIES-1:0] rcv_pick = rcv_free & ~(rcv_free - 1'b1);
   wire [RCV_ENTRIES-1:0] rcv_first;
+  wire [RCV_ENTRIES-1:0] rcv_move;
   wire [RCV_ENTRIES-1:0] rcv_hit;
   wire [RCV_ENTRIES-1:0] rcv_query_hit;
   wire [NLUN-1:0] lun_rcv;
@@ -552,17 +555,23 @@ module mnf_sched (
   assign rcv_ready = rst_n && (|rcv_free);
 
   generate
+    for (gc = 0; gc < RCV_ENTRIES; gc = gc + 1) begin : g_rcv_move
+      assign rcv_move[gc] = (rcv_entry_reg[gc][`MNF_RCV_LEVEL] == 4'd0);
+    end
     for (gc = 0; gc < RCV_ENTRIES; gc = gc + 1) begin : g_rcv_hit
-      wire [RCV_ENTRIES-1:0] below;
-      for (gl = 0; gl < RCV_ENTRIES; gl = gl + 1) begin : g_below
+      wire [RCV_ENTRIES-1:0] ahead;
+      for (gl = 0; gl < RCV_ENTRIES; gl = gl + 1) begin : g_ahead
         if (gl < gc) begin : g_lower
-          assign below[gl] = rcv_busy_reg[gl] &&
+          assign ahead[gl] = rcv_busy_reg[gl] && (rcv_move[gl] || !rcv_move[gc]) &&
                              (rcv_entry_reg[gl][`MNF_RCV_LUN] == rcv_entry_reg[gc][`MNF_RCV_LUN]);
-        end else begin : g_upper
-          assign below[gl] = 1'b0;
+        end else if (gl > gc) begin : g_upper
+          assign ahead[gl] = rcv_busy_reg[gl] && rcv_move[gl] && !rcv_move[gc] &&
+                             (rcv_entry_reg[gl][`MNF_RCV_LUN] == rcv_entry_reg[gc][`MNF_RCV_LUN]);
+        end else begin : g_self
+          assign ahead[gl] = 1'b0;
         end
       end
-      assign rcv_first[gc] = rcv_busy_reg[gc] && !(|below);
+      assign rcv_first[gc] = rcv_busy_reg[gc] && !(|ahead);
       assign rcv_hit[gc] = rcv_first[gc] && rcv_marked_reg[gc] && !lun_rcv_held[disp_lun] &&
                            (rcv_entry_reg[gc][`MNF_RCV_LUN] == disp_lun);
       assign rcv_query_hit[gc] = rcv_first[gc] && (rcv_entry_reg[gc][`MNF_RCV_LUN] == rcv_query_lun);
@@ -574,7 +583,7 @@ module mnf_sched (
       for (gc = 0; gc < RCV_ENTRIES; gc = gc + 1) begin : g_match
         assign match[gc] = rcv_first[gc] && rcv_marked_reg[gc] && (rcv_entry_reg[gc][`MNF_RCV_LUN] == gl);
         assign fresh[gc] = rcv_first[gc] && !rcv_marked_reg[gc] && (rcv_entry_reg[gc][`MNF_RCV_LUN] == gl);
-        assign move[gc] = match[gc] && (rcv_entry_reg[gc][`MNF_RCV_LEVEL] == 4'd0);
+        assign move[gc] = match[gc] && rcv_move[gc];
       end
       assign lun_rcv[gl] = (|match) && !lun_rcv_held[gl];
       assign lun_rcv_new[gl] = |fresh;
