@@ -558,8 +558,8 @@ entries, outside the linked lists. rr has at most four in flight, and the
 source reads of the two move slots take the other two. A move's source read
 is copied in from ``mnf_sched_move`` in a cycle when rr offers nothing, so
 the two never compete for an entry. A LUN can hold more than one entry, but
-only its lowest entry is marked, held and picked, because the pipe keeps one
-held flag per LUN. A LUN with an entry is eligible for recovery when it
+only its first entry is marked, held and picked, because the pipe keeps one
+held flag per LUN. A move's source read is first, then the lowest entry. A LUN with an entry is eligible for recovery when it
 could take any new operation (no operation in seq, no staging, no open group,
 not suspended, no barrier), and the pick takes recovery ahead of every other
 class of that LUN. The dispatch goes through the pipeline as a control event
