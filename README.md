@@ -118,7 +118,7 @@ They are listed in `dv/tests/cases/known_failures.list`, reported as
 | Bus time of a page read beside its data, NV-DDR3, idle channel | at most 0.9 us | 727.5 ns (291 cycles) | `make test-top` (`ddr_read_bus_time`) |
 | Encoder cycles per page, jobs back to back | | 529 | `make test-units` (`tb_enc`) |
 | Min-sum decoder cycles for 20 iterations, acceptance to result | at most 11,600 (29 us) | 11,534 (28.8 us) | `make test-units` (`tb_ms`) |
-| Use case 2 write throughput | at least 9.37 GB/s (85 % of 11.02 GB/s) | 4.45 GB/s at seed 301 and 4.31 GB/s at seed 302 (40.3 % and 39.2 % of the bus bound), missed; both run to the end of the loop with no scoreboard error. The bus is idle 67 % of the window, mostly with a LUN in array time and work queued behind it and with a member waiting in its slot for the next member (see the sched unit document, Throughput breakdown) | `make uc2` (seed 302 run from the same binary) |
+| Use case 2 write throughput | at least 9.37 GB/s (85 % of 11.02 GB/s) | 4.45 GB/s at seed 301 and 4.31 GB/s at seed 302 (40.3 % and 39.2 % of the bus bound) on the revision before the form wait, missed, and not measured since; both run to the end of the loop with no scoreboard error. The bus is idle 67 % of the window, mostly with a LUN in array time and work queued behind it and with a member waiting in its slot for the next member (see the sched unit document, Throughput breakdown) | `make uc2` (seed 302 run from the same binary) |
 | Use case 3 read latency and write throughput | 150 us, 70 % | no figure: the 1:64:256 and 1:64:512 mixes stopped on design faults (see known issues), 1:64:64 not run | `make uc3` |
 | Use case 5, 256 moves over all LUNs at RBER 1e-3 | destination decodes to the source, no AXI data beats | every destination read back as the model predicts, 0 data beats, 0.70 GB/s relocated with the two relocation slots (measured on the revision before failed moves were completed by rr) | `make uc5` |
 | Soft decoder frame error rate | at most twice NumPy min-sum | 1.07, 1.13 and 1.06 times NumPy at RBER 1.1e-2, 1.2e-2 and 1.3e-2 | `make uc4` |
@@ -205,7 +205,7 @@ to -297 ps. OpenSTA needed 9 GB and 6 minutes for the linked top.
 | Use case 3 runs | uc3_512 (seed 333) now stops at cycle 297,186 on `mnf_sched_chk` `a_final_has_op` with no UNCORR before it. On channel 6, target 4, LUN 1 a four-plane program ended on the die at cycle 261,464, a SUSPEND reached the LUN 2,476 cycles later (the die logged nothing to suspend), a read was served, and its RESUME found nothing to resume 4,649 cycles before the assertion; `holes_susp_late` (seed 707) now drives that case on four LUNs and passes: each LUN got exactly one SUSPEND, which found nothing to suspend, and no SUSPEND after it. The use case itself has not been rerun. uc3_256 (seed 332) left four-plane program groups uncompleted for 2.8 M cycles |
 | Parity page read with recovery | recovery reads carry no NOCRC, so a parity codeword read with NO_CRC that fails its first decode is recovered with CRC checking on and ends uncorrectable; firmware should set NO_RCV with NO_CRC on a parity read |
 | Use case 1 after cache read | `make uc1` (seed 201) now reaches 10.02 GB/s against 10.2 GB/s, where it reached 10.51 GB/s before this revision. The firmware model turns cache read on (`SCHED_CTRL` reset value 7), so random reads queued for one LUN now run as cache read chains, and sched also holds a third read-group member and waits for the other LUN of a target before a program group; which of these costs the throughput has not been measured |
-| Use case 2, listed miss | `make uc2` reaches 4.45 GB/s (seed 301) and 4.31 GB/s (seed 302) against 9.37 GB/s. The bus monitor charges 35 % to 38 % of the window to a busy die with work queued behind it and 17 % to 19 % to a group member waiting in its sched slot for the next member's staging. The likely cause of the first, reasoned from the RTL and not traced, is that while one LUN of a channel forms a program group the other LUNs of the channel send their programs alone (`form_other`), each plane with its own tPROG. Staging that takes units codeword by codeword, a member that goes to seq before the next member's `std`, and a PROG_PARITY that waits in sched are not built |
+| Use case 2, listed miss | `make uc2` reached 4.45 GB/s (seed 301) and 4.31 GB/s (seed 302) against 9.37 GB/s on the revision before the form wait. The bus monitor charged 35 % to 38 % of the window to a busy die with work queued behind it and 17 % to 19 % to a group member waiting in its sched slot for the next member's staging. The likely cause of the first, reasoned from the RTL and not traced, was that while one LUN of a channel formed a program group the other LUNs of the channel sent their programs alone, each plane with its own tPROG. Such a program now waits at its head until the forming LUN's last member has gone to seq and then forms its own group (the form wait in the sched unit document), but `make uc2` has not been run with it, so the gain is not measured. Staging that takes units codeword by codeword, a member that goes to seq before the next member's `std`, and a PROG_PARITY that waits in sched are not built |
 | Move tests on this revision | `move_rcv_ladder`, `move_rcv_soft`, `move_src_timeout` and `move_src_after_program` (seeds 508 to 511) test source recovery, a failed source read and the source hazard, and stay on the known-failures list until source recovery is built. `cb_move` (seed 521), `move_copyback` (seed 507), `move_src_timeout` and `move_src_after_program` passed on the revision with the source recovery, `move_rcv_ladder` and `move_rcv_soft` failed there, and none of the six has been run on this revision |
 | Rebuild limits | a stripe member that fails its BF decode ends the rebuild (members get no ladder or soft read), and members are read one at a time |
 | Recovery pending table | when its 16 entries are full, host codewords on every channel wait in rr's main queue. seq lands a channel's codewords in order, so a recovery codeword behind a waiting host codeword cannot land, no context finishes and the wait never ends (random_mix seed 201 hangs so, traced in the hang dump). A separate landing port for recovery codewords from seq to rr is needed and not built |
