@@ -199,7 +199,7 @@ to -297 ps. OpenSTA needed 9 GB and 6 minutes for the linked top.
 | PROG_PARITY wait | a parity page that waits for members holds its LUN and a stager slot until they are accumulated, so reads of that LUN wait with it. A channel reset in that wait completes it ABORTED, and the context is released once its last member is in (`xor_parity_wait_reset`, seed 1, passes). Keeping the PROG_PARITY in sched until its members are in needs a per-LUN flag in the sched pipeline, which is not built |
 | Member count | a member whose staging is still waiting for units when its channel is reset is cancelled from its context's count and completes ABORTED without IN_PARITY, and the context's PROG_PARITY then goes (`xor_member_reset`, seed 1, passes). A member on a LUN marked failed is staged and accumulated before seq answers LUN_FAILED, so it needs no cancel, and `xor_member_failed` shows its PROG_PARITY going |
 | Parity page aborted by a channel reset | a parity page that seq has taken is aborted, and the reset frees its units and so releases its context; firmware then regenerates the parity with REGEN_PARITY. No test runs this sequence. A parity page still staged in sched keeps its units and is programmed after the reset |
-| Suspend after a cache chain | the 10h page that ends a cache program chain is never suspended, because the suspend state in sched takes the final event of the page before it as the end of the running write; reads of that LUN then wait for the whole tPROG of the last page. `fail_susp_cache_last` (seed 524, tPROG 20,000 cycles) measures it: a read posted 44 cycles after the last page entered the array got no suspend and reached the die 20,193 cycles later, after that page had ended |
+| Suspend after a cache chain | the page that ends a cache program chain goes with 10h on an idle LUN once the page before it has ended, so it can be suspended like any program. `fail_susp_cache_last` (seed 524, tPROG 20,000 cycles) posts a read once that page is in the array (cycle 56,234) and passes: SUSPEND at 58,255, the read confirmed at 62,377 and completed 13,872 cycles after posting, and the last page ended at 83,200. The chain's 15h pages are still not suspended |
 | Read DQ training | a sweep waits for the whole channel to go idle |
 | Top-level test random_mix | seeds 201 to 206 hang in a recovery deadlock. On seeds 201 and 204 the pending table of rr is full (16 entries), both decoders are idle and rr's main queue holds 16 landed host codewords, which it does not hand out while the table is full and which hold channel units, so staging jobs and unit requests wait. On seed 204 the host codeword at the head of channel 4's `cwl` queue in seq is not taken, the four-entry queue is full, and the landing and with it the bus of channel 4 stop inside a data output, so the recovery read of LUN 68 never finishes its command. Seed 201 ends on `a_wait_staging` (tag 67 of channel 4, 333,665 cycles). Breaking the cycle needs a `cwl` queue in seq deep enough for every codeword the channel units can land, so the bus never waits for rr, and a separate landing port for recovery codewords in seq and rr. Neither is built |
 | Use case 3 runs | uc3_512 (seed 333) now stops at cycle 297,186 on `mnf_sched_chk` `a_final_has_op` with no UNCORR before it. On channel 6, target 4, LUN 1 a four-plane program ended on the die at cycle 261,464, a SUSPEND reached the LUN 2,476 cycles later (the die logged nothing to suspend), a read was served, and its RESUME found nothing to resume 4,649 cycles before the assertion; `holes_susp_late` (seed 707) now drives that case on four LUNs and passes: each LUN got exactly one SUSPEND, which found nothing to suspend, and no SUSPEND after it. The use case itself has not been rerun. uc3_256 (seed 332) left four-plane program groups uncompleted for 2.8 M cycles |
