@@ -118,7 +118,7 @@ They are listed in `dv/tests/cases/known_failures.list`, reported as
 | Bus time of a page read beside its data, NV-DDR3, idle channel | at most 0.9 us | 727.5 ns (291 cycles) | `make test-top` (`ddr_read_bus_time`) |
 | Encoder cycles per page, jobs back to back | | 529 | `make test-units` (`tb_enc`) |
 | Min-sum decoder cycles for 20 iterations, acceptance to result | at most 11,600 (29 us) | 11,534 (28.8 us) | `make test-units` (`tb_ms`) |
-| Use case 2 write throughput | at least 9.37 GB/s (85 % of 11.02 GB/s) | 4.45 GB/s at seed 301 and 4.31 GB/s at seed 302 (40.3 % and 39.2 % of the bus bound), missed; both run to the end of the loop with no scoreboard error. The bus is idle 67 % of the window, mostly with a LUN in array time and work queued behind it and with a member waiting in its slot for the next member (see the sched unit document, Throughput breakdown) | `make uc2` (seed 302 run from the same binary) |
+| Use case 2 write throughput | at least 9.37 GB/s (85 % of 11.02 GB/s) | 4.45 GB/s at seed 301 and 4.31 GB/s at seed 302 (40.3 % and 39.2 % of the bus bound) on the revision before the form wait, missed, and not measured since; both run to the end of the loop with no scoreboard error. The bus is idle 67 % of the window, mostly with a LUN in array time and work queued behind it and with a member waiting in its slot for the next member (see the sched unit document, Throughput breakdown) | `make uc2` (seed 302 run from the same binary) |
 | Use case 3 read latency and write throughput | 150 us, 70 % | no figure: the 1:64:256 and 1:64:512 mixes stopped on design faults (see known issues), 1:64:64 not run | `make uc3` |
 | Use case 5, 256 moves over all LUNs at RBER 1e-3 | destination decodes to the source, no AXI data beats | every destination read back as the model predicts, 0 data beats, 0.70 GB/s relocated with the two relocation slots (measured on the revision before failed moves were completed by rr) | `make uc5` |
 | Soft decoder frame error rate | at most twice NumPy min-sum | 1.07, 1.13 and 1.06 times NumPy at RBER 1.1e-2, 1.2e-2 and 1.3e-2 | `make uc4` |
@@ -199,13 +199,13 @@ to -297 ps. OpenSTA needed 9 GB and 6 minutes for the linked top.
 | PROG_PARITY wait | a parity page that waits for members holds its LUN and a stager slot until they are accumulated, so reads of that LUN wait with it. A channel reset in that wait completes it ABORTED, and the context is released once its last member is in (`xor_parity_wait_reset`, seed 1, passes). Keeping the PROG_PARITY in sched until its members are in needs a per-LUN flag in the sched pipeline, which is not built |
 | Member count | a member whose staging is still waiting for units when its channel is reset is cancelled from its context's count and completes ABORTED without IN_PARITY, and the context's PROG_PARITY then goes (`xor_member_reset`, seed 1, passes). A member on a LUN marked failed is staged and accumulated before seq answers LUN_FAILED, so it needs no cancel, and `xor_member_failed` shows its PROG_PARITY going |
 | Parity page aborted by a channel reset | a parity page that seq has taken is aborted, and the reset frees its units and so releases its context; firmware then regenerates the parity with REGEN_PARITY. No test runs this sequence. A parity page still staged in sched keeps its units and is programmed after the reset |
-| Suspend after a cache chain | the 10h page that ends a cache program chain is never suspended, because the suspend state in sched takes the final event of the page before it as the end of the running write; reads of that LUN then wait for the whole tPROG of the last page. `fail_susp_cache_last` (seed 524, tPROG 20,000 cycles) measures it: a read posted 44 cycles after the last page entered the array got no suspend and reached the die 20,193 cycles later, after that page had ended |
+| Suspend after a cache chain | the page that ends a cache program chain goes with 10h on an idle LUN once the page before it has ended, so it can be suspended like any program. `fail_susp_cache_last` (seed 524, tPROG 20,000 cycles) posts a read once that page is in the array (cycle 56,234) and passes: SUSPEND at 58,255, the read confirmed at 62,377 and completed 13,872 cycles after posting, and the last page ended at 83,200. The chain's 15h pages are still not suspended |
 | Read DQ training | a sweep waits for the whole channel to go idle |
 | Top-level test random_mix | seeds 201 to 206 still fail. Recovery codewords now land on their own `rcl` port into rr's recovery queue, and seq's host landing queue has 16 entries (every channel unit and relocation codeword), so neither waits behind a held host codeword and the bus no longer stops in a data output. On seed 204 the run still ends on `a_wait_staging` (tag 69 of channel 1, 333,665 cycles). The hang dump shows rr's pending table full (16) and its main queue full (16) with both decoders idle from cycle 55,952 to at least 98,966, while the recovery contexts still move (a ladder read of LUN 114 landed on `rcl` between cycles 73,711 and 84,495, and the soft region passed to the context of LUN 68). Host codewords are not handed out while the table is full, so units, staging and LUN operations waiting for units wait on recovery, and a recovery read of a LUN that holds such an operation waits for it. This is reasoned from the dump and not traced to the end. Seed 201 ends on `a_wait_staging` at 2,768 us of simulated time (tag 235 of channel 1, 333,665 cycles), where seed 204 stops at 899 us. Seed 201 was not traced, and seeds 202, 203, 205 and 206 were not run on this revision |
 | Use case 3 runs | uc3_512 (seed 333) now stops at cycle 297,186 on `mnf_sched_chk` `a_final_has_op` with no UNCORR before it. On channel 6, target 4, LUN 1 a four-plane program ended on the die at cycle 261,464, a SUSPEND reached the LUN 2,476 cycles later (the die logged nothing to suspend), a read was served, and its RESUME found nothing to resume 4,649 cycles before the assertion; `holes_susp_late` (seed 707) now drives that case on four LUNs and passes: each LUN got exactly one SUSPEND, which found nothing to suspend, and no SUSPEND after it. The use case itself has not been rerun. uc3_256 (seed 332) left four-plane program groups uncompleted for 2.8 M cycles |
 | Parity page read with recovery | recovery reads carry no NOCRC, so a parity codeword read with NO_CRC that fails its first decode is recovered with CRC checking on and ends uncorrectable; firmware should set NO_RCV with NO_CRC on a parity read |
 | Use case 1 after cache read | `make uc1` (seed 201) now reaches 10.02 GB/s against 10.2 GB/s, where it reached 10.51 GB/s before this revision. The firmware model turns cache read on (`SCHED_CTRL` reset value 7), so random reads queued for one LUN now run as cache read chains, and sched also holds a third read-group member and waits for the other LUN of a target before a program group; which of these costs the throughput has not been measured |
-| Use case 2, listed miss | `make uc2` reaches 4.45 GB/s (seed 301) and 4.31 GB/s (seed 302) against 9.37 GB/s. The bus monitor charges 35 % to 38 % of the window to a busy die with work queued behind it and 17 % to 19 % to a group member waiting in its sched slot for the next member's staging. The likely cause of the first, reasoned from the RTL and not traced, is that while one LUN of a channel forms a program group the other LUNs of the channel send their programs alone (`form_other`), each plane with its own tPROG. Staging that takes units codeword by codeword, a member that goes to seq before the next member's `std`, and a PROG_PARITY that waits in sched are not built |
+| Use case 2, listed miss | `make uc2` reached 4.45 GB/s (seed 301) and 4.31 GB/s (seed 302) against 9.37 GB/s on the revision before the form wait. The bus monitor charged 35 % to 38 % of the window to a busy die with work queued behind it and 17 % to 19 % to a group member waiting in its sched slot for the next member's staging. The likely cause of the first, reasoned from the RTL and not traced, was that while one LUN of a channel formed a program group the other LUNs of the channel sent their programs alone, each plane with its own tPROG. Such a program now waits at its head until the forming LUN's last member has gone to seq and then forms its own group (the form wait in the sched unit document), but `make uc2` has not been run with it, so the gain is not measured. Staging that takes units codeword by codeword, a member that goes to seq before the next member's `std`, and a PROG_PARITY that waits in sched are not built |
 | Move tests on this revision | `move_rcv_ladder`, `move_rcv_soft`, `move_src_timeout` and `move_src_after_program` (seeds 508 to 511) test source recovery, a failed source read and the source hazard, and stay on the known-failures list until source recovery is built. `cb_move` (seed 521), `move_copyback` (seed 507), `move_src_timeout` and `move_src_after_program` passed on the revision with the source recovery, `move_rcv_ladder` and `move_rcv_soft` failed there, and none of the six has been run on this revision |
 | Rebuild limits | a stripe member that fails its BF decode ends the rebuild (members get no ladder or soft read), and members are read one at a time |
 | Recovery pending table | when its 16 entries are full, rr hands out no host codeword, so landed host codewords hold their channel units in rr's main queue until a recovery ends. Recovery codewords have their own landing port (`rcl`), so recoveries still finish, but each needs its reads, the single soft region and a min-sum decode, and on random_mix seed 204 host traffic stays stalled long enough to break the staging bound. A pending table or reservation that lets landed host codewords reach a decoder while recoveries run is needed and not built |
