@@ -131,8 +131,12 @@ module mnf_rr_chk (
   assert property (dr0_valid |-> ctx_busy[dr0_data[`MNF_DR_ID]]);
   a_dr1_known :
   assert property (dr1_valid |-> ctx_busy[dr1_data[`MNF_DR_ID]]);
-  a_one_result_per_cycle :
-  assert property (!(dr0_ready && dr1_ready));
+  // Each decoder result waits in its edge register, which takes no other
+  // result until the result stage has handled it
+  a_dr0_edge_full :
+  assert property (dr0_valid && dr0_ready |=> !dr0_ready);
+  a_dr1_edge_full :
+  assert property (dr1_valid && dr1_ready |=> !dr1_ready);
 
   // Outputs
   a_unc_dropped :
