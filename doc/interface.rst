@@ -463,7 +463,10 @@ Dword   Bits     Field
 4       31:0     stripe dies 0 to 31 (READ with XOR, REGEN_PARITY)
 5       31:0     feature data P1 to P4, P1 in bits 7:0; stripe dies
                  32 to 63 (READ with XOR, REGEN_PARITY)
-6, 7    63:0     metadata pointer, 32-byte aligned
+5       5:0      die of the source stripe's parity page (MOVE with
+                 XOR)
+6, 7    63:0     metadata pointer, 32-byte aligned; source stripe dies
+                 0 to 63 (MOVE with XOR)
 8 to 15 4 x 64   scatter entries 0 to 3, 32-byte aligned
 ======= ======== ===================================================
 
@@ -494,6 +497,10 @@ set in dwords 4 and 5, where die ``d`` is channel ``d / 8`` and target
 mask. The read's own die is skipped. For example, a read of channel 1,
 target 0 whose stripe is channels 0 to 3 at target 0 with the parity page
 on channel 3 carries dword 3 = 0x03, dword 4 = 0x01010101 and dword 5 = 0.
+A MOVE keeps its destination in dwords 3 and 4 and moves no host data, so a
+MOVE with the XOR flag names its source's stripe in dwords 6 and 7 (die
+``d`` in bit ``d``) and the parity page's die (channel * 8 + target) in
+dword 5. The flag changes nothing else for a move.
 
 A descriptor is invalid, and completes with status INVALID without any NAND
 or data activity, when the opcode is unknown, a READ has an empty mask, a
@@ -780,10 +787,16 @@ A READ with ``LEVEL`` 0 and ``PURPOSE`` MOVE is the source read of a move.
 It has ``CWMASK`` 0xF and ``CW0`` to ``CW3`` set to the four codeword
 addresses of its relocation slot (``9216 + 576 * slot + 144 * k``). seq lands
 the codewords there, takes no channel unit and sends no completion part.
-``cwl`` carries ``PURPOSE`` MOVE, and rr answers the last of the four with
-``mvd`` (``mvd_valid``, ``mvd_slot``, ``mvd_fail``) instead of ``dmo`` jobs.
-A move that fails is completed by rr with one part after sched reports its
-drop on ``mvx``, as the Relocation section of the units describes.
+``cwl`` carries ``PURPOSE`` MOVE, and rr answers with ``mvd`` (``mvd_valid``,
+``mvd_slot``, ``mvd_fail``) instead of ``dmo`` jobs. When all four pass their
+first decode, one ``mvd`` with ``mvd_fail`` clear follows the last of them.
+When one fails, rr sends a first ``mvd`` with ``mvd_fail`` set after the
+last first decode, recovers the failed codewords into the slot, and sends
+the final ``mvd`` when every recovery has ended (``mvd_fail`` set if one is
+still uncorrectable or lost a read). With recovery off or NO_RCV set the
+final ``mvd`` follows the first one at once. A move that fails is completed
+by rr with one part after sched reports its drop on ``mvx``, as the
+Relocation section of the units describes.
 
 A move whose destination is the same LUN and plane as its source (row bits
 9:8 equal) uses copy-back, provided its destination program is at the head
@@ -799,7 +812,10 @@ scrambler seed depends on the row, and the die keeps nothing of what the
 35h sensed. From the dispatch of the source read to the dispatch of the
 program sched sends the LUN nothing else, recovery reads included, so on
 the bus the LUN sees the 35h read, its data output, then the 85h program.
-A move to another LUN or plane uses 00h-30h and 80h-10h as before.
+A first ``mvd`` with ``mvd_fail`` set ends this hold, because the recovery
+reads of the source must reach the LUN, and the program then goes with 80h
+instead of 85h and ``COPYBACK`` clear. A move to another LUN or plane uses
+00h-30h and 80h-10h as before.
 
 For example, a move of row 0x04a10 to row 0x04e05 on target 3, LUN 0 (both
 in plane 2) sends 00h 00h 00h 10h 4Ah 00h 35h, polls with 78h until RDY,
@@ -939,6 +955,18 @@ rebuilt codeword with ``dmo`` from there. buf pulses ``slot_free`` for the
 accumulator as for a recovery slot. A codeword is uncorrectable only when
 the ladder, the soft read and the rebuild have all failed or are switched
 off.
+
+A source codeword of a move that fails its first decode takes the same
+steps, with the move's tag. Its ladder reads land at its own place in the
+relocation slot (``CW0`` of the ``rcv``), a passing soft read is copied from
+read 0 of the soft staging region into that place, and a rebuild
+accumulates there instead of at ``MNF_REG_RBLD_BASE``. Nothing goes to buf
+with ``dmo``. When every failed codeword has passed a step, the move programs
+its destination as usual. When one fails every step, the move completes
+with one part, status UNCORR and the failed codewords in ``UNC``, and
+nothing is programmed. When a recovery read of the move ends without data,
+the part has that read's status (TIMEOUT, ABORTED, LUN_FAILED, or
+RBLD_ABORT for a member read) and no ``UNC`` bit.
 
 ``msj`` and ``msr`` connect rr to ``mnf_ms``, whose job address is always
 ``MNF_REG_SOFT_BASE``. ``mnf_ms`` reads and writes the buffer through the

@@ -28,8 +28,10 @@ codewords there without taking channel units and sends no completion part
 for it.
 
 rr decodes each landed codeword like a host codeword, but sends no ``dmo``.
-It counts the four results of each slot, and when the last one is in it
-pulses ``mvd`` to sched with the slot and a fail bit.
+It counts the four results of each slot, and when the last one is in and
+all four have passed it pulses ``mvd`` to sched with the slot and the fail
+bit clear. A codeword that fails is recovered into the slot, as described
+in `Source recovery`_ below.
 
 The destination program waits at the head of its write list until both the
 source read has ended and the verdict is in. A good move is then sent to buf
@@ -54,6 +56,40 @@ of LUN 4 and LUN 13 do not occupy those LUNs. When A's program finishes,
 slot 0 goes to C, whose program already sits behind B's in the write list
 of LUN 4.
 
+Source recovery
+===============
+
+A source codeword that fails its first decode goes to the pending table of
+``mnf_rr_rcv`` like a host codeword, marked as a move and carrying its
+address in the slot. Its context runs the ladder, the soft read and the
+rebuild as for a host read, with three differences:
+
+* ladder reads land straight in the codeword's place in the slot, so a
+  passing ladder decode has already corrected it there;
+* a passing soft read is copied from read 0 of the soft region into the
+  slot by the rebuild accumulator, which the context claims like a rebuild
+  (the copy is 132 words, about 400 cycles on the ``rr`` port);
+* a rebuild accumulates into the slot, and a MOVE names its source stripe
+  in dwords 5 to 7 of its descriptor, because dwords 3 and 4 hold the
+  destination.
+
+The context never sends ``dmo`` or a part. Its outcome (OK, UNCORR, or the
+status of a recovery read that landed nothing) leaves through the lost-read
+path of the context and is counted against the slot. rr sends sched two
+verdicts for such a slot. The first, with the fail bit set, goes out as
+soon as all four first decodes are in. The final one goes out when every
+recovery of the slot has ended, with the fail bit set if any codeword is
+still uncorrectable. With recovery off, or NO_RCV set on the move, the final
+verdict follows the first one a cycle later. sched marks the entry as
+recovering at the first verdict and waits for the final one, so the
+destination program goes only when the whole slot is corrected.
+
+For example, a move whose codeword 2 is fixed at ladder level 1 costs the
+source read, four BF decodes, then two offset reads with their decodes.
+The program follows the final verdict, and the completion is the program's
+part from seq. A move whose codeword 2 fails every step completes UNCORR
+with ``UNC`` 0x4 and leaves the destination erased.
+
 Copy-back
 =========
 
@@ -71,7 +107,10 @@ head of that LUN's write list, which it then keeps until it is taken. From
 that dispatch until the program is taken, the LUN is held. sched gives it
 no read, recovery read, erase, other command or suspend, so the die
 sees nothing between the copy-back read and the copy-back program. The
-program itself and a drop are still picked. A move whose program is behind
+program itself and a drop are still picked. A first verdict with the fail
+bit set ends the hold and clears the copy-back mark, so the recovery reads
+can reach the LUN and the program goes as 80h-10h. The die forgets a 35h
+read at the next read, so an 85h after a recovery read would be refused. A move whose program is behind
 another write of the LUN uses the ordinary read and program, because
 holding the LUN would keep that write from going. ``COPYBACK`` is set on
 both LUN operations in ``mnf_sched``, from a lookup of the move's tag in
@@ -122,19 +161,22 @@ Not built yet
 ========================================= =====================================
 Item                                      State
 ========================================= =====================================
-recovery of a source codeword             a codeword that fails its first
-                                          decode ends the move with UNCORR,
-                                          without the retry ladder or soft read
-source read aborted during its data      codewords that land after the drop
-output                                    can leave a wrong count in rr for the
-                                          slot's next move; no test covers a
-                                          failed source read
+rebuild of a source codeword              built as described above, but the
+                                          reference model reads a stripe only
+                                          from the READ fields, so no
+                                          top-level test covers it
+source read aborted during its data      codewords that land after the drop,
+output                                    and recoveries still running for
+                                          them, can leave a wrong count in rr
+                                          for the slot's next move; a source
+                                          read that times out is tested
 read-after-program hold of the source     the source read does not wait for
                                           earlier programs of the source page
-recovery reads during a copy-back hold    the hold also keeps recovery reads
-                                          off the LUN, so a source codeword
-                                          recovery, once built, must be let
-                                          through it
+                                          (``move_src_after_program`` fails)
+copy-back program with a program behind   sched sends the copy-back program as
+it                                        a cache page, and the next page waits
+                                          in seq for one tPROG with four
+                                          channel units
 channel reset during a copy-back hold     the FFh of the reset reaches the die
                                           between the 35h and the 85h, and the
                                           whole page is still written; not
@@ -168,6 +210,15 @@ Test                       Case
                            plane (copy-back, with the 35h and 85h counted on
                            the pins and nothing else on the LUN between them)
                            and one to another plane (00h-30h and 80h-10h)
+``move_rcv_ladder``        weak sources fixed at ladder level 1, one of them a
+                           same-plane move that must fall back from copy-back
+                           to 80h-10h
+``move_rcv_soft``          noisy sources fixed only by the soft read
+``move_src_timeout``       a source read past LTIM_TIMEOUT completes TIMEOUT
+                           and programs nothing, then a move from the LUN after
+                           a RESET works
+``move_src_after_program`` a move of a page fetched after a program of that
+                           page must move the programmed data
 ========================== =====================================================
 
 ``make uc5`` moves two pages of every LUN to LUNs of other channels at RBER

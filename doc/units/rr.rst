@@ -66,6 +66,11 @@ index and channel). A context is taken when a job enters a slot and freed when
 its result has been handled, so at most 16 codewords are between the queue and
 the DMA-out job.
 
+A decoder result is first taken into a one-entry register at the unit's
+edge, and ``dr0_ready`` and ``dr1_ready`` are low while it is full. The
+decoders' valid arrives late in the cycle, and this keeps it out of the
+result arbitration. A result waits there one cycle at least.
+
 Results from the two decoders and raw transfers at the head of the queue
 compete for one result stage, round-robin, and one is handled per cycle when
 both output FIFOs (four entries each) have room.
@@ -287,18 +292,58 @@ sched reports the final event of every recovery read on ``rcv_end``. Each
 context counts its reads in flight in seq (at most two, because the next
 read can be sent as soon as the previous one has landed, before its default
 offset is restored). An end without ``DONE`` while the context waits for a
-landing and has one read in flight means that read landed nothing, and the
-context sends a part with status ABORTED, TIMEOUT or LUN_FAILED and no
-``UNC`` bit through the result stage. With two in flight the ending read is
-the older one, which has landed. A context is free for a new codeword only
-when its last read has ended, so a late end never meets the next codeword.
+landing and has one read in flight means that read landed nothing. The
+recovery then ends at once, with no further step, and the context sends one
+part through the result stage with ``COUNT`` 1 and no ``UNC`` bit:
+
+================================ ===========================================
+Final event of the recovery read Part status
+================================ ===========================================
+``TIMEOUT`` (LUN busy past       TIMEOUT
+LTIM_TIMEOUT)
+``ABORTED`` (channel reset)      ABORTED, or RBLD_ABORT for a stripe member
+                                 read
+``FAIL`` (the LUN is marked      LUN_FAILED
+failed, so sched refuses it)
+================================ ===========================================
+
+With two in flight the ending read is the older one, which has landed. A
+context is free for a new codeword only when its last read has ended, so a
+late end never meets the next codeword. For a move the same status goes
+into the move's one part instead (see `Moves`_).
+
+Moves
+=====
+
+A codeword landed by a move's source read (purpose ``MOVE``) that fails its
+first decode enters the pending table with recovery on, marked as a move
+and with its address in the relocation slot. Its context runs the usual
+steps with these changes:
+
+* ladder reads land at the codeword's address in the relocation slot, so
+  BF corrects it in place;
+* after a passing soft read the context claims the rebuild region and
+  copies the 132 information words from read 0 of the soft region to the
+  slot with ``mnf_rr_rbld`` (a copy is an accumulate pass of a first
+  member);
+* a rebuild accumulates into the slot, reading the stripe of a MOVE from
+  dwords 5 to 7 of its descriptor;
+* no step sends ``dmo``, ``UNCORR`` parts or rebuild results. The outcome
+  goes into the context's lost status (OK, UNCORR or a lost-read status)
+  and leaves through the lost-read path, which hands it to the slot's
+  counters instead of the part FIFO.
+
+Each slot keeps four bit masks: first decodes done, codewords in recovery,
+codewords uncorrectable, and whether a recovery read was lost. The first
+``mvd`` (fail set) goes out once all four first decodes are in and one has
+failed, and the final ``mvd`` once no codeword is in recovery any more. Both
+wait in per-slot flags and leave one per cycle, the first ahead of the final.
+When sched drops the failed move, its ``mvx`` part carries UNCORR and the
+uncorrectable mask, or the lost read's status with no ``UNC`` bit.
 
 Known gaps
 ==========
 
-* A recovery read that ends with ``TIMEOUT``, ``ABORTED`` or ``FAIL`` before
-  landing ends the recovery with that status (see `Lost recovery reads`_),
-  which no top-level test exercises yet.
 * A recovery read is not held by the read-after-program rule. A program of the
   same page fetched after the read and finished before a recovery step gives
   that step the new data.
@@ -359,6 +404,6 @@ Open interface points
 
 * The raw length in ``cwl`` bits 63 to 56 is used by seq and by this unit but
   is not named in ``mnf_defs.vh``.
-* Codewords landed for a move (purpose ``MOVE``) are decoded in place and
-  counted per relocation slot, and ``mvd`` tells sched when all four are
-  decoded (see the Relocation section). They do not enter recovery yet.
+* A move's source stripe sits in dwords 5 to 7 of the MOVE descriptor. The
+  reference model reads a stripe only from the READ fields, so the rebuild
+  of a move source has no top-level test.

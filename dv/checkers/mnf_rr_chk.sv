@@ -152,9 +152,13 @@ module mnf_rr_chk (
   assert property (msj_valid && !msj_ready |=> msj_valid && $stable(msj_data));
   a_msr_hold :
   assert property (msr_valid && !msr_ready |=> msr_valid && $stable(msr_data));
+  // A ladder read of a move lands in its relocation slot
+  wire reloc_rcv = rcv_data[`MNF_RCV_ADDR] >= `MNF_REG_RELOC_BASE &&
+                   rcv_data[`MNF_RCV_ADDR] < `MNF_REG_RELOC_BASE + 14'd1152;
   a_rcv_region :
-  assert property (rcv_valid |-> rcv_data[`MNF_RCV_ADDR] >= `MNF_REG_RCV_BASE &&
-                   rcv_data[`MNF_RCV_ADDR] < `MNF_REG_RBLD_BASE && rcv_data[`MNF_RCV_LEVEL] != 4'd0);
+  assert property (rcv_valid |-> (reloc_rcv || (rcv_data[`MNF_RCV_ADDR] >= `MNF_REG_RCV_BASE &&
+                                                rcv_data[`MNF_RCV_ADDR] < `MNF_REG_RBLD_BASE)) &&
+                   rcv_data[`MNF_RCV_LEVEL] != 4'd0);
   a_msj_soft_base :
   assert property (msj_valid |-> msj_data[`MNF_DJ_ADDR] == `MNF_REG_SOFT_BASE);
   a_quiet_recovery_in_reset :
@@ -184,6 +188,7 @@ module mnf_rr_chk (
 
   wire [`MNF_BADDR_W-1:0] regen_base = `MNF_BADDR_W'(`MNF_REG_XOR_BASE + 528 * int'(regen_ctx));
   wire regen_addr = regen_held && rr_req_addr >= regen_base && rr_req_addr < regen_base + 14'd528;
+  wire reloc_addr = rr_req_addr >= `MNF_REG_RELOC_BASE && rr_req_addr < `MNF_REG_RELOC_BASE + 14'd1152;
 
   a_regen_part_fields :
   assert property (prt_valid && regen_tag[prt_data[`MNF_PRT_TAG]] |->
@@ -213,9 +218,9 @@ module mnf_rr_chk (
   assert property (rr_req_valid |-> (rr_req_addr >= `MNF_REG_RCV_BASE &&
                                      rr_req_addr < `MNF_REG_SOFT_BASE) ||
                    (rr_req_addr >= `MNF_REG_RBLD_BASE &&
-                    rr_req_addr < `MNF_REG_RBLD_BASE + `MNF_INFO_COLS) || regen_addr);
+                    rr_req_addr < `MNF_REG_RBLD_BASE + `MNF_INFO_COLS) || regen_addr || reloc_addr);
   a_rr_write_accumulator :
-  assert property (rr_req_valid && rr_req_we |-> rr_req_addr >= `MNF_REG_RBLD_BASE || regen_addr);
+  assert property (rr_req_valid && rr_req_we |-> rr_req_addr >= `MNF_REG_RBLD_BASE || regen_addr || reloc_addr);
   a_rr_rsp_latency :
   assert property (rr_rsp_valid == $past(
       rr_req_valid && rr_req_ready && !rr_req_we, `MNF_BUF_RD_LAT
@@ -330,6 +335,7 @@ module mnf_rr_rcv_chk (
   localparam logic [3:0] C_RB_WAIT = 4'd8;
   localparam logic [3:0] C_RB_LOOK = 4'd9;
   localparam logic [3:0] C_RB_RESULT = 4'd13;
+  localparam logic [3:0] C_CP_RUN = 4'd15;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -354,7 +360,8 @@ module mnf_rr_rcv_chk (
     assert property (rbld_mode[a] && state[a] != C_IDLE && state[a] != C_RB_WAIT |->
                      rb_valid && rb_owner == a);
     a_rebuild_states_owned :
-    assert property (state[a] >= C_RB_LOOK && state[a] <= C_RB_RESULT |-> rb_valid && rb_owner == a);
+    assert property ((state[a] >= C_RB_LOOK && state[a] <= C_RB_RESULT) || state[a] == C_CP_RUN |->
+                     rb_valid && rb_owner == a);
     // Only the owner of the soft staging region runs the min-sum steps
     a_ms_owner :
     assert property (state[a] == C_MS_JOB || state[a] == C_MS_RUN |->

@@ -317,7 +317,34 @@ module mnf_rr (
   wire [           6:0] drop_iter;
   wire                  result_fire = |result_grant;
 
-  assign result_req = {rbld_valid, drop_valid, msr_valid, dr1_valid, dr0_valid, queue_valid && head_raw} &
+  // Decode results are registered at the block edge, because the decoders'
+  // valid arrives late in the cycle. A result waits one cycle at most, far
+  // below the decode time of the next one.
+  reg                  dr0_held_reg;
+  reg                  dr1_held_reg;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg  [`MNF_DR_W-1:0] dr0_held_data_reg;
+  reg  [`MNF_DR_W-1:0] dr1_held_data_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dr0_held_reg <= 1'b0;
+      dr1_held_reg <= 1'b0;
+    end else begin
+      if (dr0_valid && dr0_ready) dr0_held_reg <= 1'b1;
+      else if (dr0_take) dr0_held_reg <= 1'b0;
+      if (dr1_valid && dr1_ready) dr1_held_reg <= 1'b1;
+      else if (dr1_take) dr1_held_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dr0_valid && dr0_ready) dr0_held_data_reg <= dr0_data;
+    if (dr1_valid && dr1_ready) dr1_held_data_reg <= dr1_data;
+  end
+
+  assign result_req = {rbld_valid, drop_valid, msr_valid, dr1_held_reg, dr0_held_reg, queue_valid && head_raw} &
                       {6{out_space && rst_n}};
 
   mnf_rr_arb #(
@@ -330,14 +357,14 @@ module mnf_rr (
       .grant  (result_grant)
   );
 
-  assign dr0_ready = dr0_take;
-  assign dr1_ready = dr1_take;
+  assign dr0_ready = rst_n && !dr0_held_reg;
+  assign dr1_ready = rst_n && !dr1_held_reg;
   assign msr_ready = msr_take;
   assign queue_pop = raw_take || (dispatch && !pick_rcv);
   assign rq_pop = soft_take || orphan_take || (dispatch && pick_rcv);
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [`MNF_DR_W-1:0] result_dr = msr_take ? msr_data : dr1_take ? dr1_data : dr0_data;
+  wire [`MNF_DR_W-1:0] result_dr = msr_take ? msr_data : dr1_take ? dr1_held_data_reg : dr0_held_data_reg;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [ID_W-1:0] result_id = result_dr[`MNF_DR_ID];
   wire [CTX_W-1:0] result_ctx = ctx_reg[result_id];
@@ -358,70 +385,125 @@ module mnf_rr (
   wire                    recovery_on = (cfg_rr[`MNF_RRCFG_RETRY] && (cfg_rr[`MNF_RRCFG_LEVELS] != 4'd0)) ||
                                         cfg_rr[`MNF_RRCFG_SOFT] || cfg_rr[`MNF_RRCFG_REBUILD];
 
-  // Relocation codewords stay in their slot and are only counted. Once all
-  // four of a slot are decoded, sched hears the verdict. A failed move is
-  // completed here, but only after sched has dropped its program, so that q
-  // cannot hand its tag out again while sched still lists it.
+  // A read with NO_RCV ends uncorrectable after its first decode
+  wire result_recover = recovery_on && !result_norcv;
+
+  // Relocation codewords stay in their slot and are only counted. A codeword
+  // that fails its first decode is recovered into the slot like a host
+  // codeword, and its outcome comes back through the lost-read path of
+  // mnf_rr_rcv. sched hears two verdicts for a slot with a failed codeword:
+  // a first one with fail set once the four first decodes are in, which
+  // ends a copy-back hold so the recovery reads can reach the LUN, and the
+  // final one when every recovery has ended. A failed move is completed
+  // here, but only after sched has dropped its program, so that q cannot
+  // hand its tag out again while sched still lists it.
   localparam [`MNF_BADDR_W-1:0] RELOC_SLOT1 = `MNF_REG_RELOC_BASE + 14'd576;
-  reg  [IDS-1:0] ctx_move_reg;
-  wire           result_move = result_decoded && ctx_move_reg[result_id];
-  wire           move_slot = (result_addr >= RELOC_SLOT1);
-  reg  [    3:0] move_done_reg   [0:1];
-  reg  [    3:0] move_unc_reg    [0:1];
-  reg  [    6:0] move_iter_reg   [0:1];
-  wire [    3:0] move_bit = 4'd1 << result_cwidx;
-  wire [    3:0] move_done = move_done_reg[move_slot] | move_bit;
-  wire [    3:0] move_unc = move_unc_reg[move_slot] | (result_pass ? 4'd0 : move_bit);
-  wire [    6:0] move_iter = (result_iter7 > move_iter_reg[move_slot]) ? result_iter7 : move_iter_reg[move_slot];
-  wire           move_end = result_move && (move_done == 4'hf);
-  wire           move_unc_end = move_end && (move_unc != 4'd0);
-  reg  [    1:0] held_reg;
-  reg  [`MNF_TAG_W-1:0] held_tag_reg [0:1];
-  reg  [    3:0] held_unc_reg    [0:1];
-  reg  [    6:0] held_iter_reg   [0:1];
-  wire [    1:0] held_hit = held_reg & {held_tag_reg[1] == mvx_tag, held_tag_reg[0] == mvx_tag};
-  wire           held_slot = held_hit[1];
-  reg            mvd_valid_reg;
-  reg            mvd_slot_reg;
-  reg            mvd_fail_reg;
+  wire                  drop_move;
+  wire [           1:0] drop_cwidx;
+  wire [`MNF_BADDR_W-1:0] drop_addr;
+  reg  [       IDS-1:0] ctx_move_reg;
+  wire                  result_move = result_decoded && ctx_move_reg[result_id];
+  wire                  rcv_end = drop_take && drop_move;
+  wire                  move_event = result_move || rcv_end;
+  wire                  move_slot = rcv_end ? (drop_addr >= RELOC_SLOT1) : (result_addr >= RELOC_SLOT1);
+  wire [           1:0] move_cwidx = rcv_end ? drop_cwidx : result_cwidx;
+  wire [           6:0] move_event_iter = rcv_end ? drop_iter : result_iter7;
+  reg  [           3:0] move_done_reg                                                   [0:1];
+  reg  [           3:0] move_rcv_reg                                                    [0:1];
+  reg  [           3:0] move_unc_reg                                                    [0:1];
+  reg  [           6:0] move_iter_reg                                                   [0:1];
+  reg  [           1:0] move_lost_reg;
+  reg  [           7:0] move_status_reg                                                 [0:1];
+  wire [           3:0] move_bit = 4'd1 << move_cwidx;
+  wire                  move_recover = result_move && !result_pass && result_recover;
+  wire                  move_lost = rcv_end && (drop_status != `MNF_ST_OK) && (drop_status != `MNF_ST_UNCORR);
+  wire [           3:0] move_done = move_done_reg[move_slot] | (result_move ? move_bit : 4'd0);
+  wire [           3:0] move_rcv = (move_rcv_reg[move_slot] | (move_recover ? move_bit : 4'd0)) &
+                                    ~(rcv_end ? move_bit : 4'd0);
+  wire [           3:0] move_unc = move_unc_reg[move_slot] |
+                                    ((result_move && !result_pass && !result_recover) ||
+                                     (rcv_end && (drop_status != `MNF_ST_OK)) ? move_bit : 4'd0);
+  wire [           6:0] move_iter = (move_event_iter > move_iter_reg[move_slot]) ? move_event_iter :
+                                    move_iter_reg[move_slot];
+  wire                  move_end = move_event && (move_done == 4'hf) && (move_rcv == 4'd0);
+  wire                  move_unc_end = move_end && (move_unc != 4'd0);
+  // the four first decodes are in and one of them failed
+  wire                  move_first = result_move && (move_done == 4'hf) && (move_unc != 4'd0 || move_rcv != 4'd0);
+  reg  [           1:0] held_reg;
+  reg  [`MNF_TAG_W-1:0] held_tag_reg                                                    [0:1];
+  reg  [           3:0] held_unc_reg                                                    [0:1];
+  reg  [           6:0] held_iter_reg                                                   [0:1];
+  reg  [           1:0] held_lost_reg;
+  reg  [           7:0] held_status_reg                                                 [0:1];
+  wire [           1:0] held_hit = held_reg & {held_tag_reg[1] == mvx_tag, held_tag_reg[0] == mvx_tag};
+  wire                  held_slot = held_hit[1];
+
+  // Verdicts wait per slot and leave one a cycle, the first before the final
+  reg  [           1:0] first_wait_reg;
+  reg  [           1:0] final_wait_reg;
+  reg  [           1:0] final_fail_reg;
+  wire [           1:0] first_send = first_wait_reg[0] ? 2'b01 : first_wait_reg[1] ? 2'b10 : 2'b00;
+  wire [           1:0] final_ready = final_wait_reg & ~first_wait_reg;
+  wire [           1:0] final_send = (|first_send) ? 2'b00 : final_ready[0] ? 2'b01 : final_ready[1] ? 2'b10 : 2'b00;
+  wire                  send_slot = first_send[1] || final_send[1];
+  reg                   mvd_valid_reg;
+  reg                   mvd_slot_reg;
+  reg                   mvd_fail_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       move_done_reg[0] <= 4'd0;
       move_done_reg[1] <= 4'd0;
+      move_rcv_reg[0]  <= 4'd0;
+      move_rcv_reg[1]  <= 4'd0;
       move_unc_reg[0]  <= 4'd0;
       move_unc_reg[1]  <= 4'd0;
       move_iter_reg[0] <= 7'd0;
       move_iter_reg[1] <= 7'd0;
+      move_lost_reg    <= 2'b00;
+      first_wait_reg   <= 2'b00;
+      final_wait_reg   <= 2'b00;
+      final_fail_reg   <= 2'b00;
       mvd_valid_reg    <= 1'b0;
       mvd_slot_reg     <= 1'b0;
       mvd_fail_reg     <= 1'b0;
       held_reg         <= 2'b00;
+      held_lost_reg    <= 2'b00;
     end else begin
-      mvd_valid_reg <= move_end;
-      mvd_slot_reg  <= move_slot;
-      mvd_fail_reg  <= move_unc_end;
-      if (result_move) begin
+      mvd_valid_reg <= (|first_send) || (|final_send);
+      mvd_slot_reg  <= send_slot;
+      mvd_fail_reg  <= (|first_send) || final_fail_reg[send_slot];
+      first_wait_reg <= (first_wait_reg & ~first_send) | (move_first ? (2'b01 << move_slot) : 2'b00);
+      final_wait_reg <= (final_wait_reg & ~final_send) | (move_end ? (2'b01 << move_slot) : 2'b00);
+      if (move_end) final_fail_reg[move_slot] <= move_unc_end;
+      if (move_event) begin
         move_done_reg[move_slot] <= move_end ? 4'd0 : move_done;
+        move_rcv_reg[move_slot]  <= move_end ? 4'd0 : move_rcv;
         move_unc_reg[move_slot]  <= move_end ? 4'd0 : move_unc;
         move_iter_reg[move_slot] <= move_end ? 7'd0 : move_iter;
+        move_lost_reg[move_slot] <= !move_end && (move_lost_reg[move_slot] || move_lost);
       end
       // a failed source read may have landed part of the page
       if (mvx_valid && (mvx_status != `MNF_ST_UNCORR)) begin
         move_done_reg[mvx_slot] <= 4'd0;
+        move_rcv_reg[mvx_slot]  <= 4'd0;
         move_unc_reg[mvx_slot]  <= 4'd0;
         move_iter_reg[mvx_slot] <= 7'd0;
+        move_lost_reg[mvx_slot] <= 1'b0;
       end
       held_reg <= (held_reg & ~(mvx_valid ? held_hit : 2'b00)) |
                   (move_unc_end ? (2'b01 << move_slot) : 2'b00);
+      if (move_unc_end) held_lost_reg[move_slot] <= move_lost_reg[move_slot] || move_lost;
     end
   end
 
   always @(posedge clk) begin
+    if (move_lost) move_status_reg[move_slot] <= drop_status;
     if (move_unc_end) begin
-      held_tag_reg[move_slot]  <= result_tag;
-      held_unc_reg[move_slot]  <= move_unc;
-      held_iter_reg[move_slot] <= move_iter;
+      held_tag_reg[move_slot]    <= rcv_end ? drop_tag : result_tag;
+      held_unc_reg[move_slot]    <= move_unc;
+      held_iter_reg[move_slot]   <= move_iter;
+      held_status_reg[move_slot] <= move_lost ? drop_status : move_status_reg[move_slot];
     end
   end
 
@@ -439,7 +521,11 @@ module mnf_rr (
     mvx_entry[`MNF_PRT_TAG]    = mvx_tag;
     mvx_entry[`MNF_PRT_STATUS] = mvx_status;
     mvx_entry[`MNF_PRT_COUNT]  = 3'd1;
-    if (|held_hit) begin
+    // a recovery read that landed nothing gives the move its own status
+    if ((|held_hit) && held_lost_reg[held_slot]) begin
+      mvx_entry[`MNF_PRT_STATUS] = held_status_reg[held_slot];
+      mvx_entry[`MNF_PRT_ITER]   = held_iter_reg[held_slot];
+    end else if (|held_hit) begin
       mvx_entry[`MNF_PRT_UNC]  = held_unc_reg[held_slot];
       mvx_entry[`MNF_PRT_ITER] = held_iter_reg[held_slot];
     end
@@ -478,13 +564,12 @@ module mnf_rr (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [1:0] soft_context;
   /* verilator lint_on UNUSEDSIGNAL */
-  // A read with NO_RCV ends uncorrectable after its first decode
-  wire result_recover = recovery_on && !result_norcv;
+  wire step_move;
   wire first_fail = result_decoded && !result_rcv && !result_pass && !result_move;
-  wire fail_enter = first_fail && result_recover;
-  wire unc_now = (first_fail && !result_recover) || (step_valid && step_final) || drop_take ||
-                 (rbld_take && !rbld_pass);
-  wire dmo_push = result_fire && !(step_valid && (!result_pass || step_hold)) && !drop_take &&
+  wire fail_enter = (first_fail || move_recover) && result_recover;
+  wire unc_now = (first_fail && !result_recover) || (step_valid && step_final && !step_move) ||
+                 (drop_take && !drop_move) || (rbld_take && !rbld_pass);
+  wire dmo_push = result_fire && !(step_valid && (!result_pass || step_hold || step_move)) && !drop_take &&
                   !(rbld_take && !rbld_pass) && !result_move;
   // 128 words wrap to 0, which the DMA reads as 4,096 bytes
   wire [6:0] raw_words = head_cwl[CWL_LEN_HI-1:CWL_LEN_LO];
@@ -551,6 +636,8 @@ module mnf_rr (
       .fail_row       (result_row),
       .fail_cwidx     (result_cwidx),
       .fail_iter      (result_iter7),
+      .fail_move      (result_move),
+      .fail_addr      (result_addr),
       .rgn_valid      (rgn_valid),
       .rgn_ready      (rgn_ready),
       .rgn_tag        (rgn_tag),
@@ -579,6 +666,7 @@ module mnf_rr (
       .step_iter_max  (step_iter_max),
       .step_addr      (step_addr),
       .soft_context   (soft_context),
+      .step_move      (step_move),
       .rcv_valid      (rcv_valid),
       .rcv_ready      (rcv_ready),
       .rcv_data       (rcv_data),
@@ -593,6 +681,9 @@ module mnf_rr (
       .drop_tag       (drop_tag),
       .drop_status    (drop_status),
       .drop_iter      (drop_iter),
+      .drop_move      (drop_move),
+      .drop_cwidx     (drop_cwidx),
+      .drop_addr      (drop_addr),
       .slot_free_valid(slot_free_valid),
       .slot_free_addr (slot_free_addr),
       .rlk_valid      (rlk_valid),

@@ -11,7 +11,9 @@
 // XOR them together. A passing step leaves the context holding its slot (or
 // region) until buf reports that the codeword has gone to the host.
 // REGEN_PARITY runs the same member walk four times, once per codeword, with
-// an XOR context as the accumulator and no CRC check at the end.
+// an XOR context as the accumulator and no CRC check at the end. A codeword
+// of a move is recovered into its relocation slot and reports its outcome
+// through the lost-read path, so it never sends a dmo or a part.
 module mnf_rr_rcv (
     input wire clk,
     input wire rst_n,
@@ -24,6 +26,8 @@ module mnf_rr_rcv (
     input  wire [   `MNF_ROW_W-1:0] fail_row,
     input  wire [              1:0] fail_cwidx,
     input  wire [              6:0] fail_iter,
+    input  wire                     fail_move,
+    input  wire [ `MNF_BADDR_W-1:0] fail_addr,
 
     // REGEN_PARITY commands
     input  wire                     rgn_valid,
@@ -61,6 +65,7 @@ module mnf_rr_rcv (
     output wire [              6:0] step_iter_max,
     output wire [ `MNF_BADDR_W-1:0] step_addr,
     output wire [              1:0] soft_context,
+    output wire                     step_move,
 
     // Recovery reads to sched
     output wire                     rcv_valid,
@@ -81,6 +86,9 @@ module mnf_rr_rcv (
     output wire [   `MNF_TAG_W-1:0] drop_tag,
     output wire [              7:0] drop_status,
     output wire [              6:0] drop_iter,
+    output wire                     drop_move,
+    output wire [              1:0] drop_cwidx,
+    output wire [ `MNF_BADDR_W-1:0] drop_addr,
 
     // Slot sent to the host
     input  wire                     slot_free_valid,
@@ -133,6 +141,11 @@ module mnf_rr_rcv (
   localparam DSC_PARITY_CH = 96;
   localparam DSC_PARITY_TGT = 99;
   localparam DSC_DIES_LO = 128;
+  // A move has its destination in dwords 3 and 4, so a MOVE with the XOR
+  // flag names its source stripe in dwords 6 and 7 and the parity die in
+  // dword 5
+  localparam DSC_MOVE_DIES_LO = 192;
+  localparam DSC_MOVE_PARITY = 160;
 
   localparam [3:0] C_IDLE = 4'd0;
   localparam [3:0] C_REQ = 4'd1;
@@ -148,6 +161,8 @@ module mnf_rr_rcv (
   localparam [3:0] C_RB_ACC = 4'd11;
   localparam [3:0] C_RB_CHECK = 4'd12;
   localparam [3:0] C_RB_RESULT = 4'd13;
+  localparam [3:0] C_CP_WAIT = 4'd14;
+  localparam [3:0] C_CP_RUN = 4'd15;
 
   genvar g;
   integer i;
@@ -165,6 +180,8 @@ module mnf_rr_rcv (
   reg  [    ROW_W-1:0] pend_row_reg     [0:PENDING-1];
   reg  [          1:0] pend_cwidx_reg   [0:PENDING-1];
   reg  [          6:0] pend_iter_reg    [0:PENDING-1];
+  reg  [  PENDING-1:0] pend_move_reg;
+  reg  [   ADDR_W-1:0] pend_addr_reg    [0:PENDING-1];
 
   // Contexts
   reg  [          3:0] state_reg        [0:CONTEXTS-1];
@@ -181,6 +198,8 @@ module mnf_rr_rcv (
   reg  [ CONTEXTS-1:0] parity_read_reg;
   reg  [ CONTEXTS-1:0] regen_reg;
   reg  [ CONTEXTS-1:0] claimed_reg;
+  reg  [ CONTEXTS-1:0] move_reg;
+  reg  [   ADDR_W-1:0] move_addr_reg    [0:CONTEXTS-1];
   reg  [          7:0] lost_status_reg  [0:CONTEXTS-1];
   reg  [          1:0] flight_reg       [0:CONTEXTS-1];
   reg                  owner_valid_reg;
@@ -207,6 +226,7 @@ module mnf_rr_rcv (
   wire [ CONTEXTS-1:0] context_req;
   wire [ CONTEXTS-1:0] context_wait_soft;
   wire [ CONTEXTS-1:0] context_wait_rbld;
+  wire [ CONTEXTS-1:0] context_wait_copy;
   wire [CONTEXTS-1:0] find_match;
   wire [CONTEXTS-1:0] end_match;
   wire [CONTEXTS-1:0] lost_match;
@@ -231,7 +251,8 @@ module mnf_rr_rcv (
       assign lun_conflict[g] = |other_read;
       assign context_req[g] = (state_reg[g] == C_REQ) && !lun_conflict[g];
       assign context_wait_soft[g] = (state_reg[g] == C_SOFT_WAIT);
-      assign context_wait_rbld[g] = (state_reg[g] == C_RB_WAIT);
+      assign context_wait_rbld[g] = (state_reg[g] == C_RB_WAIT) || (state_reg[g] == C_CP_WAIT);
+      assign context_wait_copy[g] = (state_reg[g] == C_CP_WAIT);
       assign find_match[g] = (state_reg[g] == C_LAND) && (read_lun_reg[g] == find_lun);
       // With two reads in flight the ending one is the older, whose
       // codeword has already landed
@@ -334,7 +355,9 @@ module mnf_rr_rcv (
     rcv_word[`MNF_RCV_ROW]    = row_reg[req_context];
     rcv_word[`MNF_RCV_CWIDX]  = cwidx_reg[req_context];
     rcv_word[`MNF_RCV_LEVEL]  = req_soft ? `MNF_RCV_SOFT_LEVEL : req_rbld ? 4'd1 : req_level + 4'd1;
-    rcv_word[`MNF_RCV_ADDR]   = req_soft ? soft_base(req_read) : slot_base(req_context);
+    rcv_word[`MNF_RCV_ADDR]   = req_soft ? soft_base(req_read) :
+                                (move_reg[req_context] && !req_rbld) ? move_addr_reg[req_context] :
+                                slot_base(req_context);
     rcv_word[`MNF_RCV_FADDR]  = cfg_rr[`MNF_RRCFG_FADDR];
     rcv_word[`MNF_RCV_FDATA]  = req_soft ? cfg_rr[`MNF_RRCFG_SOFT0+32*req_read+:32] :
                                 req_rbld ? cfg_rr[`MNF_RRCFG_DEFAULT] :
@@ -359,7 +382,8 @@ module mnf_rr_rcv (
   assign find_nocrc = parity_read_reg[find_index];
 
   // Step outcome. A stripe member that decodes goes into the accumulator and
-  // one that fails ends the rebuild, so neither sends anything here.
+  // one that fails ends the rebuild, so neither sends anything here. Nor
+  // does any step of a move.
   wire [1:0] step_index = step_soft ? owner_reg : step_context;
   wire step_rbld = !step_soft && rbld_reg[step_index];
   wire [6:0] iter_seen = iter_reg[step_index];
@@ -375,6 +399,7 @@ module mnf_rr_rcv (
   assign step_iter_max = iter_max;
   assign step_addr     = step_soft ? `MNF_REG_SOFT_BASE : slot_base(step_index);
   assign soft_context  = owner_reg;
+  assign step_move     = move_reg[step_index];
 
   // Soft region claim, lowest waiting context first
   wire [CONTEXTS-1:0] soft_pick = context_wait_soft & ~(context_wait_soft - 1'b1);
@@ -414,6 +439,9 @@ module mnf_rr_rcv (
   assign drop_tag    = tag_reg[drop_index];
   assign drop_status = lost_status_reg[drop_index];
   assign drop_iter   = iter_reg[drop_index];
+  assign drop_move   = move_reg[drop_index];
+  assign drop_cwidx  = cwidx_reg[drop_index];
+  assign drop_addr   = move_addr_reg[drop_index];
   wire drop_fire = drop_valid && drop_ready;
 
   // Owner's codeword gone to the host
@@ -442,7 +470,9 @@ module mnf_rr_rcv (
   wire [DIE_W-1:0] own_die = lun_reg[rb_owner_reg][LUN_W-1:1];
   wire own_lunsel = lun_reg[rb_owner_reg][0];
   wire [DIES-1:0] own_bit = {{(DIES - 1) {1'b0}}, 1'b1} << own_die;
-  wire [DIES-1:0] stripe_dies = rlr_data[DSC_DIES_LO+:DIES] & ~own_bit;
+  wire rb_move = move_reg[rb_owner_reg];
+  wire [DIES-1:0] stripe_dies = (rb_move ? rlr_data[DSC_MOVE_DIES_LO+:DIES] : rlr_data[DSC_DIES_LO+:DIES]) &
+                                ~own_bit;
   wire rb_regen = regen_reg[rb_owner_reg];
   wire stripe_named = (rlr_data[DSC_XOR] || rb_regen) && (stripe_dies != {DIES{1'b0}});
 
@@ -470,6 +500,9 @@ module mnf_rr_rcv (
 
   // Accumulator passes
   wire acc_start = step_valid && step_rbld && step_pass;
+  // The soft read of a move is corrected in the soft region, so it is
+  // copied to the relocation slot under the rebuild region's accumulator
+  wire copy_start = rb_valid_reg && (rb_state == C_CP_WAIT);
   wire acc_done;
   wire acc_crc_ok;
   wire [1:0] rb_cwidx = cwidx_reg[rb_owner_reg];
@@ -479,11 +512,11 @@ module mnf_rr_rcv (
   mnf_rr_rbld u_acc (
       .clk         (clk),
       .rst_n       (rst_n),
-      .start_acc   (acc_start),
+      .start_acc   (acc_start || copy_start),
       .start_check (rb_check && !rb_regen),
-      .first       (rb_first_reg),
-      .src_addr    (slot_base(step_index)),
-      .acc_addr    (rb_regen ? regen_acc : `MNF_REG_RBLD_BASE),
+      .first       (rb_first_reg || copy_start),
+      .src_addr    (copy_start ? `MNF_REG_SOFT_BASE : slot_base(step_index)),
+      .acc_addr    (rb_regen ? regen_acc : rb_move ? move_addr_reg[rb_owner_reg] : `MNF_REG_RBLD_BASE),
       .done        (acc_done),
       .crc_ok      (acc_crc_ok),
       .rr_req_valid(rr_req_valid),
@@ -496,7 +529,8 @@ module mnf_rr_rcv (
   );
 
   // Rebuild outcome
-  assign rbld_valid = rst_n && rb_valid_reg && (rb_state == C_RB_RESULT);
+  assign rbld_valid = rst_n && rb_valid_reg && (rb_state == C_RB_RESULT) && !rb_move;
+  wire rb_move_end = rb_valid_reg && (rb_state == C_RB_RESULT) && rb_move;
   assign rbld_pass  = rb_pass_reg;
   assign rbld_tag   = tag_reg[rb_owner_reg];
   assign rbld_cwidx = cwidx_reg[rb_owner_reg];
@@ -533,6 +567,8 @@ module mnf_rr_rcv (
         pend_row_reg[i]   <= fail_row;
         pend_cwidx_reg[i] <= fail_cwidx;
         pend_iter_reg[i]  <= fail_iter;
+        pend_move_reg[i]  <= fail_move;
+        pend_addr_reg[i]  <= fail_addr;
       end
     end
   end
@@ -556,6 +592,7 @@ module mnf_rr_rcv (
       rb_pass_reg      <= 1'b0;
       regen_reg        <= {CONTEXTS{1'b0}};
       claimed_reg      <= {CONTEXTS{1'b0}};
+      move_reg         <= {CONTEXTS{1'b0}};
       rg_valid_reg     <= 1'b0;
     end else begin
       if (rgn_take) rg_valid_reg <= 1'b1;
@@ -567,6 +604,7 @@ module mnf_rr_rcv (
         parity_read_reg[pick_context] <= 1'b0;
         regen_reg[pick_context] <= 1'b1;
         claimed_reg[pick_context] <= 1'b0;
+        move_reg[pick_context] <= 1'b0;
       end
 
       if (allocate) begin
@@ -575,6 +613,7 @@ module mnf_rr_rcv (
         rbld_reg[pick_context]  <= 1'b0;
         parity_read_reg[pick_context] <= 1'b0;
         regen_reg[pick_context] <= 1'b0;
+        move_reg[pick_context]  <= pend_move_reg[pick_entry];
       end
 
       if (rcv_fire) state_reg[req_context] <= C_LAND;
@@ -586,11 +625,12 @@ module mnf_rr_rcv (
       if (step_valid) begin
         if (rg_member_fail) state_reg[step_index] <= C_LOST;
         else if (step_rbld) state_reg[step_index] <= step_pass ? C_RB_ACC : C_RB_RESULT;
+        else if (step_pass && step_move) state_reg[step_index] <= step_soft ? C_CP_WAIT : C_LOST;
         else if (step_pass) state_reg[step_index] <= C_DMA;
         else if (ladder_more) state_reg[step_index] <= C_REQ;
         else if (go_soft) state_reg[step_index] <= C_SOFT_WAIT;
         else if (go_rbld) state_reg[step_index] <= C_RB_WAIT;
-        else state_reg[step_index] <= C_IDLE;
+        else state_reg[step_index] <= step_move ? C_LOST : C_IDLE;
       end
 
       if (soft_claim) begin
@@ -609,9 +649,14 @@ module mnf_rr_rcv (
         rb_look_sent_reg <= 1'b0;
         rb_first_reg <= 1'b1;
         rb_pass_reg <= 1'b0;
-        soft_reg[rb_index] <= 1'b0;
-        state_reg[rb_index] <= C_RB_LOOK;
+        if (!context_wait_copy[rb_index]) begin
+          soft_reg[rb_index]  <= 1'b0;
+          state_reg[rb_index] <= C_RB_LOOK;
+        end
       end
+      if (copy_start) state_reg[rb_owner_reg] <= C_CP_RUN;
+      if (acc_done && (rb_state == C_CP_RUN)) state_reg[rb_owner_reg] <= C_LOST;
+      if (rb_move_end) state_reg[rb_owner_reg] <= C_LOST;
       if (rlk_fire) rb_look_sent_reg <= 1'b1;
       if (rb_answer && !rb_regen) state_reg[rb_owner_reg] <= stripe_named ? C_RB_NEXT : C_RB_RESULT;
       if (rg_answer) state_reg[rb_owner_reg] <= rg_start ? C_RB_NEXT : C_LOST;
@@ -680,6 +725,7 @@ module mnf_rr_rcv (
       cwidx_reg[pick_context]    <= pend_cwidx_reg[pick_entry];
       iter_reg[pick_context]     <= pend_iter_reg[pick_entry];
       level_reg[pick_context]    <= 4'd0;
+      move_addr_reg[pick_context] <= pend_addr_reg[pick_entry];
     end
     if (soft_landed && find_hit) read_reg[find_index] <= read_reg[find_index] + 2'd1;
     // Member decodes do not count towards the codeword's iterations
@@ -694,13 +740,19 @@ module mnf_rr_rcv (
     if (rg_answer && !rg_start) lost_status_reg[rb_owner_reg] <= rg_refuse_status;
     if (rg_member_fail) lost_status_reg[step_index] <= `MNF_ST_UNCORR;
     if (rg_filled) lost_status_reg[rb_owner_reg] <= `MNF_ST_OK;
+    // A move's outcome: OK once its codeword is in the relocation slot
+    if (step_valid && step_move && !step_rbld && (step_pass || step_final))
+      lost_status_reg[step_index] <= step_pass ? `MNF_ST_OK : `MNF_ST_UNCORR;
+    if (rb_move_end) lost_status_reg[rb_owner_reg] <= rb_pass_reg ? `MNF_ST_OK : `MNF_ST_UNCORR;
     if (rb_answer) begin
       rb_dies_reg   <= stripe_dies;
       rb_stripe_reg <= stripe_dies;
       rb_xctx_reg   <= answer_xctx;
       // The regenerated die itself is never walked, so no member is read as
       // the parity page
-      rb_parity_reg <= rb_regen ? own_die : {rlr_data[DSC_PARITY_CH+:3], rlr_data[DSC_PARITY_TGT+:3]};
+      rb_parity_reg <= rb_regen ? own_die :
+                       rb_move ? rlr_data[DSC_MOVE_PARITY+:DIE_W] :
+                       {rlr_data[DSC_PARITY_CH+:3], rlr_data[DSC_PARITY_TGT+:3]};
     end
     if (rg_next_cw) begin
       rb_dies_reg <= rb_stripe_reg;

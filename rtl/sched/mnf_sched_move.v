@@ -9,7 +9,10 @@
 // the slot. A failed move is dropped instead and completed by rr, because its
 // tag must not be reused while it is still listed. A move within one LUN and
 // plane whose program heads the LUN's write list uses copy-back, and its LUN
-// takes nothing else from the source read to the program.
+// takes nothing else from the source read to the program. rr sends a first
+// verdict with fail set when a source codeword goes into recovery, which ends
+// the hold and turns the copy-back into an ordinary program, and the final
+// verdict once recovery is over.
 module mnf_sched_move #(
     parameter DEPTH = 32,
     parameter CNT_W = 6
@@ -110,6 +113,7 @@ module mnf_sched_move #(
   reg  [      1:0] verdict_ok_reg;
   reg  [      1:0] staged_reg;
   reg  [      1:0] copyback_reg;
+  reg  [      1:0] recover_reg;
   reg  [      1:0] settle_reg                              [0:1];
   // entry 1 was granted before entry 0
   reg              second_first_reg;
@@ -235,6 +239,7 @@ module mnf_sched_move #(
       verdict_ok_reg   <= 2'b00;
       staged_reg       <= 2'b00;
       copyback_reg     <= 2'b00;
+      recover_reg      <= 2'b00;
       settle_reg[0]    <= 2'd0;
       settle_reg[1]    <= 2'd0;
       second_first_reg <= 1'b0;
@@ -266,8 +271,13 @@ module mnf_sched_move #(
         end
 
         if (verdict_valid && (verdict_slot == i[0])) begin
-          verdict_reg[i]    <= 1'b1;
-          verdict_ok_reg[i] <= !verdict_fail;
+          if (verdict_fail && !recover_reg[i]) begin
+            recover_reg[i]  <= 1'b1;
+            copyback_reg[i] <= 1'b0;
+          end else begin
+            verdict_reg[i]    <= 1'b1;
+            verdict_ok_reg[i] <= !verdict_fail;
+          end
         end
 
         if (write_take && write_pick[i]) begin
@@ -286,6 +296,7 @@ module mnf_sched_move #(
         verdict_ok_reg[grant_slot] <= 1'b0;
         staged_reg[grant_slot]     <= 1'b0;
         copyback_reg[grant_slot]   <= 1'b0;
+        recover_reg[grant_slot]    <= 1'b0;
         // The token's program reaches the write list three cycles after the
         // token, and copy-back is decided at the source read, so a new entry
         // waits that long first.
