@@ -189,6 +189,9 @@ module mnf_rr_chk (
   wire [`MNF_BADDR_W-1:0] regen_base = `MNF_BADDR_W'(`MNF_REG_XOR_BASE + 528 * int'(regen_ctx));
   wire regen_addr = regen_held && rr_req_addr >= regen_base && rr_req_addr < regen_base + 14'd528;
   wire reloc_addr = rr_req_addr >= `MNF_REG_RELOC_BASE && rr_req_addr < `MNF_REG_RELOC_BASE + 14'd1152;
+  // a move's soft-read codeword is copied out of read 0 of the soft region
+  wire soft_copy_addr = !rr_req_we && rr_req_addr >= `MNF_REG_SOFT_BASE &&
+                        rr_req_addr < `MNF_REG_SOFT_BASE + `MNF_INFO_COLS;
 
   a_regen_part_fields :
   assert property (prt_valid && regen_tag[prt_data[`MNF_PRT_TAG]] |->
@@ -218,7 +221,8 @@ module mnf_rr_chk (
   assert property (rr_req_valid |-> (rr_req_addr >= `MNF_REG_RCV_BASE &&
                                      rr_req_addr < `MNF_REG_SOFT_BASE) ||
                    (rr_req_addr >= `MNF_REG_RBLD_BASE &&
-                    rr_req_addr < `MNF_REG_RBLD_BASE + `MNF_INFO_COLS) || regen_addr || reloc_addr);
+                    rr_req_addr < `MNF_REG_RBLD_BASE + `MNF_INFO_COLS) || regen_addr || reloc_addr ||
+                   soft_copy_addr);
   a_rr_write_accumulator :
   assert property (rr_req_valid && rr_req_we |-> rr_req_addr >= `MNF_REG_RBLD_BASE || regen_addr || reloc_addr);
   a_rr_rsp_latency :
