@@ -161,26 +161,34 @@ Not built yet
 ========================================= =====================================
 Item                                      State
 ========================================= =====================================
-rebuild of a source codeword              built as described above, but the
-                                          reference model reads a stripe only
-                                          from the READ fields, so no
+rebuild of a source codeword              built as described above, and the
+                                          reference model reads the stripe
+                                          from the MOVE descriptor, but no
                                           top-level test covers it
+final event of a source recovery read     sched counts it as a write leaving
+                                          the source LUN, because the move's
+                                          tag names the destination program,
+                                          and ``a_flight_leave`` stops the run
+                                          (see the rr unit, Moves)
 source read aborted during its data      codewords that land after the drop,
 output                                    and recoveries still running for
                                           them, can leave a wrong count in rr
                                           for the slot's next move; a source
                                           read that times out is tested
-read-after-program hold of the source     the source read does not wait for
-                                          earlier programs of the source page
-                                          (``move_src_after_program`` fails)
+read-after-program hold of the source     sched holds the source read in its
+                                          recovery entries behind earlier
+                                          programs of its page; not yet run
+                                          at the top together with source
+                                          recovery
 copy-back program with a program behind   sched sends the copy-back program as
 it                                        a cache page, and the next page waits
                                           in seq for one tPROG with four
                                           channel units
-channel reset during a copy-back hold     the FFh of the reset reaches the die
-                                          between the 35h and the 85h, and the
-                                          whole page is still written; not
-                                          tested
+channel reset during a copy-back hold     the FFh of the reset ends the die's
+                                          copy-back state, but the program
+                                          keeps its COPYBACK flag and the die
+                                          refuses the 85h
+                                          (``ver_reset_copyback``, seed 806)
 channel reset during a move               not tested
 ========================================= =====================================
 

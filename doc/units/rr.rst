@@ -341,6 +341,13 @@ wait in per-slot flags and leave one per cycle, the first ahead of the final.
 When sched drops the failed move, its ``mvx`` part carries UNCORR and the
 uncorrectable mask, or the lost read's status with no ``UNC`` bit.
 
+Ladder and soft reads of a move carry the move's tag, and the operation word
+of that tag in sched is the destination program. sched must therefore take
+the final event of such a read as the end of a recovery read and never as a
+write leaving its LUN. Where it counts it as a write, the source LUN's write
+count underflows and ``a_flight_leave`` of ``mnf_sched_chk`` stops the run
+(``move_uncorrectable``, seed 506, at cycle 15,366).
+
 Known gaps
 ==========
 
@@ -405,5 +412,5 @@ Open interface points
 * The raw length in ``cwl`` bits 63 to 56 is used by seq and by this unit but
   is not named in ``mnf_defs.vh``.
 * A move's source stripe sits in dwords 5 to 7 of the MOVE descriptor. The
-  reference model reads a stripe only from the READ fields, so the rebuild
-  of a move source has no top-level test.
+  reference model reads it from there, but no top-level test rebuilds a
+  move source yet.
