@@ -179,7 +179,10 @@ read-after-program hold of the source     sched holds the source read in its
                                           recovery entries behind earlier
                                           programs of its page; not yet run
                                           at the top together with source
-                                          recovery
+                                          recovery, and
+                                          ``move_src_after_program`` passes
+                                          without the hold, so it does not
+                                          show the hazard
 copy-back program with a program behind   sched sends the copy-back program as
 it                                        a cache page, and the next page waits
                                           in seq for one tPROG with four

@@ -195,7 +195,7 @@ to -297 ps. OpenSTA needed 9 GB and 6 minutes for the linked top.
 | global_reset runs in SDR | its doorbell in the first cycle after reset reaches dies still in NV-DDR3 while the block is back in SDR, and FFh cannot bring them back (ONFI 4 keeps NV-DDR3 across FFh); `chan_global_reset_ddr` is the NV-DDR3 variant, with the dies power cycled with the block |
 | Top-level test channel_reset | on seed 221 the reset no longer frees a unit twice: staged programs that have not reached seq keep their units and run after the reset, and the buffer waits for rr before it frees. The test still fails. In its last run decoder and DMA of the reset channel were empty at the reset while reads, members and recoveries were queued on it (61 refills in 400,000 cycles), most likely because two staged programs, each holding four units until seq takes it, held all eight units of the channel (reasoned, not traced), and after the reset had completed the run hit the cycle watchdog (then 2,000,000 cycles) with a command left. The test now posts a member only while no staged program of the channel holds units, slows AXI W to 40 % while it waits for the stages, and runs in the suite with a budget of 2,000,000 cycles, because a run with 6,000,000 had no result after 33 minutes. That did not help: on seed 221 the six stages never held work in the same cycle within 800,000 cycles (137 refills, 44 members), and the reset fired with work only in the die (15) and recovery (2). That run was stopped after the reset without a result, and the hang is not traced. random_mix hangs on similar mixed traffic |
 | REGEN_PARITY | a regeneration does not wait for programs of its member pages, so firmware posts it after they have completed, and posts a program or PROG_PARITY naming its context only after it has completed |
-| MOVE gaps | a source codeword that fails its first decode is recovered into its relocation slot. sched counts the final event of a ladder or soft read of a move as a write leaving the source LUN, because the move's tag names the destination program, so `move_uncorrectable` (seed 506) and `move_rcv_ladder` (seed 508) stop on `mnf_sched_chk` `a_flight_leave`. With that event taken as a recovery read's end in mnf_sched_pipe (one line, not in this revision) both passed. The source read does not wait for earlier programs of its page in this revision, yet `move_src_after_program` (seed 511) passes, so at its timing the program ends before the source read and the test does not show the hazard. Copy-back (00h-35h, 85h-10h) is built for moves within one LUN and plane whose program heads the LUN's write list, and sched sends the copy-back program as a lone page with nothing staged behind it. A first verdict with the fail bit ends the copy-back hold, so recovery reads reach the LUN and the program goes with 80h-10h. A channel reset inside the hold leaves the COPYBACK flag on the program, and the die refuses the 85h after the reset's FFh (`ver_reset_copyback`, seed 806) |
+| MOVE gaps | a source codeword that fails its first decode is recovered into its relocation slot. sched counts the final event of a ladder or soft read of a move as a write leaving the source LUN, because the move's tag names the destination program, so `move_uncorrectable` (seed 506) and `move_rcv_ladder` (seed 508) stop on `mnf_sched_chk` `a_flight_leave`. With that event taken as a recovery read's end in mnf_sched_pipe (one line, not in this revision) both passed. The source read does not wait for earlier programs of its page in this revision, yet `move_src_after_program` (seed 511) passes on this revision, so the test does not show the hazard at that seed (why is not traced). Copy-back (00h-35h, 85h-10h) is built for moves within one LUN and plane whose program heads the LUN's write list, and sched sends the copy-back program as a lone page with nothing staged behind it. A first verdict with the fail bit ends the copy-back hold, so recovery reads reach the LUN and the program goes with 80h-10h. A channel reset inside the hold leaves the COPYBACK flag on the program, and the die refuses the 85h after the reset's FFh (`ver_reset_copyback`, seed 806) |
 | PROG_PARITY wait | a parity page that waits for members holds its LUN and a stager slot until they are accumulated, so reads of that LUN wait with it. A channel reset in that wait completes it ABORTED, and the context is released once its last member is in (`xor_parity_wait_reset`, seed 1, passes). Keeping the PROG_PARITY in sched until its members are in needs a per-LUN flag in the sched pipeline, which is not built |
 | Member count | a member whose staging is still waiting for units when its channel is reset is cancelled from its context's count and completes ABORTED without IN_PARITY, and the context's PROG_PARITY then goes (`xor_member_reset`, seed 1, passes). A member on a LUN marked failed is staged and accumulated before seq answers LUN_FAILED, so it needs no cancel, and `xor_member_failed` shows its PROG_PARITY going |
 | Parity page aborted by a channel reset | a parity page that seq has taken is aborted, and the reset frees its units and so releases its context; firmware then regenerates the parity with REGEN_PARITY. No test runs this sequence. A parity page still staged in sched keeps its units and is programmed after the reset |
