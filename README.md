@@ -195,7 +195,7 @@ to -297 ps. OpenSTA needed 9 GB and 6 minutes for the linked top.
 | global_reset runs in SDR | its doorbell in the first cycle after reset reaches dies still in NV-DDR3 while the block is back in SDR, and FFh cannot bring them back (ONFI 4 keeps NV-DDR3 across FFh); `chan_global_reset_ddr` is the NV-DDR3 variant, with the dies power cycled with the block |
 | Top-level test channel_reset | on seed 221 the reset no longer frees a unit twice: staged programs that have not reached seq keep their units and run after the reset, and the buffer waits for rr before it frees. The test still fails. In its last run decoder and DMA of the reset channel were empty at the reset while reads, members and recoveries were queued on it (61 refills in 400,000 cycles), most likely because two staged programs, each holding four units until seq takes it, held all eight units of the channel (reasoned, not traced), and after the reset had completed the run hit the cycle watchdog (then 2,000,000 cycles) with a command left. The test now posts a member only while no staged program of the channel holds units, slows AXI W to 40 % while it waits for the stages, and runs in the suite with a budget of 2,000,000 cycles, because a run with 6,000,000 had no result after 33 minutes. That did not help: on seed 221 the six stages never held work in the same cycle within 800,000 cycles (137 refills, 44 members), and the reset fired with work only in the die (15) and recovery (2). That run was stopped after the reset without a result, and the hang is not traced. random_mix hangs on similar mixed traffic |
 | REGEN_PARITY | a regeneration does not wait for programs of its member pages, so firmware posts it after they have completed, and posts a program or PROG_PARITY naming its context only after it has completed |
-| MOVE gaps | a source codeword that fails its first decode is recovered into its relocation slot. sched counts the final event of a ladder or soft read of a move as a write leaving the source LUN, because the move's tag names the destination program, so `move_uncorrectable` (seed 506) and `move_rcv_ladder` (seed 508) stop on `mnf_sched_chk` `a_flight_leave`. With that event taken as a recovery read's end in mnf_sched_pipe (one line, not in this revision) both passed. The source read does not wait for earlier programs of its page in this revision, yet `move_src_after_program` (seed 511) passes on this revision, so the test does not show the hazard at that seed (why is not traced). Copy-back (00h-35h, 85h-10h) is built for moves within one LUN and plane whose program heads the LUN's write list, and sched sends the copy-back program as a lone page with nothing staged behind it. A first verdict with the fail bit ends the copy-back hold, so recovery reads reach the LUN and the program goes with 80h-10h. A channel reset inside the hold leaves the COPYBACK flag on the program, and the die refuses the 85h after the reset's FFh (`ver_reset_copyback`, seed 806) |
+| MOVE gaps | a source codeword that fails its first decode is recovered into its relocation slot. sched counts the final event of a ladder or soft read of a move as a write leaving the source LUN, because the move's tag names the destination program, so `move_uncorrectable` (seed 506) and `move_rcv_ladder` (seed 508) stop on `mnf_sched_chk` `a_flight_leave`. With that event taken as a recovery read's end in mnf_sched_pipe (one line, not in this revision) both passed, and so did `move_rcv_soft` (seed 509), which is expected to stop the same way without it (not run). The source read does not wait for earlier programs of its page in this revision, yet `move_src_after_program` (seed 511) passes on this revision, so the test does not show the hazard at that seed (why is not traced). Copy-back (00h-35h, 85h-10h) is built for moves within one LUN and plane whose program heads the LUN's write list, and sched sends the copy-back program as a lone page with nothing staged behind it. A first verdict with the fail bit ends the copy-back hold, so recovery reads reach the LUN and the program goes with 80h-10h. A channel reset inside the hold leaves the COPYBACK flag on the program, and the die refuses the 85h after the reset's FFh (`ver_reset_copyback`, seed 806) |
 | PROG_PARITY wait | a parity page that waits for members holds its LUN and a stager slot until they are accumulated, so reads of that LUN wait with it. A channel reset in that wait completes it ABORTED, and the context is released once its last member is in (`xor_parity_wait_reset`, seed 1, passes). Keeping the PROG_PARITY in sched until its members are in needs a per-LUN flag in the sched pipeline, which is not built |
 | Member count | a member whose staging is still waiting for units when its channel is reset is cancelled from its context's count and completes ABORTED without IN_PARITY, and the context's PROG_PARITY then goes (`xor_member_reset`, seed 1, passes). A member on a LUN marked failed is staged and accumulated before seq answers LUN_FAILED, so it needs no cancel, and `xor_member_failed` shows its PROG_PARITY going |
 | Parity page aborted by a channel reset | a parity page that seq has taken is aborted, and the reset frees its units and so releases its context; firmware then regenerates the parity with REGEN_PARITY. No test runs this sequence. A parity page still staged in sched keeps its units and is programmed after the reset |
@@ -206,7 +206,7 @@ to -297 ps. OpenSTA needed 9 GB and 6 minutes for the linked top.
 | Parity page read with recovery | recovery reads carry no NOCRC, so a parity codeword read with NO_CRC that fails its first decode is recovered with CRC checking on and ends uncorrectable; firmware should set NO_RCV with NO_CRC on a parity read |
 | Use case 1 after cache read | `make uc1` (seed 201) now reaches 10.02 GB/s against 10.2 GB/s, where it reached 10.51 GB/s before this revision. The firmware model turns cache read on (`SCHED_CTRL` reset value 7), so random reads queued for one LUN now run as cache read chains, and sched also holds a third read-group member and waits for the other LUN of a target before a program group; which of these costs the throughput has not been measured |
 | Use case 2, listed miss | `make uc2` reaches 4.45 GB/s (seed 301) and 4.31 GB/s (seed 302) against 9.37 GB/s. The bus monitor charges 35 % to 38 % of the window to a busy die with work queued behind it and 17 % to 19 % to a group member waiting in its sched slot for the next member's staging. The likely cause of the first, reasoned from the RTL and not traced, is that while one LUN of a channel forms a program group the other LUNs of the channel send their programs alone (`form_other`), each plane with its own tPROG. Staging that takes units codeword by codeword, a member that goes to seq before the next member's `std`, and a PROG_PARITY that waits in sched are not built |
-| Move tests on this revision | with the one-line change to mnf_sched_pipe described under MOVE gaps, `move_uncorrectable` (506), `move_rcv_ladder` (508), `move_copyback` (507), `move_src_timeout` (510), `cb_move` (521), `move_channels` to `move_host_writes` (501 to 505) and `dr16_move_order` (716) passed. Without it 506 and 508 stop on `a_flight_leave`; the other tests run no recovery read of a move, which is the only case the change touches. `move_rcv_soft` (509) stopped on the rr checker's `a_rr_req_region`, which did not allow the copy out of the soft region; the checker now allows it and the test has not been rerun. `move_src_after_program` (511) passed as well, without any hold of the source read (see MOVE gaps) |
+| Move tests on this revision | with the one-line change to mnf_sched_pipe described under MOVE gaps, `move_uncorrectable` (506), `move_rcv_ladder` (508), `move_copyback` (507), `move_src_timeout` (510), `cb_move` (521), `move_channels` to `move_host_writes` (501 to 505) and `dr16_move_order` (716) passed. Without it 506 and 508 stop on `a_flight_leave`; the other tests run no recovery read of a move, which is the only case the change touches. `move_rcv_soft` (509) first stopped on the rr checker's `a_rr_req_region`, which did not allow the copy out of the soft region, and passed once the checker allowed it. `move_src_after_program` (511) passed as well, without any hold of the source read (see MOVE gaps) |
 | Rebuild limits | a stripe member that fails its BF decode ends the rebuild (members get no ladder or soft read), and members are read one at a time |
 | Recovery pending table | when its 16 entries are full, host codewords on every channel wait in rr's main queue. seq lands a channel's codewords in order, so a recovery codeword behind a waiting host codeword cannot land, no context finishes and the wait never ends (random_mix seed 201 hangs so, traced in the hang dump). A separate landing port for recovery codewords from seq to rr is needed and not built |
 | Soft read with reset registers | with RR_CTRL at its reset value (7) and no ladder levels, a failing codeword goes to a soft read with a zero LLR table, costing three reads and a min-sum decode before it is reported uncorrectable |
