@@ -327,10 +327,18 @@ cycles and is answered with ``RESUMED`` at once. After tWB the context polls
 the resumed operation every ``LTIM_POLL`` cycles, and its busy time for the
 timeout goes on from where the suspend stopped it. SUSPEND and RESUME get no
 part. A SUSPEND that reaches the head because its operation has already
-finished, and a RESUME of a LUN that is not suspended, are answered with
-``FAIL`` and no bus activity. We send the row cycles after both opcodes
-because the interface specification names only the opcodes, and the row
-selects the LUN on a target with two.
+finished, failed or is being aborted is answered with ``SUSPENDED`` and no bus
+activity, and its status byte is the last one read with SUSP (bit 2) cleared,
+so sched takes the operation as ended. A RESUME of a LUN that is not
+suspended is answered with ``RESUMED`` in the same way. Neither ever gets a
+final event, because sched counts no operation for them. For example, a
+SUSPEND sent while the program's last poll is on the bus waits behind the
+program, which then reports ``DONE``, and the SUSPEND is answered
+``SUSPENDED`` with SUSP clear in the next cycles.
+
+We send the row cycles after both opcodes because the interface
+specification names only the opcodes, and the row selects the LUN on a
+target with two.
 
 Read DQ training
 ----------------

@@ -169,6 +169,42 @@ module mnf_seq_chk (
   c_read_member :
   cover property (lop_valid && lop_ready && lop_data[12:9] == 4'd0 && !lop_data[41]);
 
+  // Per-LUN event balance
+  //
+  // Every accepted operation other than SUSPEND and RESUME owes exactly one
+  // final event, and every SUSPEND or RESUME one answer. The LUN of a LUN
+  // operation is {TGT, LUNSEL}, which is the LUN field of the event.
+  logic [7:0] final_owed[16];
+  logic [7:0] answer_owed[16];
+  wire lop_take = lop_valid && lop_ready;
+  wire [3:0] lop_lun = lop_data[16:13];
+  wire lop_overlay = (lop_data[12:9] == 4'd10) || (lop_data[12:9] == 4'd11);
+  wire lev_take = lev_valid && lev_ready;
+  wire [3:0] lev_lun = lev_data[12:9];
+  wire lev_final = lev_data[16:13] inside {4'd3, 4'd4, 4'd7, 4'd8};
+  wire lev_answer = lev_data[16:13] inside {4'd5, 4'd6};
+
+  always_ff @(posedge clk) begin
+    for (int lun = 0; lun < 16; lun++) begin
+      if (!rst_n) begin
+        final_owed[lun]  <= 8'd0;
+        answer_owed[lun] <= 8'd0;
+      end else begin
+        final_owed[lun] <= final_owed[lun] +
+            8'((lop_take && !lop_overlay && (lop_lun == 4'(lun))) ? 1 : 0) -
+            8'((lev_take && lev_final && (lev_lun == 4'(lun))) ? 1 : 0);
+        answer_owed[lun] <= answer_owed[lun] +
+            8'((lop_take && lop_overlay && (lop_lun == 4'(lun))) ? 1 : 0) -
+            8'((lev_take && lev_answer && (lev_lun == 4'(lun))) ? 1 : 0);
+      end
+    end
+  end
+
+  a_final_owed :
+  assert property (lev_take && lev_final |-> final_owed[lev_lun] != 8'd0);
+  a_answer_owed :
+  assert property (lev_take && lev_answer |-> answer_owed[lev_lun] != 8'd0);
+
   // A LUN queue gives up one entry at a time
   a_one_pop :
   assert property ((head_pop & next_pop) == 16'h0);

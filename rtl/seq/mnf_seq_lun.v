@@ -460,12 +460,18 @@ module mnf_seq_lun #(
   );
 
   // Dispatch of the head operation
-  reg       start_ok;
-  reg       start_report;
-  reg [3:0] start_event;
-  reg [7:0] start_code;
-  reg       start_part;
-  reg [2:0] start_count;
+  wire       overlay_op = (op_code == `MNF_LOPC_SUSPEND) || (op_code == `MNF_LOPC_RESUME);
+
+  reg        start_ok;
+  reg        start_report;
+  reg  [3:0] start_event;
+  reg  [7:0] start_code;
+  reg        start_part;
+  reg  [2:0] start_count;
+
+  // A SUSPEND or RESUME that reaches the head has nothing running to act on
+  // (its operation ended, failed or is being aborted). It still gets its own
+  // answer, never a final event, because sched counts no operation for it.
   always @* begin
     start_ok     = 1'b0;
     start_report = 1'b0;
@@ -473,7 +479,11 @@ module mnf_seq_lun #(
     start_code   = `MNF_ST_OK;
     start_part   = !no_part_op;
     start_count  = is_read ? mask_count : 3'd1;
-    if (abort) begin
+    if (overlay_op) begin
+      start_report = 1'b1;
+      start_event  = (op_code == `MNF_LOPC_SUSPEND) ? `MNF_EVT_SUSPENDED : `MNF_EVT_RESUMED;
+      start_part   = 1'b0;
+    end else if (abort) begin
       start_report = 1'b1;
       start_event  = `MNF_EVT_ABORTED;
       start_code   = `MNF_ST_ABORTED;
@@ -487,16 +497,10 @@ module mnf_seq_lun #(
           start_event  = `MNF_EVT_DONE;
           start_part   = 1'b0;
         end
-        `MNF_LOPC_SUSPEND, `MNF_LOPC_RESUME: begin
-          start_report = 1'b1;
-          start_part   = 1'b0;
-        end
         default: start_ok = 1'b1;
       endcase
     end
-    if ((op_code == `MNF_LOPC_SUSPEND) || (op_code == `MNF_LOPC_RESUME) ||
-        (op_code == `MNF_LOPC_CACHE_END) || no_part_op)
-      start_part = 1'b0;
+    if (overlay_op || (op_code == `MNF_LOPC_CACHE_END) || no_part_op) start_part = 1'b0;
   end
 
   wire staged_drop = !abort && failed && (op_code == `MNF_LOPC_PROGRAM) && op_data[`MNF_LOP_STAGED];
@@ -699,6 +703,8 @@ module mnf_seq_lun #(
             rep_count_reg    <= start_count;
             rep_head_reg     <= 1'b1;
             rep_close_reg    <= (op_code == `MNF_LOPC_CACHE_END);
+            // SUSP clear tells sched that nothing was suspended
+            if (overlay_op) status_reg[`MNF_SR_SUSP] <= 1'b0;
             if (start_report) begin
               cache_head_reg <= 1'b0;
               chain_next_reg <= 1'b0;
