@@ -173,11 +173,11 @@ module mnf_seq_chk (
   //
   // Every accepted operation other than SUSPEND and RESUME owes exactly one
   // final event, and every SUSPEND or RESUME one answer. The LUN of a LUN
-  // operation is {TGT, LUNSEL}, which is the LUN field of the event.
+  // operation is {TGT, LUNSEL}, the LUN field of the event.
   logic [7:0] final_owed[16];
   logic [7:0] answer_owed[16];
   wire lop_take = lop_valid && lop_ready;
-  wire [3:0] lop_lun = lop_data[16:13];
+  wire [3:0] lop_lun = {lop_data[15:13], lop_data[16]};
   wire lop_overlay = (lop_data[12:9] == 4'd10) || (lop_data[12:9] == 4'd11);
   wire lev_take = lev_valid && lev_ready;
   wire [3:0] lev_lun = lev_data[12:9];
