@@ -119,7 +119,7 @@ They are listed in `dv/tests/cases/known_failures.list`, reported as
 | Encoder cycles per page, jobs back to back | | 529 | `make test-units` (`tb_enc`) |
 | Min-sum decoder cycles for 20 iterations, acceptance to result | at most 11,600 (29 us) | 11,534 (28.8 us) | `make test-units` (`tb_ms`) |
 | Use case 2 write throughput | at least 9.37 GB/s (85 % of 11.02 GB/s) | 4.45 GB/s at seed 301 and 4.31 GB/s at seed 302 (40.3 % and 39.2 % of the bus bound), missed; both run to the end of the loop with no scoreboard error. The bus is idle 67 % of the window, mostly with a LUN in array time and work queued behind it and with a member waiting in its slot for the next member (see the sched unit document, Throughput breakdown) | `make uc2` (seed 302 run from the same binary) |
-| Use case 3 read latency and write throughput | 150 us, 70 % | no figure: the 1:64:256 and 1:64:512 mixes stopped on design faults (see known issues), 1:64:64 not run | `make uc3` |
+| Use case 3 read latency and write throughput | 150 us, 70 % | no figure: none of the three mixes has run to its end on this revision (see known issues) | `make uc3` |
 | Use case 5, 256 moves over all LUNs at RBER 1e-3 | destination decodes to the source, no AXI data beats | every destination read back as the model predicts, 0 data beats, 0.70 GB/s relocated with the two relocation slots (measured on the revision before failed moves were completed by rr) | `make uc5` |
 | Soft decoder frame error rate | at most twice NumPy min-sum | 1.07, 1.13 and 1.06 times NumPy at RBER 1.1e-2, 1.2e-2 and 1.3e-2 | `make uc4` |
 | Use case 6, bring-up from random state, then traffic | pass on several seeds | seeds 601, 602 and 603 pass (64 parameter pages with good CRCs each, taps at the middle of every random window, no scoreboard error) | `make uc6` |
@@ -202,7 +202,7 @@ to -297 ps. OpenSTA needed 9 GB and 6 minutes for the linked top.
 | Suspend after a cache chain | the 10h page that ends a cache program chain is never suspended, because the suspend state in sched takes the final event of the page before it as the end of the running write; reads of that LUN then wait for the whole tPROG of the last page. `fail_susp_cache_last` (seed 524, tPROG 20,000 cycles) measures it: a read posted 44 cycles after the last page entered the array got no suspend and reached the die 20,193 cycles later, after that page had ended |
 | Read DQ training | a sweep waits for the whole channel to go idle |
 | Top-level test random_mix | seeds 201 to 206 hang in a recovery deadlock. On seeds 201 and 204 the pending table of rr is full (16 entries), both decoders are idle and rr's main queue holds 16 landed host codewords, which it does not hand out while the table is full and which hold channel units, so staging jobs and unit requests wait. On seed 204 the host codeword at the head of channel 4's `cwl` queue in seq is not taken, the four-entry queue is full, and the landing and with it the bus of channel 4 stop inside a data output, so the recovery read of LUN 68 never finishes its command. Seed 201 ends on `a_wait_staging` (tag 67 of channel 4, 333,665 cycles). Breaking the cycle needs a `cwl` queue in seq deep enough for every codeword the channel units can land, so the bus never waits for rr, and a separate landing port for recovery codewords in seq and rr. Neither is built |
-| Use case 3 runs | uc3_512 (seed 333) now stops at cycle 297,186 on `mnf_sched_chk` `a_final_has_op` with no UNCORR before it. On channel 6, target 4, LUN 1 a four-plane program ended on the die at cycle 261,464, a SUSPEND reached the LUN 2,476 cycles later (the die logged nothing to suspend), a read was served, and its RESUME found nothing to resume 4,649 cycles before the assertion; `holes_susp_late` (seed 707) now drives that case on four LUNs and passes: each LUN got exactly one SUSPEND, which found nothing to suspend, and no SUSPEND after it. The use case itself has not been rerun. uc3_256 (seed 332) left four-plane program groups uncompleted for 2.8 M cycles |
+| Use case 3 runs | no mix has run to its end on this revision. uc3_512 (seed 333) stopped on the last revision it ran at cycle 297,186 on `mnf_sched_chk` `a_final_has_op`, the signature of a SUSPEND that reaches seq after its program has ended and was answered with FAIL. seq now answers such a SUSPEND with SUSPENDED. A uc3_512 run of this revision was stopped by hand at about cycle 89,000, because the loaded machine ran it at about 150 cycles a second, and uc3_256 (seed 332) and uc3_64 (seed 331) were not run. On its last run uc3_256 left four-plane program groups uncompleted for 2.8 M cycles, which is not traced |
 | Parity page read with recovery | recovery reads carry no NOCRC, so a parity codeword read with NO_CRC that fails its first decode is recovered with CRC checking on and ends uncorrectable; firmware should set NO_RCV with NO_CRC on a parity read |
 | Use case 1 after cache read | `make uc1` (seed 201) now reaches 10.02 GB/s against 10.2 GB/s, where it reached 10.51 GB/s before this revision. The firmware model turns cache read on (`SCHED_CTRL` reset value 7), so random reads queued for one LUN now run as cache read chains, and sched also holds a third read-group member and waits for the other LUN of a target before a program group; which of these costs the throughput has not been measured |
 | Use case 2, listed miss | `make uc2` reaches 4.45 GB/s (seed 301) and 4.31 GB/s (seed 302) against 9.37 GB/s. The bus monitor charges 35 % to 38 % of the window to a busy die with work queued behind it and 17 % to 19 % to a group member waiting in its sched slot for the next member's staging. The likely cause of the first, reasoned from the RTL and not traced, is that while one LUN of a channel forms a program group the other LUNs of the channel send their programs alone (`form_other`), each plane with its own tPROG. Staging that takes units codeword by codeword, a member that goes to seq before the next member's `std`, and a PROG_PARITY that waits in sched are not built |
@@ -215,7 +215,6 @@ to -297 ps. OpenSTA needed 9 GB and 6 minutes for the linked top.
 | Mutants | no row is waived. M39 and M40 (ms) are proved equivalent on the small modules that now hold their lines (`make mutants-eqy EQY_ROWS="M39 M40"`). Every other live row was killed or proved equivalent on an earlier revision, and the rows of all nine units run in CI. The proofs of M03, M10, M11, M28, M39 and M40 are not rerun by `make mutants` |
 | CI time | one whole `.ci/run` on this machine, beside a synthesis run on one core, took 3,358 s against the half-hour aim. `make test` took 3,345 s of it, most of that the 114 top-level runs at eight jobs, while lint (490 s), elab (522 s), formal (421 s) and mutants (1,510 s) ran beside it |
 | Timing of mnf_bf at 400 MHz | no figure. `make syn-mnf_bf` of the tree before the `CIRC` parameter ran into its 5,400 s time-out in ABC, partway through the submodules of the decode engine, with the shared machine at a load of about 30. An earlier form of the decoder met 400 MHz alone with +1,097 ps (see the BF unit document), but that does not stand for this revision. The reduced build with `CIRC` 32 meets 400 MHz with +1,083 ps and has 187,445 cells, still past 40,000, because its 20 codeword memory lanes fall under the RAM wrapper's 4,096-bit limit and are built from flops (`make syn-mnf_bf BUILD=build/reduced MNF_TOP_PARAMS="CIRC 32"`) |
-| Late SUSPEND in seq | a SUSPEND that reaches seq after it has reported its write's final event (it met the final poll) is answered with a FAIL final event, not with SUSPENDED as the interface requires, and `a_final_has_op` fires. sched now sends no further SUSPEND once an answer shows nothing suspended (`holes_susp_late`, unit test U6), so only a SUSPEND sent in the short window of seq's final poll can meet it, and sched cannot see that window. Found by reading `mnf_seq_lun`, not seen in a run |
 | Program behind a cache page | a program staged as the next cache page goes with 10h behind the 15h page when a read arrives while it is staged, and seq reports the page before it only when both have left the array, so sched cannot suspend it and the read waits for both pages. The chain's own last page waits for an idle LUN and is suspendable, so only this case is left. Holding such a page until the LUN is idle would cure it at the cost of the channel units it keeps. Found by reading `mnf_sched_susp`, not measured |
 | Timing of mnf_sched at 400 MHz | -245 ps alone and register to register (`make syn-mnf_sched`, run on the revision that registers the configuration inputs and the write take, before the copy-back change). The input paths from `cfg_sched` no longer limit the block. The worst path runs from the stage 2 LUN register through the hazard row `u_hz` and the read lookup `u_look_read` into the push of a LUN operation and `cache_run_reg` of `u_susp`. Registering that push before the suspend table would cut it, but a SUSPEND must then still keep its LUN from being picked again for the extra cycle, and that has not been built |
 | Top-level test ver_pair_groups | seed 805 stops at cycle 140,585 on `mnf_sched_chk` `a_final_has_op`, a final event for a LUN that has no operation outstanding in sched, which is the assertion that stops uc3_512 (seed 333), now at cycle 416,518 (`make top-one-uc3_512:333`). It needs only one target: a four-plane program group on each of its two LUNs per round, with single-codeword reads of both LUNs every 1,000 to 2,000 cycles and suspend on. The cause is not traced |
