@@ -202,7 +202,7 @@ to -297 ps. OpenSTA needed 9 GB and 6 minutes for the linked top.
 | Suspend after a cache chain | the 10h page that ends a cache program chain is never suspended, because the suspend state in sched takes the final event of the page before it as the end of the running write; reads of that LUN then wait for the whole tPROG of the last page. `fail_susp_cache_last` (seed 524, tPROG 20,000 cycles) measures it: a read posted 44 cycles after the last page entered the array got no suspend and reached the die 20,193 cycles later, after that page had ended |
 | Read DQ training | a sweep waits for the whole channel to go idle |
 | Top-level test random_mix | seeds 201 to 206 hang in a recovery deadlock. On seeds 201 and 204 the pending table of rr is full (16 entries), both decoders are idle and rr's main queue holds 16 landed host codewords, which it does not hand out while the table is full and which hold channel units, so staging jobs and unit requests wait. On seed 204 the host codeword at the head of channel 4's `cwl` queue in seq is not taken, the four-entry queue is full, and the landing and with it the bus of channel 4 stop inside a data output, so the recovery read of LUN 68 never finishes its command. Seed 201 ends on `a_wait_staging` (tag 67 of channel 4, 333,665 cycles). Breaking the cycle needs a `cwl` queue in seq deep enough for every codeword the channel units can land, so the bus never waits for rr, and a separate landing port for recovery codewords in seq and rr. Neither is built |
-| Use case 3 runs | no mix has run to its end on this revision. uc3_512 (seed 333) stopped on the last revision it ran at cycle 297,186 on `mnf_sched_chk` `a_final_has_op`, the signature of a SUSPEND that reaches seq after its program has ended and was answered with FAIL. seq now answers such a SUSPEND with SUSPENDED. A uc3_512 run of this revision was stopped by hand at about cycle 89,000, because the loaded machine ran it at about 150 cycles a second, and uc3_256 (seed 332) and uc3_64 (seed 331) were not run. On its last run uc3_256 left four-plane program groups uncompleted for 2.8 M cycles, which is not traced |
+| Use case 3 runs | no mix has run to its end on this revision. uc3_512 (seed 333) stopped on the last revision it ran at cycle 297,186 on `mnf_sched_chk` `a_final_has_op`, the signature of a SUSPEND that reaches seq after its program has ended and was answered with FAIL. seq now answers such a SUSPEND with SUSPENDED, and `ver_pair_groups` (seed 805), the reduced form of that stop, now runs to its end and passes (521,136 cycles). A uc3_512 run of this revision was stopped by hand at about cycle 89,000, because the loaded machine ran it at about 150 cycles a second, and uc3_256 (seed 332) and uc3_64 (seed 331) were not run. On its last run uc3_256 left four-plane program groups uncompleted for 2.8 M cycles, which is not traced |
 | Parity page read with recovery | recovery reads carry no NOCRC, so a parity codeword read with NO_CRC that fails its first decode is recovered with CRC checking on and ends uncorrectable; firmware should set NO_RCV with NO_CRC on a parity read |
 | Use case 1 after cache read | `make uc1` (seed 201) now reaches 10.02 GB/s against 10.2 GB/s, where it reached 10.51 GB/s before this revision. The firmware model turns cache read on (`SCHED_CTRL` reset value 7), so random reads queued for one LUN now run as cache read chains, and sched also holds a third read-group member and waits for the other LUN of a target before a program group; which of these costs the throughput has not been measured |
 | Use case 2, listed miss | `make uc2` reaches 4.45 GB/s (seed 301) and 4.31 GB/s (seed 302) against 9.37 GB/s. The bus monitor charges 35 % to 38 % of the window to a busy die with work queued behind it and 17 % to 19 % to a group member waiting in its sched slot for the next member's staging. The likely cause of the first, reasoned from the RTL and not traced, is that while one LUN of a channel forms a program group the other LUNs of the channel send their programs alone (`form_other`), each plane with its own tPROG. Staging that takes units codeword by codeword, a member that goes to seq before the next member's `std`, and a PROG_PARITY that waits in sched are not built |
@@ -217,4 +217,3 @@ to -297 ps. OpenSTA needed 9 GB and 6 minutes for the linked top.
 | Timing of mnf_bf at 400 MHz | no figure. `make syn-mnf_bf` of the tree before the `CIRC` parameter ran into its 5,400 s time-out in ABC, partway through the submodules of the decode engine, with the shared machine at a load of about 30. An earlier form of the decoder met 400 MHz alone with +1,097 ps (see the BF unit document), but that does not stand for this revision. The reduced build with `CIRC` 32 meets 400 MHz with +1,083 ps and has 187,445 cells, still past 40,000, because its 20 codeword memory lanes fall under the RAM wrapper's 4,096-bit limit and are built from flops (`make syn-mnf_bf BUILD=build/reduced MNF_TOP_PARAMS="CIRC 32"`) |
 | Program behind a cache page | a program staged as the next cache page goes with 10h behind the 15h page when a read arrives while it is staged, and seq reports the page before it only when both have left the array, so sched cannot suspend it and the read waits for both pages. The chain's own last page waits for an idle LUN and is suspendable, so only this case is left. Holding such a page until the LUN is idle would cure it at the cost of the channel units it keeps. Found by reading `mnf_sched_susp`, not measured |
 | Timing of mnf_sched at 400 MHz | -245 ps alone and register to register (`make syn-mnf_sched`, run on the revision that registers the configuration inputs and the write take, before the copy-back change). The input paths from `cfg_sched` no longer limit the block. The worst path runs from the stage 2 LUN register through the hazard row `u_hz` and the read lookup `u_look_read` into the push of a LUN operation and `cache_run_reg` of `u_susp`. Registering that push before the suspend table would cut it, but a SUSPEND must then still keep its LUN from being picked again for the extra cycle, and that has not been built |
-| Top-level test ver_pair_groups | seed 805 stops at cycle 140,585 on `mnf_sched_chk` `a_final_has_op`, a final event for a LUN that has no operation outstanding in sched, which is the assertion that stops uc3_512 (seed 333), now at cycle 416,518 (`make top-one-uc3_512:333`). It needs only one target: a four-plane program group on each of its two LUNs per round, with single-codeword reads of both LUNs every 1,000 to 2,000 cycles and suspend on. The cause is not traced |
