@@ -457,6 +457,7 @@
     function void settle_move(nfc_cmd cmd);
       read_plan plan;
       bit exact;
+      bit may_abort;
       if (!plans.exists(cmd.cid)) return;
       plan = plans[cmd.cid];
       plans.delete(cmd.cid);
@@ -479,7 +480,10 @@
           cmd.unc_must[k] = 1;
         end
       end
+      // A test that resets a channel of the move lets it end ABORTED as well
+      may_abort = cmd.status_set[ST_ABORTED];
       cmd.status_set = 0;
+      cmd.status_set[ST_ABORTED] = may_abort;
       if (cmd.lost_mask != 0) begin
         cmd.status_set[cmd.lost_status[3:0]] = 1;
         if (cmd.unc_must != 0 || cmd.unc_may != 0) cmd.status_set[ST_UNCORR] = 1;
@@ -970,6 +974,10 @@
                           cmd.describe(), cmd.drow));
           model.pages.delete(ref_model::key(dest_lun, cmd.drow));
         end
+      end else if (status == ST_ABORTED && cmd.status_set[ST_ABORTED] && cmd.lost_mask == 0) begin
+        // An aborted program leaves the page as the die had it, so the model forgets it
+        check(unc == 0, $sformatf("%s: aborted move with uncorrectable mask %h", cmd.describe(), unc));
+        model.pages.delete(ref_model::key(dest_lun, cmd.drow));
       end else if (cmd.lost_mask != 0 && status == cmd.lost_status) begin
         // A source recovery read that landed nothing ends the move unprogrammed
         check(unc == 0, $sformatf("%s: move %02h with uncorrectable mask %h", cmd.describe(), status, unc));
