@@ -407,6 +407,9 @@
   // A channel reset while staged programs, decodes and DMA-out of the
   // channel all hold work. Programs are posted only while none of the
   // channel holds staged units, so reads always find units to land in.
+  // Short reads land often, and slow AXI R and W stretch the staging and the
+  // DMA, because at the usual rates the three windows did not meet within
+  // 300,000 cycles.
   localparam int VER_RESET_CH = 4;
 
   task automatic test_ver_reset_busy();
@@ -420,8 +423,11 @@
     int aborted;
     bit staged_done[int];
     bit all_busy;
+    mnf_nand_pkg::mnf_nand_cfg cfg;
     mnf_nand_pkg::set_rber(1.0e-3);
     bring_up();
+    cfg = mnf_nand_pkg::nand_cfg();
+    cfg.t_r = 3_000;
     stage_channel = VER_RESET_CH;
     fork
       watch_stages();
@@ -432,7 +438,8 @@
     for (int t = 0; t < 8; t++) void'(model.preload(1, t, 0, 20'h03000 | t));
 
     // Traffic until the three stages hold work in one cycle
-    axi_config::w_ready_pct = 40;
+    axi_config::w_ready_pct = 15;
+    axi_config::r_valid_pct = 10;
     all_busy = 0;
     posted = 0;
     for (waited = 0; waited < 300_000 && !all_busy; waited++) begin
@@ -470,6 +477,7 @@
     foreach (sb.pending[cid]) if (sb.pending[cid].ch == VER_RESET_CH) at_reset.push_back(sb.pending[cid]);
     ver_reset_channel(VER_RESET_CH);
     axi_config::w_ready_pct = 100;
+    axi_config::r_valid_pct = 100;
     fw.wait_idle(1_000_000);
 
     aborted = 0;
@@ -580,6 +588,8 @@
   // codewords fail at the default offset and pass at ladder level 1. With
   // NO_RCV they must end UNCORR without a recovery read. Without it the
   // ladder must decode them without the CRC check, as the first decode did.
+  // The stripe has four members because the XOR of an odd number of sector
+  // CRCs is the good CRC of the XOR, and only bad CRC slots show the check.
   localparam int VER_PARITY_DRIFT = 6;
 
   function automatic bit [3:0] ver_weak_parity(nfc_cmd parity);
@@ -620,6 +630,7 @@
     nfc_cmd with_rcv;
     bit [3:0] failing;
     int level_reads;
+    int crc_bad;
     rec_model rec;
     rec = rec_model::get();
     mnf_nand_pkg::set_rber(1.0e-3);
@@ -628,7 +639,7 @@
     sb.check_trace();
     sb.keep_trace = 1;
 
-    stripe = rec_make_stripe(6, 3, 27, 0, 20'h05b10, 1);
+    stripe = rec_make_stripe(6, 4, 27, 0, 20'h05b10, 1);
     rec_program_members(stripe);
     parity = rec_parity_cmd(stripe);
     fw.submit(parity);
@@ -640,6 +651,9 @@
     fw.wait_idle(400_000);
     sb.check(plain.got_status == ST_OK, $sformatf("%s: status %02h before the shift", plain.describe(),
                                                   plain.got_status));
+    crc_bad = 0;
+    for (int k = 0; k < 4; k++) if (plain.data_known[k] && mnf_dv_crc_errors(plain.expect_cw[k].bytes) != 0) crc_bad++;
+    sb.check(crc_bad == 4, $sformatf("%0d of 4 parity codewords carry bad sector CRCs", crc_bad));
 
     failing = ver_weak_parity(parity);
     sb.check(failing != 4'h0, "no error scale makes the parity page fail first and pass at level 1");

@@ -219,3 +219,5 @@ to -297 ps. OpenSTA needed 9 GB and 6 minutes for the linked top.
 | Program behind a cache page | a program staged as the next cache page goes with 10h behind the 15h page when a read arrives while it is staged, and seq reports the page before it only when both have left the array, so sched cannot suspend it and the read waits for both pages. The chain's own last page waits for an idle LUN and is suspendable, so only this case is left. Holding such a page until the LUN is idle would cure it at the cost of the channel units it keeps. Found by reading `mnf_sched_susp`, not measured |
 | Timing of mnf_sched at 400 MHz | -245 ps alone and register to register (`make syn-mnf_sched`, run on the revision that registers the configuration inputs and the write take, before the copy-back change). The input paths from `cfg_sched` no longer limit the block. The worst path runs from the stage 2 LUN register through the hazard row `u_hz` and the read lookup `u_look_read` into the push of a LUN operation and `cache_run_reg` of `u_susp`. Registering that push before the suspend table would cut it, but a SUSPEND must then still keep its LUN from being picked again for the extra cycle, and that has not been built |
 | Top-level test ver_pair_groups | seed 805 stops at cycle 140,585 on `mnf_sched_chk` `a_final_has_op`, a final event for a LUN that has no operation outstanding in sched, which is the assertion that stops uc3_512 (seed 333), now at cycle 416,518 (`make top-one-uc3_512:333`). It needs only one target: a four-plane program group on each of its two LUNs per round, with single-codeword reads of both LUNs every 1,000 to 2,000 cycles and suspend on. The cause is not traced |
+| Top-level test ver_reset_copyback | seed 806 resets channel 3 inside the copy-back hold of a move, once its 35h read is on the die and buf has taken the staging job of its slot. After the FFh the die gets 85h for the destination with no new 35h, and the die model stops the run at cycle 15,019. The FFh ends the die's copy-back state, so the program after the reset needs 80h-10h with the whole slot, or a new 35h read |
+| Top-level test ver_reset_busy | on seed 807, with AXI W at 40 %, the decoder, DMA and staged-program stages of channel 4 never held work in the same cycle within 300,000 cycles, so the test fails its own precondition. The reset then aborted 17 of the 24 commands of the channel, each completed exactly once, and every later read and program of the channel was OK. The stimulus now runs tR at 3,000 cycles with W at 15 % and R at 10 % and has not been run |
