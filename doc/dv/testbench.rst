@@ -896,8 +896,8 @@ every command as the model predicts, but no SUSPEND reached a LUN after its
 program had ended, so it fails its own check and is on the known-failures
 list. The die logged eight RESUMEs with nothing to resume in that run.
 
-Lost soft reads, armed deadlines and program pairs
---------------------------------------------------
+Lost soft reads, deadlines, resets and parity reads
+---------------------------------------------------
 
 These tests in ``tests_ver.svh`` run in NV-DDR3. The three ``ver_rcv_soft``
 tests repeat the hole tests of lost recovery reads with ``RR_CTRL`` 2 (soft
@@ -930,6 +930,26 @@ ver_pair_groups         tR 4,000, tPROG 30,000, ``AGING_LIMIT`` 100,000, every p
                         each LUN of target 5 of channel 3, with a        read as the model predicts
                         single-codeword read of one of the two LUNs
                         every 1,000 to 2,000 cycles
+ver_reset_copyback      a copy-back move within one LUN and plane; a     the reset falls before the destination program,
+                        channel reset once its 35h read is on the die    the move ends OK, no 85h without a 35h after
+                        and buf has taken the staging job of its slot    the FFh, the destination reads back as the
+                                                                         source, then a second move of the LUN
+ver_reset_busy          AXI W at 40 %, reads of one to four codewords    decoder, DMA and staged programs hold work
+                        on channel 4 kept at 24 outstanding, a program   together at the reset, every command completes
+                        whenever no staged program of the channel holds  once, a program staged before the reset ends
+                        units, reads on channel 1 beside them; a         OK, nothing that sent its final event before
+                        channel reset once decoder, DMA and staged       the reset ends ABORTED, then reads of every
+                        programs of channel 4 all hold work              programmed page and new programs all OK
+ver_parity_reset_regen  a stripe of four members, ``RR_CTRL`` 4; a       the parity page ends ABORTED without IN_PARITY,
+                        channel reset once the PROG_PARITY is in the     its context reads free, REGEN_PARITY into
+                        array (its 10h on the die)                       context 7 and a PROG_PARITY on the next die end
+                                                                         OK, a dead member is rebuilt through the new
+                                                                         parity page in all four codewords
+ver_parity_nocrc        a stripe of four members and its parity page,    the parity page carries bad sector CRCs, a read
+                        ``RR_CTRL`` 1 with ladder levels -6 and +6, the  with NO_CRC and NO_RCV ends UNCORR in exactly
+                        parity page then shifted by +6 with its error    the failing codewords with no recovery read,
+                        scale raised until codewords fail first and      a read with NO_CRC alone ends OK with one
+                        pass at level 1                                  level 1 read per failing codeword
 ======================= ================================================ ================================================
 
 ``ver_pair_groups`` was written for the hang of use case 3 at 1:64:256
@@ -949,6 +969,30 @@ confirmed with 128 and 129 confirms in the window before them, and each was
 suspended 60,049 cycles after its confirm. On the same revision
 ``holes_rec_timeout`` (701), ``holes_rec_aborted`` (702) and
 ``holes_rec_fail`` (703) still pass.
+
+The reset tests write ``CH_CTRL.RESET`` at a point chosen from the streams
+and the die trace, and every command pending on the channel at that moment
+is allowed to end ABORTED by the model. What the specification fixes is
+then checked on top of that: a program staged before the reset must end OK,
+and a command whose final event left seq before the reset must not be
+aborted. ``ver_parity_reset_regen`` (seed 808) passes, with the reset
+written within 50 cycles of the die trace showing the parity page's program
+and the four codewords of the dead
+member rebuilt through the regenerated parity (16 member reads).
+
+``ver_reset_copyback`` (seed 806) fails. The reset lands after the slot's
+staging job, and after the FFh the die gets 85h for the destination with no
+new 35h, which the die model rejects. ``ver_reset_busy`` (seed 807) failed
+its own precondition with W at 40 %: in 300,000 cycles the decoder, DMA and
+staged-program stages never held work together. The reset that followed
+aborted 17 of 24 commands, each completed exactly once, and every later
+command of the channel was OK. Its stimulus was then changed to tR 3,000
+with W at 15 % and R at 10 %, and that version has only been verilated, not
+run. ``ver_parity_nocrc`` (seed 809) fails on the read with ``NO_CRC``
+alone, whose recovery decodes check the CRCs. An earlier form of it with
+three members passed, because the XOR of an odd number of sector CRCs is a
+good CRC, so the stripe now has four and the test checks that the parity
+page carries bad CRCs. All three are on the known-failures list.
 
 Cover points
 ============

@@ -221,3 +221,4 @@ to -297 ps. OpenSTA needed 9 GB and 6 minutes for the linked top.
 | Top-level test ver_pair_groups | seed 805 stops at cycle 140,585 on `mnf_sched_chk` `a_final_has_op`, a final event for a LUN that has no operation outstanding in sched, which is the assertion that stops uc3_512 (seed 333), now at cycle 416,518 (`make top-one-uc3_512:333`). It needs only one target: a four-plane program group on each of its two LUNs per round, with single-codeword reads of both LUNs every 1,000 to 2,000 cycles and suspend on. The cause is not traced |
 | Top-level test ver_reset_copyback | seed 806 resets channel 3 inside the copy-back hold of a move, once its 35h read is on the die and buf has taken the staging job of its slot. After the FFh the die gets 85h for the destination with no new 35h, and the die model stops the run at cycle 15,019. The FFh ends the die's copy-back state, so the program after the reset needs 80h-10h with the whole slot, or a new 35h read |
 | Top-level test ver_reset_busy | on seed 807, with AXI W at 40 %, the decoder, DMA and staged-program stages of channel 4 never held work in the same cycle within 300,000 cycles, so the test fails its own precondition. The reset then aborted 17 of the 24 commands of the channel, each completed exactly once, and every later read and program of the channel was OK. The stimulus now runs tR at 3,000 cycles with W at 15 % and R at 10 % and has not been run |
+| Top-level test ver_parity_nocrc | seed 809 reads a four-member stripe's parity page, shifted so that codewords 1 to 3 fail at the default offset and pass at ladder level 1 without the CRC check. With NO_CRC and NO_RCV the read ends UNCORR in those codewords without a recovery read, as it should. With NO_CRC alone the three level 1 reads are made, but their decodes check the sector CRCs, which a parity page with an even member count carries bad, and the read ends UNCORR. This is the case of the row "Parity page read with recovery" |
