@@ -975,9 +975,9 @@ and the die trace, and every command pending on the channel at that moment
 is allowed to end ABORTED by the model. What the specification fixes is
 then checked on top of that: a program staged before the reset must end OK,
 and a command whose final event left seq before the reset must not be
-aborted. ``ver_parity_reset_regen`` (seed 808) passes, with the reset
-written within 50 cycles of the die trace showing the parity page's program
-and the four codewords of the dead
+aborted. ``ver_parity_reset_regen`` (seed 808) passes. Its reset
+was written at the first 50-cycle poll of the die trace that showed the
+parity page's program, and the four codewords of the dead
 member rebuilt through the regenerated parity (16 member reads).
 
 ``ver_reset_copyback`` (seed 806) fails. The reset lands after the slot's
