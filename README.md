@@ -217,3 +217,6 @@ to -297 ps. OpenSTA needed 9 GB and 6 minutes for the linked top.
 | Timing of mnf_bf at 400 MHz | no figure. `make syn-mnf_bf` of the tree before the `CIRC` parameter ran into its 5,400 s time-out in ABC, partway through the submodules of the decode engine, with the shared machine at a load of about 30. An earlier form of the decoder met 400 MHz alone with +1,097 ps (see the BF unit document), but that does not stand for this revision. The reduced build with `CIRC` 32 meets 400 MHz with +1,083 ps and has 187,445 cells, still past 40,000, because its 20 codeword memory lanes fall under the RAM wrapper's 4,096-bit limit and are built from flops (`make syn-mnf_bf BUILD=build/reduced MNF_TOP_PARAMS="CIRC 32"`) |
 | Program behind a cache page | a program staged as the next cache page goes with 10h behind the 15h page when a read arrives while it is staged, and seq reports the page before it only when both have left the array, so sched cannot suspend it and the read waits for both pages. The chain's own last page waits for an idle LUN and is suspendable, so only this case is left. Holding such a page until the LUN is idle would cure it at the cost of the channel units it keeps. Found by reading `mnf_sched_susp`, not measured |
 | Timing of mnf_sched at 400 MHz | -245 ps alone and register to register (`make syn-mnf_sched`, run on the revision that registers the configuration inputs and the write take, before the copy-back change). The input paths from `cfg_sched` no longer limit the block. The worst path runs from the stage 2 LUN register through the hazard row `u_hz` and the read lookup `u_look_read` into the push of a LUN operation and `cache_run_reg` of `u_susp`. Registering that push before the suspend table would cut it, but a SUSPEND must then still keep its LUN from being picked again for the extra cycle, and that has not been built |
+| Top-level test ver_reset_copyback | seed 806 resets channel 3 inside the copy-back hold of a move, once its 35h read is on the die and buf has taken the staging job of its slot. After the FFh the die gets 85h for the destination with no new 35h, and the die model stops the run at cycle 15,019. The FFh ends the die's copy-back state, so the program after the reset needs 80h-10h with the whole slot, or a new 35h read |
+| Top-level test ver_reset_busy | on seed 807, with AXI W at 40 %, the decoder, DMA and staged-program stages of channel 4 never held work in the same cycle within 300,000 cycles, so the test fails its own precondition. The reset then aborted 17 of the 24 commands of the channel, each completed exactly once, and every later read and program of the channel was OK. The stimulus now runs tR at 3,000 cycles with W at 15 % and R at 10 % and has not been run |
+| Top-level test ver_parity_nocrc | seed 809 reads a four-member stripe's parity page, shifted so that codewords 1 to 3 fail at the default offset and pass at ladder level 1 without the CRC check. With NO_CRC and NO_RCV the read ends UNCORR in those codewords without a recovery read, as it should. With NO_CRC alone the three level 1 reads are made, but their decodes check the sector CRCs, which a parity page with an even member count carries bad, and the read ends UNCORR. This is the case of the row "Parity page read with recovery" |
