@@ -752,7 +752,7 @@ module mnf_sched_pipe (
   reg [NLUN-1:0] rcv_run_reg;
   reg [NLUN-1:0] move_run_reg;
   wire ev_move_read = ev_rcv && (s2_rcv_reg[`MNF_RCV_LEVEL] == 4'd0);
-  wire lev_move_read = ev_lev_cmd && move_run_reg[s2_lun_reg];
+  wire lev_move_read = ev_lev_cmd && (move_run_reg[s2_lun_reg] || rcv_run_reg[s2_lun_reg]);
   wire ev_drop = ev_disp && s2_drop_reg;
   assign rcv_end_valid = ev_lev_cmd && rcv_run_reg[s2_lun_reg];
   assign rcv_end_lun = s2_lun_reg;
