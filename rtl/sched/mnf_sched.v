@@ -527,19 +527,23 @@ module mnf_sched (
   reg [`MNF_RCV_W-1:0] rcv_out;
 
   // Move source reads enter from mnf_sched_move when rr offers nothing, one
-  // LUN a cycle, chosen a cycle ahead
+  // LUN a cycle, chosen a cycle ahead. A copy-back move holds its LUN from
+  // the moment its read is loaded, so the read of another move of that LUN
+  // is not loaded until the hold ends, or it would pass the hold and
+  // overwrite the page register before the copy-back program.
+  wire [NLUN-1:0] move_hold;
   reg move_load_valid_reg;
   reg [LUN_W-1:0] move_load_lun_reg;
   reg move_load_any;
   reg [LUN_W-1:0] move_load_lun;
-  wire move_load = move_load_valid_reg && lun_move_read[move_load_lun_reg] && !rcv_valid &&
-                   (|rcv_free);
+  wire move_load = move_load_valid_reg && lun_move_read[move_load_lun_reg] && !move_hold[move_load_lun_reg] &&
+                   !rcv_valid && (|rcv_free);
 
   always @* begin
     move_load_any = 1'b0;
     move_load_lun = {LUN_W{1'b0}};
     for (i = NLUN - 1; i >= 0; i = i - 1) begin
-      if (lun_move_read[i]) begin
+      if (lun_move_read[i] && !move_hold[i]) begin
         move_load_any = 1'b1;
         move_load_lun = i[LUN_W-1:0];
       end
@@ -645,7 +649,6 @@ module mnf_sched (
   wire move_push_ready;
   wire [NLUN-1:0] move_go;
   wire [NLUN-1:0] move_drop;
-  wire [NLUN-1:0] move_hold;
   wire move_write_take = disp_take && !disp_ctl && (disp_cls == CLS_WRITE) && lun_wmove[disp_lun];
   wire stage_slot;
   wire move_drop_valid;
