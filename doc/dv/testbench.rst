@@ -658,14 +658,15 @@ random_mix             NV-DDR3, reads of every mask, programs and erases of  eve
                        AXI back-pressure and latency changed every 50 steps
 read_latency           36 programs to new blocks of one LUN, 12 in flight,   every read's latency within the bound derived in the
                        with reads of the LUN posted in between               test from tR, tPROG and the bus time
-channel_reset          64 programs and 64 reads over all channels, drifted    RESET reads busy then clears, a codeword of the
-                       pages read with recovery on and four XOR members on   channel in every stage at the reset, ABORTED or OK
+channel_reset          64 programs and 64 reads over all channels, drifted    RESET reads busy then clears, work of the channel
+                       pages read with recovery on and four XOR members on   in all six stages at the reset, ABORTED or OK
                        the reset channel, RBER 1e-3, then reads and one      for the channel's commands (an aborted read's
-                       member at a time on that channel with AXI W ready     codewords untouched or correct), IN_PARITY of an
-                       40 %; a soft reset fired once the channel has work    aborted member set exactly when its accumulation
-                       in the die, a decoder, the DMA, recovery, staging and finished, first-cycle access after the reset,
-                       XOR accumulation, then retraining and new traffic on  other channels exact, earlier read buffers unchanged
-                       the freed tags
+                       member at a time on that channel; the stages are      codewords untouched or correct), IN_PARITY of an
+                       held in turn (a member's XOR done, AXI W once a       aborted member set exactly when its accumulation
+                       codeword is in DMA, both decoders' results), the      finished, first-cycle access after the reset,
+                       soft reset fires once every stage has work and the    other channels exact, earlier read buffers unchanged
+                       holds are released, then NV-DDR3, training and new
+                       traffic on the freed tags
 mp_pair                NV-DDR3, on LUN 0 of target 2 of channel 3, program,  every completion, exactly the posted groups reach the
                        read and erase groups of four and two planes, each    die (three and one queued planes of each kind), the
                        queued behind an erase, with reads and a program of   die model sees no other LUN of the target inside a

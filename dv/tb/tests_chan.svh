@@ -55,6 +55,7 @@
   int stage_held[STAGES];
   bit stage_snapshot_taken;
   bit unit_trace = $test$plusargs("unit_trace");
+  string tag_history[512][$];
   longint unsigned xor_done_cycles[int][$];
 
   function automatic string stage_name(int stage);
@@ -92,12 +93,80 @@
     return int'(address) >= 1152 * ch && int'(address) < 1152 * (ch + 1);
   endfunction
 
+  // Stream events of the channel's tags, printed for commands left at the end
+  function automatic void note_tag(int tag, string event_text);
+    if (tag_channel[tag] != stage_channel) return;
+    tag_history[tag].push_back($sformatf("[%0d] %s", cycle, event_text));
+  endfunction
+
+  function automatic void trace_tags();
+    int ch;
+    ch = stage_channel;
+    if (u_dut.tok_valid && u_dut.tok_ready)
+      note_tag(int'(u_dut.tok_data[8:0]), $sformatf("token op %02h tgt %0d lun %0d row %05h mask %h",
+                                                   u_dut.tok_data[16:9], u_dut.tok_data[24:22],
+                                                   u_dut.tok_data[25], u_dut.tok_data[45:26],
+                                                   u_dut.tok_data[49:46]));
+    if (u_dut.lop_valid[ch] && u_dut.lop_ready[ch])
+      note_tag(int'(u_dut.lop_data[160*ch+:9]), "LUN operation to seq");
+    if (u_dut.lev_valid[ch] && u_dut.lev_ready[ch])
+      note_tag(int'(u_dut.lev_data[32*ch+:9]), $sformatf("LUN event %0d", u_dut.lev_data[32*ch+13+:4]));
+    if (u_dut.cwl_valid[ch] && u_dut.cwl_ready[ch])
+      note_tag(int'(u_dut.cwl_data[65*ch+:9]), $sformatf("landed codeword %0d at %h purpose %0d",
+                                                         u_dut.cwl_data[65*ch+23+:2], u_dut.cwl_data[65*ch+9+:14],
+                                                         u_dut.cwl_data[65*ch+52+:2]));
+    if (u_dut.prt_seq_valid[ch] && u_dut.prt_seq_ready[ch])
+      note_tag(int'(u_dut.prt_seq_data[96*ch+:9]), $sformatf("part from seq status %0d count %0d",
+                                                             u_dut.prt_seq_data[96*ch+9+:8],
+                                                             u_dut.prt_seq_data[96*ch+22+:3]));
+    if (u_dut.prt_buf_valid && u_dut.prt_buf_ready)
+      note_tag(int'(u_dut.prt_buf_data[8:0]), $sformatf("part from buf status %0d count %0d",
+                                                        u_dut.prt_buf_data[16:9], u_dut.prt_buf_data[24:22]));
+    if (u_dut.prt_rr_valid && u_dut.prt_rr_ready)
+      note_tag(int'(u_dut.prt_rr_data[8:0]), $sformatf("part from rr status %0d count %0d",
+                                                       u_dut.prt_rr_data[16:9], u_dut.prt_rr_data[24:22]));
+    if (u_dut.dmo_valid && u_dut.dmo_ready)
+      note_tag(int'(u_dut.dmo_data[8:0]), $sformatf("DMA job unit %h%s", u_dut.dmo_data[22:9],
+                                                    u_dut.dmo_data[38] ? " dropped" : ""));
+    if (u_dut.stg_valid && u_dut.stg_ready) note_tag(int'(u_dut.stg_data[8:0]), "staging job");
+    if (u_dut.std_valid && u_dut.std_ready)
+      note_tag(int'(u_dut.std_data[8:0]), $sformatf("staging done flags %b", u_dut.std_data[10:9]));
+    if (u_dut.rcv_valid && u_dut.rcv_ready)
+      note_tag(int'(u_dut.rcv_data[8:0]), $sformatf("recovery read level %0d", u_dut.rcv_data[41:38]));
+    if (u_dut.rcv_end_valid && int'(u_dut.rcv_end_lun[6:4]) == ch)
+      $display("[%0d] channel reset: recovery read of LUN %0d ended with event %0d", cycle, u_dut.rcv_end_lun,
+               u_dut.rcv_end_evt);
+  endfunction
+
+  // Events of the tags whose token matches a command that is still pending
+  function automatic void dump_pending(int ch);
+    foreach (sb.pending[cid]) begin
+      nfc_cmd cmd;
+      string token;
+      cmd = sb.pending[cid];
+      if (cmd.ch != ch) continue;
+      $display("channel reset: left %s", cmd.describe());
+      token = $sformatf("token op %02h tgt %0d lun %0d row %05h mask %h", cmd.opcode, cmd.tgt, cmd.lunsel,
+                        cmd.row, cmd.mask);
+      for (int tag = 0; tag < 512; tag++) begin
+        string first;
+        if (tag_channel[tag] != ch || tag_history[tag].size() == 0) continue;
+        first = tag_history[tag][0];
+        if (first.substr(first.len() - token.len(), first.len() - 1) != token) continue;
+        foreach (tag_history[tag][i]) $display("channel reset:   tag %0d %s", tag, tag_history[tag][i]);
+      end
+    end
+  endfunction
+
   task automatic watch_stages();
     forever begin
       @(posedge clk);
-      if (u_dut.tok_valid && u_dut.tok_ready)
+      if (u_dut.tok_valid && u_dut.tok_ready) begin
         tag_channel[u_dut.tok_data[8:0]] = int'(u_dut.tok_data[21:19]);
+        tag_history[u_dut.tok_data[8:0]].delete();
+      end
       if (stage_channel < 0) continue;
+      trace_tags();
 
       if (u_dut.lop_valid[stage_channel] && u_dut.lop_ready[stage_channel]) begin
         stage_die[int'(u_dut.lop_data[160*stage_channel+:9])] = 1;
@@ -448,6 +517,9 @@
     int planned[int];
     int refills;
     int last_member;
+    bit xor_held;
+    bit w_held;
+    bit decode_held;
     bit [31:0] value;
     bit [31:0] unused;
     bit slverr;
@@ -502,22 +574,56 @@
     ring_all();
 
     // Keep reads, members and now and then a recovery flowing on the
-    // channel until every stage holds work in the same cycle. A staged
-    // program keeps its four units until seq takes it, and two of them
-    // would hold all eight units of the channel, so we post a member only
-    // when no staged program of the channel is waiting. W is slowed to keep
-    // read codewords in DMA for longer.
+    // channel, and hold the stages one by one until every stage has work.
+    // A member is caught in XOR accumulation first, while it is the only
+    // staging job of the channel, and its done is held. It keeps four units
+    // and no later member can take the other four. Then W stops once a read
+    // codeword of the channel is in DMA, and the decoder results are held
+    // once a codeword of the channel is in a decoder and a recovery is open.
+    // A hold forces valid and ready of the stream low together, and only in
+    // a cycle without valid, because rr and the stager take a result on
+    // valid alone and a checker would see a valid withdrawn. The holds are
+    // released once the reset request has been seen.
     waited = 0;
     fw.wait_cycles(4_000);
-    axi_config::w_ready_pct = 40;
     last_member = 0;
+    xor_held = 0;
+    w_held = 0;
+    decode_held = 0;
     while (stages_held() < STAGES && waited < 800_000) begin
-      if (waited % 20_000 == 0) begin
-        int held[STAGES];
-        stage_count(held);
+      int held[STAGES];
+      stage_count(held);
+      if (waited % 20_000 == 0)
         $display("[%0d] channel reset: die %0d decoder %0d DMA %0d recovery %0d staging %0d XOR %0d", cycle,
                  held[0], held[1], held[2], held[3], held[4], held[5]);
+
+      // Holds in stage order
+      if (!xor_held && held[5] != 0 && held[4] == 1) begin
+        @(negedge clk);
+        if (!u_dut.xjd_valid) begin
+          force u_dut.xjd_valid = 1'b0;
+          force u_dut.xjd_ready = 1'b0;
+          xor_held = 1;
+          $display("[%0d] channel reset: XOR done held", cycle);
+        end
       end
+      if (xor_held && !w_held && held[2] != 0) begin
+        axi_config::w_ready_pct = 0;
+        w_held = 1;
+        $display("[%0d] channel reset: W stopped", cycle);
+      end
+      if (w_held && !decode_held && held[1] != 0 && held[2] != 0 && held[3] != 0) begin
+        @(negedge clk);
+        if (!u_dut.dr0_valid && !u_dut.dr1_valid) begin
+          force u_dut.dr0_valid = 1'b0;
+          force u_dut.dr0_ready = 1'b0;
+          force u_dut.dr1_valid = 1'b0;
+          force u_dut.dr1_ready = 1'b0;
+          decode_held = 1;
+          $display("[%0d] channel reset: decoder results held", cycle);
+        end
+      end
+
       if (waited % 400 == 0 && on_channel_count(reset_ch) < 40) begin
         nfc_cmd cmd;
         int tgt;
@@ -531,7 +637,7 @@
           reads.push_back(rec_last);
         end
         fw.doorbell(0);
-        if (stage_units.num() == 0 && waited - last_member > 4_000) begin
+        if (!xor_held && stage_units.num() == 0 && waited - last_member > 4_000) begin
           last_member = waited;
           cmd = fw.new_cmd(OP_PROGRAM, reset_ch, tgt, 1, 20'h10000 + (tgt << 11) + refills, 4'hf);
           cmd.flags[FLAG_XOR] = 1'b1;
@@ -548,7 +654,6 @@
       @(posedge clk);
       waited++;
     end
-    axi_config::w_ready_pct = 100;
     $display("[%0d] %0d stages hold work after %0d refills and %0d members", cycle, stages_held(), refills,
              members.size());
 
@@ -571,6 +676,14 @@
     fw.read_reg(R_CH0 + 16'(16 * reset_ch), value);
     sb.check(value[0], "CH_CTRL.RESET reads 0 right after it was set");
     sb.check(stage_snapshot_taken, "the stage monitor did not see the reset request");
+    @(negedge clk);
+    release u_dut.xjd_valid;
+    release u_dut.xjd_ready;
+    release u_dut.dr0_valid;
+    release u_dut.dr0_ready;
+    release u_dut.dr1_valid;
+    release u_dut.dr1_ready;
+    axi_config::w_ready_pct = 100;
     for (int i = 0; i < STAGES; i++) begin
       $display("channel reset: %0d in %s", stage_held[i], stage_name(i));
       sb.check(stage_held[i] != 0, $sformatf("nothing of channel %0d in %s at the reset", reset_ch,
@@ -606,7 +719,18 @@
     fw.apb_transfer(1, R_IRQ_STATUS, 32'h4, unused, slverr);
     fw.write_reg(R_IRQ_ENABLE, 32'h7);
     fw.service_on = 1;
-    fw.wait_idle(2_000_000);
+
+    // Back to NV-DDR3 and trained at once. The channel leaves the reset in
+    // SDR with its queued reads still waiting, and in SDR they take about
+    // 18,000 cycles a codeword, which would outlast the budget.
+    fw.submit(fw.new_cmd(OP_MODE_SWITCH, reset_ch, 0, 0, 0, 4'h0));
+    fw.submit(fw.new_cmd(OP_TRAIN, reset_ch, 0, 0, 0, 4'h0));
+    fw.wait_idle(1_000_000);
+    dump_pending(reset_ch);
+    fw.read_reg(R_CH0 + 16'(16 * reset_ch), value);
+    sb.check(value[1], "reset channel not in NV-DDR3 after the mode switch");
+    fw.read_reg(R_CH0 + 16'(16 * reset_ch + 12), value);
+    sb.check(value[7:0] == 8'hff, $sformatf("reset channel trained bits %02h", value[7:0]));
 
     aborted = 0;
     foreach (on_channel[i]) begin
@@ -622,15 +746,7 @@
     $display("channel reset: %0d of %0d commands aborted", aborted, on_channel.size());
     sb.check(aborted > 0, "the reset aborted no command, so it came too late to test anything");
 
-    // Back to NV-DDR3, then traffic on the freed tags and units
-    fw.submit(fw.new_cmd(OP_MODE_SWITCH, reset_ch, 0, 0, 0, 4'h0));
-    fw.wait_idle(400_000);
-    fw.read_reg(R_CH0 + 16'(16 * reset_ch), value);
-    sb.check(value[1], "reset channel not in NV-DDR3 after the second mode switch");
-    fw.submit(fw.new_cmd(OP_TRAIN, reset_ch, 0, 0, 0, 4'h0));
-    fw.wait_idle(400_000);
-    fw.read_reg(R_CH0 + 16'(16 * reset_ch + 12), value);
-    sb.check(value[7:0] == 8'hff, $sformatf("reset channel trained bits %02h", value[7:0]));
+    // Traffic on the freed tags and units
     foreach (programs[i])
       if (programs[i].got_status == ST_OK)
         fw.post(make_read(programs[i].ch, programs[i].tgt, programs[i].lunsel, programs[i].row,
