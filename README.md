@@ -193,7 +193,7 @@ to -297 ps. OpenSTA needed 9 GB and 6 minutes for the linked top.
 | Item | Reason |
 | --- | --- |
 | global_reset runs in SDR | its doorbell in the first cycle after reset reaches dies still in NV-DDR3 while the block is back in SDR, and FFh cannot bring them back (ONFI 4 keeps NV-DDR3 across FFh); `chan_global_reset_ddr` is the NV-DDR3 variant, with the dies power cycled with the block |
-| Top-level test channel_reset | The hang of seed 221 is traced, and it was no hang. The channel leaves the reset in SDR with about 40 reads still queued in sched, and in SDR a codeword takes 18,432 cycles on the bus, so the queued reads outlast the budget (12 were left 1,000,000 cycles after the reset). No unit was freed twice and no assertion fired in that run. The test now holds its stages in turn (the XOR done of one member, then AXI W, then both decoders' results), and on seed 221 all six stages had work at the reset (die 14, decoder 1, DMA 3, recovery 1, staging 2, XOR 1). It now switches the channel to NV-DDR3 and trains it right after the reset. That version has not been run yet. random_mix hangs on similar mixed traffic |
+| Top-level test channel_reset | The hang of seed 221 is traced, and it was no hang. The channel leaves the reset in SDR with about 40 reads still queued in sched, and in SDR a codeword takes 18,432 cycles on the bus, so the queued reads outlast the budget (12 were left 1,000,000 cycles after the reset). No unit was freed twice and no assertion fired in that run. The test now holds its stages in turn (the XOR done of one member, then AXI W, then both decoders' results), and on seed 221 all six stages had work at the reset (die 14, decoder 1, DMA 3, recovery 1, staging 2, XOR 1). It now switches the channel to NV-DDR3 and trains it right after the reset. With that, seed 221 completes every command (15 of 41 on the channel aborted, 1,133,351 cycles) but still fails: the PROG_PARITY of context 3 (ch 5, tgt 7, row 07003) differs on the die from the model in all four codewords, which is not traced. random_mix hangs on similar mixed traffic |
 | REGEN_PARITY | a regeneration does not wait for programs of its member pages, so firmware posts it after they have completed, and posts a program or PROG_PARITY naming its context only after it has completed |
 | MOVE gaps | a source codeword that fails its first decode ends the move UNCORR without recovery. Recovery of a move source into its relocation slot was written, but with it `move_uncorrectable` (seed 506) stopped on `mnf_sched_chk` `a_flight_leave` (a write leaving sched with none in flight), so it is not in this revision. The source read does not wait for earlier programs of its page. Copy-back (00h-35h, 85h-10h) is built for moves within one LUN and plane whose program heads the LUN's write list, and sched sends the copy-back program as a lone page with nothing staged behind it. Its LUN is held against every other command, recovery reads included, from the source read to the program, so a source recovery must pass that hold once it is built. A channel reset inside the hold is not tested |
 | PROG_PARITY wait | a parity page that waits for members holds its LUN and a stager slot until they are accumulated, so reads of that LUN wait with it. A channel reset in that wait completes it ABORTED, and the context is released once its last member is in (`xor_parity_wait_reset`, seed 1, passes). Keeping the PROG_PARITY in sched until its members are in needs a per-LUN flag in the sched pipeline, which is not built |
