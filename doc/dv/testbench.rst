@@ -935,7 +935,7 @@ ver_reset_copyback      a copy-back move within one LUN and plane; a     the res
                         channel reset once its 35h read is on the die    the move ends OK, no 85h without a 35h after
                         and buf has taken the staging job of its slot    the FFh, the destination reads back as the
                                                                          source, then a second move of the LUN
-ver_reset_busy          AXI W at 40 %, reads of one to four codewords    decoder, DMA and staged programs hold work
+ver_reset_busy          AXI W at 15 %, reads of one to four codewords    decoder, DMA and staged programs hold work
                         on channel 4 kept at 24 outstanding, a program   together at the reset, every command completes
                         whenever no staged program of the channel holds  once, a program staged before the reset ends
                         units, reads on channel 1 beside them; a         OK, nothing that sent its final event before
@@ -959,8 +959,10 @@ case where a group must wait for the other LUN of its target to be quiet
 while reads of both LUNs keep arriving. On seed 805 it stops at cycle
 140,585 on ``a_final_has_op`` of ``mnf_sched_chk`` instead, the assertion
 that stops use case 3 at 1:64:512 (seed 333), so it is a one-target case of
-that failure and is on the known-failures list. Whether the 1:64:256 hang
-follows once it is fixed is open.
+that failure. seq answered a SUSPEND that reached an idle LUN head after
+the program had ended with FAIL, and it now answers SUSPENDED, so the test
+runs to its end and passes (521,136 cycles). Whether the 1:64:256 hang
+follows is open.
 
 ``ver_rcv_soft_timeout`` (seed 801), ``ver_rcv_soft_aborted`` (802) and
 ``ver_rcv_soft_fail`` (803) pass, each run alone with ``top-one``, and in
@@ -985,11 +987,8 @@ member rebuilt through the regenerated parity (16 member reads).
 staging job, and after the FFh the die gets 85h for the destination with no
 new 35h, which the die model rejects. ``ver_reset_busy`` (seed 807) failed
 its own precondition with W at 40 %: in 300,000 cycles the decoder, DMA and
-staged-program stages never held work together. The reset that followed
-aborted 17 of 24 commands, each completed exactly once, and every later
-command of the channel was OK. Its stimulus was then changed to tR 3,000
-with W at 15 % and R at 10 %, and that version has only been verilated, not
-run. ``ver_parity_nocrc`` (seed 809) fails on the read with ``NO_CRC``
+staged-program stages never held work together. With tR 3,000, W at 15 %
+and R at 10 % the stages hold work together and the test passes. ``ver_parity_nocrc`` (seed 809) fails on the read with ``NO_CRC``
 alone, whose recovery decodes check the CRCs. An earlier form of it with
 three members passed, because the XOR of an odd number of sector CRCs is a
 good CRC, so the stripe now has four and the test checks that the parity

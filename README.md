@@ -195,7 +195,7 @@ to -297 ps. OpenSTA needed 9 GB and 6 minutes for the linked top.
 | global_reset runs in SDR | its doorbell in the first cycle after reset reaches dies still in NV-DDR3 while the block is back in SDR, and FFh cannot bring them back (ONFI 4 keeps NV-DDR3 across FFh); `chan_global_reset_ddr` is the NV-DDR3 variant, with the dies power cycled with the block |
 | Top-level test channel_reset | The hang of seed 221 is traced, and it was no hang. The channel leaves the reset in SDR with about 40 reads still queued in sched, and in SDR a codeword takes 18,432 cycles on the bus, so the queued reads outlast the budget (12 were left 1,000,000 cycles after the reset). No unit was freed twice and no assertion fired in that run. The test now holds its stages in turn (the XOR done of one member, then AXI W, then both decoders' results), and on seed 221 all six stages had work at the reset (die 14, decoder 1, DMA 3, recovery 1, staging 2, XOR 1). It now switches the channel to NV-DDR3 and trains it right after the reset. With that, seed 221 completes every command (15 of 41 on the channel aborted, 1,133,351 cycles) but still fails: the PROG_PARITY of context 3 (ch 5, tgt 7, row 07003) differs on the die from the model in all four codewords, which is not traced. random_mix hangs on similar mixed traffic |
 | REGEN_PARITY | a regeneration does not wait for programs of its member pages, so firmware posts it after they have completed, and posts a program or PROG_PARITY naming its context only after it has completed |
-| MOVE gaps | a source codeword that fails its first decode is recovered into its relocation slot. sched counts the final event of a ladder or soft read of a move as a write leaving the source LUN, because the move's tag names the destination program, so `move_uncorrectable` (seed 506) and `move_rcv_ladder` (seed 508) stop on `mnf_sched_chk` `a_flight_leave`. With that event taken as a recovery read's end in mnf_sched_pipe (one line, not in this revision) both passed, and so did `move_rcv_soft` (seed 509), which is expected to stop the same way without it (not run). The source read does not wait for earlier programs of its page in this revision, yet `move_src_after_program` (seed 511) passes on this revision, so the test does not show the hazard at that seed (why is not traced). Copy-back (00h-35h, 85h-10h) is built for moves within one LUN and plane whose program heads the LUN's write list, and sched sends the copy-back program as a lone page with nothing staged behind it. A first verdict with the fail bit ends the copy-back hold, so recovery reads reach the LUN and the program goes with 80h-10h. A channel reset inside the hold leaves the COPYBACK flag on the program, and the die refuses the 85h after the reset's FFh (`ver_reset_copyback`, seed 806) |
+| MOVE gaps | a source codeword that fails its first decode is recovered into its relocation slot, and the final event of a move's ladder or soft read ends a recovery read in sched, not a write. The source read of a move now waits in sched's recovery entries for earlier programs of its page, as a recovery read does, but `move_src_after_program` (seed 511) passed also on a revision without that hold, so it does not show the hazard at that seed (why is not traced). The hold takes the read's marks after its slot grant, so the read can wait for more writes than it must, and an erase fetched after a move can still go before the move's source read (reasoned, not tested). Copy-back (00h-35h, 85h-10h) is built for moves within one LUN and plane whose program heads the LUN's write list, and sched sends the copy-back program as a lone page with nothing staged behind it. The copy-back hold starts when the read is loaded into the recovery entries, and the read of another move of that LUN is loaded only after the hold ends. A first verdict with the fail bit ends the hold, so recovery reads reach the LUN and the program goes with 80h-10h. A channel reset inside the hold leaves the COPYBACK flag on the program, and the die refuses the 85h after the reset's FFh (`ver_reset_copyback`, seed 806) |
 | PROG_PARITY wait | a parity page that waits for members holds its LUN and a stager slot until they are accumulated, so reads of that LUN wait with it. A channel reset in that wait completes it ABORTED, and the context is released once its last member is in (`xor_parity_wait_reset`, seed 1, passes). Keeping the PROG_PARITY in sched until its members are in needs a per-LUN flag in the sched pipeline, which is not built |
 | Member count | a member whose staging is still waiting for units when its channel is reset is cancelled from its context's count and completes ABORTED without IN_PARITY, and the context's PROG_PARITY then goes (`xor_member_reset`, seed 1, passes). A member on a LUN marked failed is staged and accumulated before seq answers LUN_FAILED, so it needs no cancel, and `xor_member_failed` shows its PROG_PARITY going |
 | Parity page aborted by a channel reset | a parity page that seq has taken is aborted, and the reset frees its units and so releases its context; firmware then regenerates the parity with REGEN_PARITY. No test runs this sequence. A parity page still staged in sched keeps its units and is programmed after the reset |
@@ -206,7 +206,7 @@ to -297 ps. OpenSTA needed 9 GB and 6 minutes for the linked top.
 | Parity page read with recovery | recovery reads carry no NOCRC, so a parity codeword read with NO_CRC that fails its first decode is recovered with CRC checking on and ends uncorrectable; firmware should set NO_RCV with NO_CRC on a parity read |
 | Use case 1 after cache read | `make uc1` (seed 201) now reaches 10.02 GB/s against 10.2 GB/s, where it reached 10.51 GB/s before this revision. The firmware model turns cache read on (`SCHED_CTRL` reset value 7), so random reads queued for one LUN now run as cache read chains, and sched also holds a third read-group member and waits for the other LUN of a target before a program group; which of these costs the throughput has not been measured |
 | Use case 2, listed miss | `make uc2` reached 4.45 GB/s (seed 301) and 4.31 GB/s (seed 302) against 9.37 GB/s on the revision before the form wait. The bus monitor charged 35 % to 38 % of the window to a busy die with work queued behind it and 17 % to 19 % to a group member waiting in its sched slot for the next member's staging. The likely cause of the first, reasoned from the RTL and not traced, was that while one LUN of a channel formed a program group the other LUNs of the channel sent their programs alone, each plane with its own tPROG. Such a program now waits at its head until the forming LUN's last member has gone to seq and then forms its own group (the form wait in the sched unit document), but `make uc2` has not been run with it, so the gain is not measured. Staging that takes units codeword by codeword, a member that goes to seq before the next member's `std`, and a PROG_PARITY that waits in sched are not built |
-| Move tests on this revision | with the one-line change to mnf_sched_pipe described under MOVE gaps, `move_uncorrectable` (506), `move_rcv_ladder` (508), `move_copyback` (507), `move_src_timeout` (510), `cb_move` (521), `move_channels` to `move_host_writes` (501 to 505) and `dr16_move_order` (716) passed. Without it 506 and 508 stop on `a_flight_leave`; the other tests run no recovery read of a move, which is the only case the change touches. `move_rcv_soft` (509) first stopped on the rr checker's `a_rr_req_region`, which did not allow the copy out of the soft region, and passed once the checker allowed it. `move_src_after_program` (511) passed as well, without any hold of the source read (see MOVE gaps) |
+| Move tests on this revision | `move_channels` to `move_src_after_program` (seeds 501 to 511), `cb_move` (521) and `dr16_move_order` (716) pass, source recovery included (`move_rcv_ladder`, `move_rcv_soft`, `move_uncorrectable`). `move_src_after_program` does not show the hazard it was written for (see MOVE gaps). `make uc5` has not been run on this revision |
 | Rebuild limits | a stripe member that fails its BF decode ends the rebuild (members get no ladder or soft read), and members are read one at a time |
 | Recovery pending table | when its 16 entries are full, rr hands out no host codeword, so landed host codewords hold their channel units in rr's main queue until a recovery ends. Recovery codewords have their own landing port (`rcl`), so recoveries still finish, but each needs its reads, the single soft region and a min-sum decode, and on random_mix seed 204 host traffic stays stalled long enough to break the staging bound. A pending table or reservation that lets landed host codewords reach a decoder while recoveries run is needed and not built |
 | Soft read with reset registers | with RR_CTRL at its reset value (7) and no ladder levels, a failing codeword goes to a soft read with a zero LLR table, costing three reads and a min-sum decode before it is reported uncorrectable |
@@ -218,5 +218,5 @@ to -297 ps. OpenSTA needed 9 GB and 6 minutes for the linked top.
 | Program behind a cache page | a program staged as the next cache page goes with 10h behind the 15h page when a read arrives while it is staged, and seq reports the page before it only when both have left the array, so sched cannot suspend it and the read waits for both pages. The chain's own last page waits for an idle LUN and is suspendable, so only this case is left. Holding such a page until the LUN is idle would cure it at the cost of the channel units it keeps. Found by reading `mnf_sched_susp`, not measured |
 | Timing of mnf_sched at 400 MHz | -245 ps alone and register to register (`make syn-mnf_sched`, run on the revision that registers the configuration inputs and the write take, before the copy-back change). The input paths from `cfg_sched` no longer limit the block. The worst path runs from the stage 2 LUN register through the hazard row `u_hz` and the read lookup `u_look_read` into the push of a LUN operation and `cache_run_reg` of `u_susp`. Registering that push before the suspend table would cut it, but a SUSPEND must then still keep its LUN from being picked again for the extra cycle, and that has not been built |
 | Top-level test ver_reset_copyback | seed 806 resets channel 3 inside the copy-back hold of a move, once its 35h read is on the die and buf has taken the staging job of its slot. After the FFh the die gets 85h for the destination with no new 35h, and the die model stops the run at cycle 15,019. The FFh ends the die's copy-back state, so the program after the reset needs 80h-10h with the whole slot, or a new 35h read |
-| Top-level test ver_reset_busy | on seed 807, with AXI W at 40 %, the decoder, DMA and staged-program stages of channel 4 never held work in the same cycle within 300,000 cycles, so the test fails its own precondition. The reset then aborted 17 of the 24 commands of the channel, each completed exactly once, and every later read and program of the channel was OK. The stimulus now runs tR at 3,000 cycles with W at 15 % and R at 10 % and has not been run |
 | Top-level test ver_parity_nocrc | seed 809 reads a four-member stripe's parity page, shifted so that codewords 1 to 3 fail at the default offset and pass at ladder level 1 without the CRC check. With NO_CRC and NO_RCV the read ends UNCORR in those codewords without a recovery read, as it should. With NO_CRC alone the three level 1 reads are made, but their decodes check the sector CRCs, which a parity page with an even member count carries bad, and the read ends UNCORR. This is the case of the row "Parity page read with recovery" |
+| Channel reset and queued commands | the interface document says a channel soft reset aborts every command of the channel that has not finished its NAND phase, but sched keeps the commands still queued for the channel and sends them after the reset, and only commands already in seq, staging or the data path end ABORTED. The channel comes out of the reset in SDR, so firmware must switch it back to NV-DDR3 before the queued commands can run at speed (`channel_reset`, seed 221, does so). Either the specification or sched has to change, and neither has |
