@@ -282,7 +282,13 @@ too (``python3 scripts/mutants.py run --units bf enc sched ms --jobs 2
 --build-jobs 2``, 13 min), and M01, M02, M04, M12 to M15, M26, M27, M37 and
 M38 were killed as in the table above, with M03, M28, M39 and M40 taken as
 equivalent from their notes. The other top-level rows (M08 to M11, M16 to
-M25, M29, M31 and M33 to M36) have not been run on this revision.
+M25, M29, M31 and M33 to M36) were not run in that step.
+
+A whole ``.ci/run`` of the merged revision then ran every row of the table
+in ``make mutants`` (1,593 s, with a top-level schemata build of 1,122 s and
+unit copies of 164 s to 488 s). It printed 41 rows, 35 killed, 6 equivalent,
+0 waived and 0 survived, with every top-level row killed by the test the
+table names.
 
 ==== ===== ========================== ====== ==========================================================
 Row  Unit  Test                       Time   Outcome

@@ -125,7 +125,8 @@ They are listed in `dv/tests/cases/known_failures.list`, reported as
 | Use case 6, bring-up from random state, then traffic | pass on several seeds | seeds 601, 602 and 603 pass (64 parameter pages with good CRCs each, taps at the middle of every random window, no scoreboard error) | `make uc6` |
 | Line and branch coverage of `rtl/` from the unit testbenches and the passing top-level tests | at least 90 % each | 98.6 % of lines (5,176 of 5,250), 97.1 % of branches (2,868 of 2,955); 59 of 59 cover points hit, in one `.ci/run` | `make coverage` |
 | Testbench speed, four top-level runs side by side | 2 ms run under 30 minutes | about 5,800 cycles a second; the 2 ms `uc1` run took 4 minutes | `make uc1` |
-| Mutant rows killed, proved equivalent or waived | every row, at most two waived | 35 of 41 killed, 6 proved equivalent, none waived. 18 of the kills are only from one `.ci/run` on the revision before M42 to M44 (1,510 s, with its top-level schemata build of 1,048 s), and M06, M07, M41, M42, M43, M44 and the 11 rows of the unit testbenches were killed on this revision (`python3 scripts/mutants.py run --only M06 M07 M41 M42 M43 M44` and `--units bf enc sched ms`) | `make mutants` |
+| Timing of the whole top at 400 MHz, slow corner, before placement | no negative slack | -315 ps, missed, all failing endpoints inside mnf_sched; every block-crossing path meets timing (see Synthesis) | `make synth` |
+| Mutant rows killed, proved equivalent or waived | every row, at most two waived | 35 of 41 killed, 6 proved equivalent, none waived, none survived, every row run in one `.ci/run` of this revision (1,593 s, with its top-level schemata build of 1,122 s) | `make mutants` |
 
 ### Synthesis
 
@@ -142,32 +143,31 @@ which does not depend on them, is given as well. There is no wire load and
 no buffering of high-fanout nets beyond what ABC inserts, which makes every
 slack here optimistic. The cell counts
 include the macros, and the reports are in `build/synth/<block>.timing.rpt`.
-The mnf_sched row was measured on this revision. The rows of mnf_xor,
-mnf_rr, mnf_q, mnf_chan, mnf_ms, mnf_buf and mnf_enc come from one `make synth` of
-the tree before this revision's changes to mnf_chan (staged programs on a
-failed LUN), mnf_buf, mnf_bf, mnf_enc and mnf_ms (parameters and the split of
-the lane arithmetic). "Not read" marks a block whose
-report lists only port paths among its worst, so its register-to-register
-slack was not taken from it.
+Every row comes from one `make synth` of the tree before this revision's
+merge (the move source recovery, the recovery landing port, the move read
+hold and the form wait in sched, and the late SUSPEND answer in seq are not
+in it). "Not read" marks a block whose report lists only port paths among
+its 20 worst, so its register-to-register slack was not taken from it.
 
 | Block | In the top | Cells | Macros | Worst slack alone | Register to register | Yosys time, peak memory |
 | --- | --- | --- | --- | --- | --- | --- |
-| mnf_xor | 1 | 43,679 | none | +624 ps | not read | 2 min, 0.2 GB |
-| mnf_rr | 1 | 41,310 | none | -171 ps | +126 ps | 3 min, 0.2 GB |
-| mnf_q | 1 | 42,306 | 24 fakeregfile_128x64, 4 fakeram7_256x256 | +581 ps | not read | 42 min, 0.2 GB |
-| mnf_sched | 1 | 153,099 | 22 fakeregfile_128x64 | -245 ps | -245 ps | 66 min, 0.6 GB |
-| mnf_chan | 8 | 174,783 | none | +581 ps | +601 ps | 19 min, 1.2 GB |
-| mnf_ms | 1 | 434,169 | 164 fakeregfile_128x64, 20 fakeram7_256x256 | +647 ps | +647 ps | 30 min, 2.3 GB |
-| mnf_buf | 1 | 424,072 | 64 fakeram7_256x256 | +350 ps | not read | 24 min, 1.1 GB |
-| mnf_enc | 1 | 218,642 | none | +1,296 ps | +1,296 ps | 45 min, 0.9 GB |
-| mnf_bf | 2 | no figure | | | | stopped by the 5,400 s time-out, see known issues |
+| mnf_xor | 1 | 43,679 | none | +624 ps | not read | 1 min, 0.2 GB |
+| mnf_rr | 1 | 41,310 | none | -171 ps | not read | 5 min, 0.2 GB |
+| mnf_q | 1 | 42,306 | 24 fakeregfile_128x64, 4 fakeram7_256x256 | +581 ps | not read | 6 min, 0.2 GB |
+| mnf_sched | 1 | 152,645 | 22 fakeregfile_128x64 | -315 ps | -315 ps | 18 min, 0.7 GB |
+| mnf_chan | 8 | 177,125 | none | +524 ps | +548 ps | 30 min, 1.2 GB |
+| mnf_ms | 1 | 447,251 | 164 fakeregfile_128x64, 20 fakeram7_256x256 | +524 ps | +524 ps | 31 min, 2.1 GB |
+| mnf_buf | 1 | 427,871 | 64 fakeram7_256x256 | +365 ps | not read | 22 min, 1.2 GB |
+| mnf_enc | 1 | 218,642 | none | +1,296 ps | +1,296 ps | 18 min, 0.9 GB |
+| mnf_bf | 2 | 490,786 | 20 fakeram7_64x256 | +1,107 ps | not read | 45 min, 1.3 GB |
 
 Each row was measured by `make syn-<block>`, which `make synth` runs for
 every block. The machine was shared with test builds and Yosys had between
-39 % and 75 % of a core, which explains the long times. The worst path of
-mnf_rr alone starts at its `dr1_valid` input and depends on the assumed port
-delay, and its register-to-register slack is positive. The miss of mnf_sched
-lies inside the block (see known issues).
+34 % and 92 % of a core. mnf_bf, which ran into the 5,400 s time-out twice
+before on a more loaded machine, was given a longer `SYN_TIMEOUT` and
+finished in 45 minutes, 24 of them in ABC. The worst path of mnf_rr alone
+starts at its `dr1_valid` input and depends on the assumed port delay. The
+miss of mnf_sched lies inside the block (see known issues).
 
 The circulant width of mnf_bf and mnf_enc (`CIRC`) and the lane count of
 mnf_ms (`LANES`) are parameters for reduced-size builds, which
@@ -175,18 +175,21 @@ mnf_ms (`LANES`) are parameters for reduced-size builds, which
 BUILD=build/reduced MNF_TOP_PARAMS="CIRC 32"` synthesizes (`LANES 32` for
 mnf_ms). A reduced build keeps the 256-bit buffer ports and CRCs and does
 not decode or encode the product's code. The unit documents say what scales.
-Only the reduced mnf_bf has been synthesized: 187,445 cells, no macros and
+The reduced mnf_bf has also been synthesized: 187,445 cells, no macros and
 +1,083 ps alone.
 
-The linked top holds 2,316,223 cells and 298 macros (88 fakeram7_256x256 and
-210 fakeregfile_128x64) without mnf_bf, and its worst slack is -301 ps, with
-a total negative slack of -551 ns (`make sta-mnf_top`, the last step of
-`make synth`). Both mnf_bf instances are empty black boxes in it. Paths into,
-out of and inside the decoders are therefore not timed, and this is not yet
-the whole-top figure. The 20 worst
-endpoints are all inside mnf_sched, on the path from the LUN register of
-slot 2 in `u_pipe/u_slots` to the suspend state table in `u_susp`, at -301 ps
-to -297 ps. OpenSTA needed 9 GB and 6 minutes for the linked top.
+The linked top holds 3,772,284 cells and 338 macros (40 fakeram7_64x256, 88
+fakeram7_256x256 and 210 fakeregfile_128x64), both decoders included, and
+its worst slack at 400 MHz is -315 ps, with a total negative slack of
+-62.5 ns (`make sta-mnf_top`, the last step of `make synth`). The 20 worst
+endpoints are all inside mnf_sched, from the `fin_lun` register of `u_pipe`
+to `cache_run_reg` of the suspend table `u_susp`, at -315.1 ps to -315.0 ps.
+Every path that crosses a block boundary meets timing. The worst of them,
+at +417 ps, runs from the channel reset request in `u_q/u_regs` to the write
+enable of the operation table macros in `u_sched/u_pipe`, followed by the
+decoder results of `u_bf0` into the parts queue of `u_rr` at +418 ps.
+OpenSTA needed 13 GB and about 45 minutes of wall time for the linked top on
+the shared machine.
 
 ## Known issues
 
@@ -211,12 +214,11 @@ to -297 ps. OpenSTA needed 9 GB and 6 minutes for the linked top.
 | Recovery pending table | when its 16 entries are full, rr hands out no host codeword, so landed host codewords hold their channel units in rr's main queue until a recovery ends. Recovery codewords have their own landing port (`rcl`), so recoveries still finish, but each needs its reads, the single soft region and a min-sum decode, and on random_mix seed 204 host traffic stays stalled long enough to break the staging bound. A pending table or reservation that lets landed host codewords reach a decoder while recoveries run is needed and not built |
 | Soft read with reset registers | with RR_CTRL at its reset value (7) and no ladder levels, a failing codeword goes to a soft read with a zero LLR table, costing three reads and a min-sum decode before it is reported uncorrectable |
 | Allocator free in the free_all cycle | the formal proof of `mnf_buf_alloc` needs the assumption that no unit of a channel is freed in the cycle of that channel's `free_all`; without it a unit can be granted twice. mnf_buf now ties `free_all` low and frees a reset channel's held units through the mask port after the channel has drained, so the assumption only matters for the allocator on its own |
-| Timing of the whole top at 400 MHz | -301 ps without mnf_bf (`make synth`). The path runs from `lun_reg` of a slot in `u_pipe/u_slots` through the 128-bit slot decode `lun_slot`, the channel pick and grant, the dispatch LUN mux `disp_lun` and `u_pipe` into `state_reg` of `u_susp`, about 50 cells. Registering the dispatch LUN or the slot decode before the suspend table would cut it. mnf_bf was not synthesized in that run, and a later `make syn-mnf_bf` stopped at its time-out, so the decoders are not in the figure, and mnf_rr alone misses by 13 ps on a path from its `dr0_valid` input that the top would time only with mnf_bf |
-| Mutants | no row is waived. M42, M43 and M44 bring back the faults of M05, M30 and M32, which had left the table, and are killed. The whole table has not been run since they came back and since recovery codewords got their own landing port. On this revision the unit rows and M06, M07, M41 and M42 to M44 were run, and the other top-level rows (M08 to M11, M16 to M25, M29, M31, M33 to M36) were not. The proofs of M03, M10, M11, M28, M39 and M40 are not rerun by `make mutants`, which takes their results from the table after finding their lines |
+| Timing of the whole top at 400 MHz | -315 ps with every block and both decoders in the link (`make synth`, last step `make sta-mnf_top`), total negative slack -62.5 ns. Every failing endpoint lies inside mnf_sched, on the path of the mnf_sched row below, and every path that crosses a block boundary meets timing (worst +417 ps). The slacks are before placement, with no wire load, so layout will take margin from every block. mnf_rr alone misses by 171 ps on a path from its `dr1_valid` input that depends on the assumed port delay, and in the linked top the decoder results into rr meet timing with +418 ps |
+| Mutants | no row is waived and none survives. M42, M43 and M44 bring back the faults of M05, M30 and M32, which had left the table, and are killed. `make mutants` runs every row of the table and prints the counts. The proofs of M03, M10, M11, M28, M39 and M40 are not rerun by `make mutants`, which takes their results from the table after finding their lines (`make mutants-eqy` reruns them) |
 | CI time | one whole `.ci/run` on this machine, beside a synthesis run on one core, took 3,358 s against the half-hour aim. `make test` took 3,345 s of it, most of that the 114 top-level runs at eight jobs, while lint (490 s), elab (522 s), formal (421 s) and mutants (1,510 s) ran beside it |
-| Timing of mnf_bf at 400 MHz | no figure. `make syn-mnf_bf` of the tree before the `CIRC` parameter ran into its 5,400 s time-out in ABC, partway through the submodules of the decode engine, with the shared machine at a load of about 30. An earlier form of the decoder met 400 MHz alone with +1,097 ps (see the BF unit document), but that does not stand for this revision. The reduced build with `CIRC` 32 meets 400 MHz with +1,083 ps and has 187,445 cells, still past 40,000, because its 20 codeword memory lanes fall under the RAM wrapper's 4,096-bit limit and are built from flops (`make syn-mnf_bf BUILD=build/reduced MNF_TOP_PARAMS="CIRC 32"`) |
 | Program behind a cache page | a program staged as the next cache page goes with 10h behind the 15h page when a read arrives while it is staged, and seq reports the page before it only when both have left the array, so sched cannot suspend it and the read waits for both pages. The chain's own last page waits for an idle LUN and is suspendable, so only this case is left. Holding such a page until the LUN is idle would cure it at the cost of the channel units it keeps. Found by reading `mnf_sched_susp`, not measured |
-| Timing of mnf_sched at 400 MHz | -245 ps alone and register to register (`make syn-mnf_sched`, run on the revision that registers the configuration inputs and the write take, before the copy-back change). The input paths from `cfg_sched` no longer limit the block. The worst path runs from the stage 2 LUN register through the hazard row `u_hz` and the read lookup `u_look_read` into the push of a LUN operation and `cache_run_reg` of `u_susp`. Registering that push before the suspend table would cut it, but a SUSPEND must then still keep its LUN from being picked again for the extra cycle, and that has not been built |
+| Timing of mnf_sched at 400 MHz, listed miss | -315 ps alone and register to register (`make syn-mnf_sched` on the tree before this revision's merge), after -834 ps and -245 ps in the two attempts before it. The copy-back change moved it from -245 ps. The worst path, about 58 cells, runs from the `fin_lun` register of `u_pipe` through the hazard row `u_hz` and the read lookup `u_look_read` into `cache_run_reg` of the suspend table `u_susp`. Registering the push of a LUN operation before the suspend table would cut it, but a SUSPEND must then still keep its LUN from being picked again for the extra cycle, and that has not been built |
 | Top-level test ver_reset_copyback | seed 806 resets channel 3 inside the copy-back hold of a move, once its 35h read is on the die and buf has taken the staging job of its slot. After the FFh the die gets 85h for the destination with no new 35h, and the die model stops the run at cycle 15,019. The FFh ends the die's copy-back state, so the program after the reset needs 80h-10h with the whole slot, or a new 35h read |
 | Top-level test ver_parity_nocrc | seed 809 reads a four-member stripe's parity page, shifted so that codewords 1 to 3 fail at the default offset and pass at ladder level 1 without the CRC check. With NO_CRC and NO_RCV the read ends UNCORR in those codewords without a recovery read, as it should. With NO_CRC alone the three level 1 reads are made, but their decodes check the sector CRCs, which a parity page with an even member count carries bad, and the read ends UNCORR. This is the case of the row "Parity page read with recovery" |
 | Channel reset and queued commands | the interface document says a channel soft reset aborts every command of the channel that has not finished its NAND phase, but sched keeps the commands still queued for the channel and sends them after the reset, and only commands already in seq, staging or the data path end ABORTED. The channel comes out of the reset in SDR, so firmware must switch it back to NV-DDR3 before the queued commands can run at speed (`channel_reset`, seed 221, does so). Either the specification or sched has to change, and neither has |
