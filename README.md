@@ -188,7 +188,7 @@ Every path that crosses a block boundary meets timing. The worst of them,
 at +417 ps, runs from the channel reset request in `u_q/u_regs` to the write
 enable of the operation table macros in `u_sched/u_pipe`, followed by the
 decoder results of `u_bf0` into the parts queue of `u_rr` at +418 ps.
-OpenSTA needed 13 GB and about 45 minutes of wall time for the linked top on
+OpenSTA needed 13 GB and about an hour of wall time for the linked top on
 the shared machine.
 
 ## Known issues
