@@ -8,6 +8,8 @@ rtl/ms/mnf_ms_rot.v
 rtl/ms/mnf_ms_check.v
 rtl/ms/mnf_ms_norm.v
 rtl/ms/mnf_ms_update.v
+rtl/ms/mnf_ms_layer.v
+rtl/ms/mnf_ms_stop.v
 rtl/ms/mnf_ms_dec.v
 rtl/ms/mnf_ms_wb.v
 rtl/ms/mnf_ms.v

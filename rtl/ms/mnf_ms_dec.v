@@ -9,8 +9,6 @@
 // is never read while an earlier layer still owes it a write, so the result is
 // that of plain sequential layered decoding. Decoding starts with the load:
 // a column that has not been written yet is read from the channel memory.
-// In an iteration known to be the last, each column is marked final after its
-// last write, so the write-back can trail the write engine.
 module mnf_ms_dec #(
     parameter LANES = `MNF_CIRC
 ) (
@@ -71,8 +69,6 @@ module mnf_ms_dec #(
   wire [15:0] rd_lookup;
   wire [ENTRY_W-1:0] wr_step_next;
   wire [POS_W+15:0] wr_lookup;
-  wire [7:0] w3_column;
-  wire [LAYERS-1:0] w3_layers;
 
   mnf_const_table #(
       .ENTRIES(TOTAL),
@@ -94,16 +90,6 @@ module mnf_ms_dec #(
       .entry(wr_lookup)
   );
 
-  mnf_const_table #(
-      .ENTRIES(COLS),
-      .WIDTH  (LAYERS),
-      .INDEX_W(8),
-      .TABLE  (MS_COLUMN_LAYERS)
-  ) u_column_layers (
-      .index(w3_column),
-      .entry(w3_layers)
-  );
-
   reg [1:0] state_reg;
   reg [4:0] max_iter_reg;
   reg [3:0] norm_reg;
@@ -121,10 +107,6 @@ module mnf_ms_dec #(
   // Columns read and not yet written back, and columns written at all
   reg [COLS-1:0] pending_reg;
   reg [COLS-1:0] written_reg;
-  reg [LAYERS-1:0] layer_ok_reg;
-  reg test_pending_reg;
-  reg defer_valid_reg;
-  reg defer_ok_reg;
 
   // Read pipeline
   reg r1_valid_reg, r2_valid_reg, r3_valid_reg;
@@ -138,25 +120,6 @@ module mnf_ms_dec #(
   reg [7:0] r1_shift_reg;
   reg [WORD_W-1:0] r2_p_reg;
   reg [LANES-1:0] r2_sign_reg;
-
-  // Finished layer, before and after normalization
-  reg done_valid_reg;
-  reg [3:0] done_layer_reg;
-  reg [1:0] done_slot_reg;
-  reg [LANES*MAG_W-1:0] done_min1_reg, done_min2_reg;
-  reg [LANES*POS_W-1:0] done_index_reg;
-  reg [LANES-1:0] done_prod_reg;
-  reg norm_valid_reg;
-  reg [3:0] norm_layer_reg;
-  reg [1:0] norm_slot_reg;
-  reg [STATE_W-1:0] norm_state_reg;
-
-  // Old layer states for R_old
-  reg [STATE_W-1:0] cur_old_reg;
-  reg [STATE_W-1:0] next_old_reg;
-  reg prefetch_reg;
-  reg [3:0] prefetch_layer_reg;
-  reg prefetch_data_reg;
 
   // Write engine
   reg wr_active_reg;
@@ -177,16 +140,25 @@ module mnf_ms_dec #(
   reg w3_changed_reg;
 
   reg done_reg;
-  reg [COLS-1:0] final_reg;
 
   wire running = (state_reg == ST_RUN);
   wire stop;
+  wire iter_end;
+
+  // Finished layers
+  wire done_valid;
+  wire norm_valid;
+  wire handoff;
+  wire [3:0] handoff_layer;
+  wire [1:0] handoff_slot;
+  wire [STATE_W-1:0] handoff_state;
+  wire [STATE_W-1:0] old_state;
 
   // Issue of the read engine. Reads of the next iteration may start before
   // the stop test of this one; they touch only the Q and sign memories.
   wire rd_last = (rd_pos_reg == LAST_POS);
   wire tail_busy = (r1_valid_reg && r1_last_reg) || (r2_valid_reg && r2_last_reg) ||
-      (r3_valid_reg && r3_last_reg) || done_valid_reg || norm_valid_reg;
+      (r3_valid_reg && r3_last_reg) || done_valid || norm_valid;
   wire rd_channel = !written_reg[rd_column_reg];
   wire rd_issue = running && (rd_iter_reg <= max_iter_reg) && loaded[rd_column_reg] &&
       !pending_reg[rd_column_reg] && !(rd_channel && ch_blocked) && !(rd_last && tail_busy);
@@ -324,7 +296,7 @@ module mnf_ms_dec #(
       .r2_sign      (r2_sign_reg),
       .r2_first     (r2_first_reg),
       .r2_pos       (r2_pos_reg),
-      .old_state    (cur_old_reg),
+      .old_state    (old_state),
       .r3_valid     (r3_valid_reg),
       .r3_pos       (r3_pos_reg),
       .r3_q         (r3_q),
@@ -336,11 +308,6 @@ module mnf_ms_dec #(
       .prod_next    (prod_next),
       .syndrome_next(syndrome_next)
   );
-
-  // Old state swaps in when a layer's first entry enters R2
-  always @(posedge clk) begin
-    if (r1_valid_reg && r1_pos_reg == {POS_W{1'b0}}) cur_old_reg <= next_old_reg;
-  end
 
   // Q memory, three layer slots of 64 entries
   wire [Q_W-1:0] q_rdata;
@@ -360,96 +327,40 @@ module mnf_ms_dec #(
       .wdata({r3_psign, r3_q})
   );
 
-  // Finished layer
+  // Finished layer, normalization and hand-off
   wire r3_done = r3_valid_reg && r3_last_reg;
+  wire wr_last = (wr_count_reg == LAST_POS);
 
-  always @(posedge clk) begin
-    if (r3_done) begin
-      done_layer_reg <= r3_layer_reg;
-      done_slot_reg  <= r3_slot_reg;
-      done_min1_reg  <= min1_next;
-      done_min2_reg  <= min2_next;
-      done_index_reg <= index_next;
-      done_prod_reg  <= prod_next;
-    end
-  end
-
-  // Normalization
-  wire [STATE_W-1:0] norm_state_next;
-
-  mnf_ms_norm #(
+  mnf_ms_layer #(
       .LANES(LANES),
       .MAG_W(MAG_W),
       .POS_W(POS_W)
-  ) u_norm (
-      .norm (norm_reg),
-      .min1 (done_min1_reg),
-      .min2 (done_min2_reg),
-      .index(done_index_reg),
-      .prod (done_prod_reg),
-      .state(norm_state_next)
+  ) u_layer (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (start),
+      .running      (running),
+      .norm         (norm_reg),
+      .r1_valid     (r1_valid_reg),
+      .r1_pos       (r1_pos_reg),
+      .r1_layer     (r1_layer_reg),
+      .r3_done      (r3_done),
+      .r3_layer     (r3_layer_reg),
+      .r3_slot      (r3_slot_reg),
+      .min1_next    (min1_next),
+      .min2_next    (min2_next),
+      .index_next   (index_next),
+      .prod_next    (prod_next),
+      .old_state    (old_state),
+      .done_valid   (done_valid),
+      .norm_valid   (norm_valid),
+      .wr_active    (wr_active_reg),
+      .wr_last      (wr_last),
+      .handoff      (handoff),
+      .handoff_layer(handoff_layer),
+      .handoff_slot (handoff_slot),
+      .handoff_state(handoff_state)
   );
-
-  // A layer is handed over in the cycle of the last issue of the layer
-  // before, because W0 has already picked that entry's message magnitude.
-  // After the stop nothing more is handed over.
-  wire wr_last = (wr_count_reg == LAST_POS);
-  wire handoff = running && norm_valid_reg && (!wr_active_reg || wr_last);
-
-  always @(posedge clk) begin
-    if (!rst_n || start) begin
-      done_valid_reg <= 1'b0;
-      norm_valid_reg <= 1'b0;
-    end else begin
-      done_valid_reg <= r3_done || (done_valid_reg && norm_valid_reg && !handoff);
-      if (done_valid_reg && (!norm_valid_reg || handoff)) norm_valid_reg <= 1'b1;
-      else if (handoff) norm_valid_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (done_valid_reg && (!norm_valid_reg || handoff)) begin
-      norm_layer_reg <= done_layer_reg;
-      norm_slot_reg  <= done_slot_reg;
-      norm_state_reg <= norm_state_next;
-    end
-  end
-
-  // Layer state memory, written at hand-off and read ahead for the next layer
-  wire [STATE_W-1:0] state_rdata;
-  wire state_read = prefetch_reg && !handoff;
-
-  mnf_ram_sp #(
-      .DEPTH (LAYERS),
-      .WIDTH (STATE_W),
-      .MACRO (0),
-      .ADDR_W(8)
-  ) u_state_ram (
-      .clk  (clk),
-      .en   (handoff || state_read),
-      .we   (handoff),
-      .addr ({4'd0, handoff ? norm_layer_reg : prefetch_layer_reg}),
-      .wdata(norm_state_reg),
-      .rdata(state_rdata)
-  );
-
-  always @(posedge clk) begin
-    if (!rst_n || start) begin
-      prefetch_reg      <= 1'b0;
-      prefetch_data_reg <= 1'b0;
-    end else begin
-      prefetch_data_reg <= state_read;
-      if (r1_valid_reg && r1_pos_reg == {POS_W{1'b0}}) prefetch_reg <= 1'b1;
-      else if (state_read) prefetch_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (r1_valid_reg && r1_pos_reg == {POS_W{1'b0}}) begin
-      prefetch_layer_reg <= (r1_layer_reg == LAYERS - 1) ? 4'd0 : r1_layer_reg + 4'd1;
-    end
-    if (prefetch_data_reg) next_old_reg <= state_rdata;
-  end
 
   // Write engine issue, one step of the write order per cycle
   assign wr_step_next = (wr_step_reg == TOTAL - 1) ? {ENTRY_W{1'b0}} : wr_step_reg + 1'b1;
@@ -480,10 +391,10 @@ module mnf_ms_dec #(
 
   always @(posedge clk) begin
     if (handoff) begin
-      wr_layer_reg <= norm_layer_reg;
-      wr_slot_reg  <= norm_slot_reg;
+      wr_layer_reg <= handoff_layer;
+      wr_slot_reg  <= handoff_slot;
       wr_count_reg <= {POS_W{1'b0}};
-      wr_state_reg <= norm_state_reg;
+      wr_state_reg <= handoff_state;
     end else if (wr_issue) begin
       wr_count_reg <= wr_count_reg + 1'b1;
     end
@@ -561,16 +472,10 @@ module mnf_ms_dec #(
     w3_changed_reg <= |(w2_sign ^ w2_old);
   end
 
-  // W3, posterior write, scoreboard and layer flags
+  // W3, posterior write and scoreboard
   assign p_we = w3_valid_reg;
   assign p_waddr = w3_column_reg;
   assign p_wdata = w3_p_reg;
-  assign w3_column = w3_column_reg;
-
-  wire [LAYERS-1:0] clear_mask = (w3_valid_reg && w3_changed_reg) ? w3_layers : {LAYERS{1'b0}};
-  wire [LAYERS-1:0] layer_ok_cleared = layer_ok_reg & ~clear_mask;
-  wire iter_end = w3_valid_reg && w3_last_reg && (w3_layer_reg == LAYERS - 1);
-  assign stop = running && iter_end && ((&layer_ok_cleared) || (iter_reg == max_iter_reg));
 
   always @(posedge clk) begin
     if (!rst_n || start) begin
@@ -585,51 +490,32 @@ module mnf_ms_dec #(
     end
   end
 
-  // Layer flags. Layer 0 of the next iteration can finish its read phase
-  // before the stop test of this one, which must see flag 0 as it was, so the
-  // new flag waits in defer_ok_reg until the test. No write in between can
-  // clear it: those columns were all written before layer 0 read them.
-  wire r3_syndrome_ok = (syndrome_next == {LANES{1'b0}});
-  wire defer = r3_done && (r3_layer_reg == 4'd0) && test_pending_reg && !iter_end;
+  // Layer flags, stop test and final columns
+  wire final_pass;
 
-  always @(posedge clk) begin
-    if (!rst_n || start) begin
-      layer_ok_reg     <= {LAYERS{1'b0}};
-      test_pending_reg <= 1'b0;
-      defer_valid_reg  <= 1'b0;
-      defer_ok_reg     <= 1'b0;
-    end else begin
-      layer_ok_reg <= layer_ok_cleared;
-      if (r3_done && !defer) layer_ok_reg[r3_layer_reg] <= r3_syndrome_ok;
-      if (iter_end && defer_valid_reg) layer_ok_reg[0] <= defer_ok_reg;
-
-      if (r3_done && r3_layer_reg == LAYERS - 1) test_pending_reg <= 1'b1;
-      else if (iter_end) test_pending_reg <= 1'b0;
-
-      if (defer) begin
-        defer_valid_reg <= 1'b1;
-        defer_ok_reg    <= r3_syndrome_ok;
-      end else if (iter_end) begin
-        defer_valid_reg <= 1'b0;
-      end
-    end
-  end
-
-  // Final decisions. With a limit of one iteration the load and the channel
-  // reads still run in the last iteration, so only later ones are marked.
-  wire final_pass = running && (iter_reg == max_iter_reg) && (max_iter_reg >= 5'd2);
-  wire [LAYERS-1:0] later_layers = w3_layers >> (w3_layer_reg + 4'd1);
-  wire final_write = final_pass && w3_valid_reg && (later_layers == {LAYERS{1'b0}});
-
-  always @(posedge clk) begin
-    if (!rst_n || start) begin
-      final_reg <= {COLS{1'b0}};
-    end else if (state_reg == ST_DONE) begin
-      final_reg <= {COLS{1'b1}};
-    end else if (final_write) begin
-      final_reg[w3_column_reg] <= 1'b1;
-    end
-  end
+  mnf_ms_stop #(
+      .LANES(LANES)
+  ) u_stop (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (start),
+      .running   (running),
+      .finished  (state_reg == ST_DONE),
+      .iter      (iter_reg),
+      .max_iter  (max_iter_reg),
+      .r3_done   (r3_done),
+      .r3_layer  (r3_layer_reg),
+      .syndrome  (syndrome_next),
+      .w3_valid  (w3_valid_reg),
+      .w3_last   (w3_last_reg),
+      .w3_layer  (w3_layer_reg),
+      .w3_column (w3_column_reg),
+      .w3_changed(w3_changed_reg),
+      .stop      (stop),
+      .iter_end  (iter_end),
+      .final_pass(final_pass),
+      .final_cols(final_cols)
+  );
 
   // Iterations and stop
   always @(posedge clk) begin
@@ -672,6 +558,5 @@ module mnf_ms_dec #(
   assign done = done_reg;
   assign done_iter = iter_reg;
   assign last_iter = final_pass;
-  assign final_cols = final_reg;
 
 endmodule
