@@ -18,6 +18,8 @@ rtl/bf/mnf_bf_popcount.v
 rtl/bf/mnf_bf_rot.v
 rtl/bf/mnf_bf_table.v
 rtl/bf/mnf_bf_wb.v
+rtl/buf/mnf_buf_bank.v
+rtl/buf/mnf_buf_host.v
 rtl/buf/mnf_buf.v
 rtl/buf/mnf_buf_alloc.v
 rtl/buf/mnf_buf_axi_rd.v

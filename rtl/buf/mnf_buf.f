@@ -13,4 +13,6 @@ rtl/buf/mnf_buf_axi_wr.v
 rtl/buf/mnf_buf_stager.v
 rtl/buf/mnf_buf_dmo.v
 rtl/buf/mnf_buf_reset.v
+rtl/buf/mnf_buf_bank.v
+rtl/buf/mnf_buf_host.v
 rtl/buf/mnf_buf.v

@@ -200,215 +200,113 @@ module mnf_buf (
   localparam NCH = `MNF_NCH;
   localparam WORD_W = `MNF_WORD_W;
   localparam ADDR_W = `MNF_BADDR_W;
-  localparam NPORT = 15;
   localparam SLOTS = 16;
   localparam SLOT_W = 4;
-  localparam P_NAND_A = 0;
-  localparam P_NAND_B = 1;
-  localparam P_BF0_RD = 2;
-  localparam P_BF0_WR = 3;
-  localparam P_BF1_RD = 4;
-  localparam P_BF1_WR = 5;
-  localparam P_ENC_RD = 6;
-  localparam P_ENC_WR = 7;
-  localparam P_XOR_RD = 8;
-  localparam P_XOR_WR = 9;
-  localparam P_DMA_IN = 10;
-  localparam P_DMA_OUT = 11;
-  localparam P_RR = 12;
-  localparam P_XOR_SRC = 13;
-  localparam P_MS = 14;
 
-  // No input handshake completes while rst_n is low. Valids are gated here,
-  // and every ready that does not already follow its valid is gated too.
+  // No input handshake completes while rst_n is low. Valids are gated at the
+  // submodule inputs, and every ready that does not already follow its valid
+  // is gated too.
   wire [NCH-1:0] run_mask = {NCH{rst_n}};
-
-  // AXI valid and ready outputs are held low from the first cycle of reset
-  wire           axi_arvalid;
-  wire           axi_rready;
-  wire           axi_awvalid;
-  wire           axi_wvalid;
-  wire           axi_bready;
-
-  assign m_axi_arvalid = axi_arvalid && rst_n;
-  assign m_axi_rready  = axi_rready && rst_n;
-  assign m_axi_awvalid = axi_awvalid && rst_n;
-  assign m_axi_wvalid  = axi_wvalid && rst_n;
-  assign m_axi_bready  = axi_bready && rst_n;
-
-  // Crossbar ports
-  wire [       NPORT-1:0] port_valid;
-  wire [       NPORT-1:0] port_ready;
-  wire [       NPORT-1:0] port_we;
-  wire [NPORT*ADDR_W-1:0] port_addr;
-  wire [NPORT*WORD_W-1:0] port_wdata;
-  // Write-only ports leave their return lanes unused
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [       NPORT-1:0] port_rsp_valid;
-  wire [NPORT*WORD_W-1:0] port_rsp_data;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  mnf_buf_xbar #(
-      .NPORT(NPORT)
-  ) u_xbar (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .s_req_valid(port_valid),
-      .s_req_ready(port_ready),
-      .s_req_we   (port_we),
-      .s_req_addr (port_addr),
-      .s_req_wdata(port_wdata),
-      .s_rsp_valid(port_rsp_valid),
-      .s_rsp_data (port_rsp_data)
-  );
-
-  // Client ports
-  assign port_valid[P_BF0_RD] = bf0_rd_req_valid && rst_n;
-  assign port_we[P_BF0_RD] = 1'b0;
-  assign port_addr[P_BF0_RD*ADDR_W+:ADDR_W] = bf0_rd_req_addr;
-  assign port_wdata[P_BF0_RD*WORD_W+:WORD_W] = {WORD_W{1'b0}};
-  assign bf0_rd_req_ready = port_ready[P_BF0_RD];
-  assign bf0_rd_rsp_valid = port_rsp_valid[P_BF0_RD];
-  assign bf0_rd_rsp_data = port_rsp_data[P_BF0_RD*WORD_W+:WORD_W];
-
-  assign port_valid[P_BF0_WR] = bf0_wr_req_valid && rst_n;
-  assign port_we[P_BF0_WR] = 1'b1;
-  assign port_addr[P_BF0_WR*ADDR_W+:ADDR_W] = bf0_wr_req_addr;
-  assign port_wdata[P_BF0_WR*WORD_W+:WORD_W] = bf0_wr_req_wdata;
-  assign bf0_wr_req_ready = port_ready[P_BF0_WR];
-
-  assign port_valid[P_BF1_RD] = bf1_rd_req_valid && rst_n;
-  assign port_we[P_BF1_RD] = 1'b0;
-  assign port_addr[P_BF1_RD*ADDR_W+:ADDR_W] = bf1_rd_req_addr;
-  assign port_wdata[P_BF1_RD*WORD_W+:WORD_W] = {WORD_W{1'b0}};
-  assign bf1_rd_req_ready = port_ready[P_BF1_RD];
-  assign bf1_rd_rsp_valid = port_rsp_valid[P_BF1_RD];
-  assign bf1_rd_rsp_data = port_rsp_data[P_BF1_RD*WORD_W+:WORD_W];
-
-  assign port_valid[P_BF1_WR] = bf1_wr_req_valid && rst_n;
-  assign port_we[P_BF1_WR] = 1'b1;
-  assign port_addr[P_BF1_WR*ADDR_W+:ADDR_W] = bf1_wr_req_addr;
-  assign port_wdata[P_BF1_WR*WORD_W+:WORD_W] = bf1_wr_req_wdata;
-  assign bf1_wr_req_ready = port_ready[P_BF1_WR];
-
-  assign port_valid[P_ENC_RD] = enc_rd_req_valid && rst_n;
-  assign port_we[P_ENC_RD] = 1'b0;
-  assign port_addr[P_ENC_RD*ADDR_W+:ADDR_W] = enc_rd_req_addr;
-  assign port_wdata[P_ENC_RD*WORD_W+:WORD_W] = {WORD_W{1'b0}};
-  assign enc_rd_req_ready = port_ready[P_ENC_RD];
-  assign enc_rd_rsp_valid = port_rsp_valid[P_ENC_RD];
-  assign enc_rd_rsp_data = port_rsp_data[P_ENC_RD*WORD_W+:WORD_W];
-
-  assign port_valid[P_ENC_WR] = enc_wr_req_valid && rst_n;
-  assign port_we[P_ENC_WR] = 1'b1;
-  assign port_addr[P_ENC_WR*ADDR_W+:ADDR_W] = enc_wr_req_addr;
-  assign port_wdata[P_ENC_WR*WORD_W+:WORD_W] = enc_wr_req_wdata;
-  assign enc_wr_req_ready = port_ready[P_ENC_WR];
-
-  assign port_valid[P_XOR_RD] = xor_rd_req_valid && rst_n;
-  assign port_we[P_XOR_RD] = 1'b0;
-  assign port_addr[P_XOR_RD*ADDR_W+:ADDR_W] = xor_rd_req_addr;
-  assign port_wdata[P_XOR_RD*WORD_W+:WORD_W] = {WORD_W{1'b0}};
-  assign xor_rd_req_ready = port_ready[P_XOR_RD];
-  assign xor_rd_rsp_valid = port_rsp_valid[P_XOR_RD];
-  assign xor_rd_rsp_data = port_rsp_data[P_XOR_RD*WORD_W+:WORD_W];
-
-  assign port_valid[P_XOR_WR] = xor_wr_req_valid && rst_n;
-  assign port_we[P_XOR_WR] = 1'b1;
-  assign port_addr[P_XOR_WR*ADDR_W+:ADDR_W] = xor_wr_req_addr;
-  assign port_wdata[P_XOR_WR*WORD_W+:WORD_W] = xor_wr_req_wdata;
-  assign xor_wr_req_ready = port_ready[P_XOR_WR];
-
-  assign port_valid[P_XOR_SRC] = xor_src_req_valid && rst_n;
-  assign port_we[P_XOR_SRC] = 1'b0;
-  assign port_addr[P_XOR_SRC*ADDR_W+:ADDR_W] = xor_src_req_addr;
-  assign port_wdata[P_XOR_SRC*WORD_W+:WORD_W] = {WORD_W{1'b0}};
-  assign xor_src_req_ready = port_ready[P_XOR_SRC];
-  assign xor_src_rsp_valid = port_rsp_valid[P_XOR_SRC];
-  assign xor_src_rsp_data = port_rsp_data[P_XOR_SRC*WORD_W+:WORD_W];
-
-  assign port_valid[P_RR] = rr_req_valid && rst_n;
-  assign port_we[P_RR] = rr_req_we;
-  assign port_addr[P_RR*ADDR_W+:ADDR_W] = rr_req_addr;
-  assign port_wdata[P_RR*WORD_W+:WORD_W] = rr_req_wdata;
-  assign rr_req_ready = port_ready[P_RR];
-  assign rr_rsp_valid = port_rsp_valid[P_RR];
-  assign rr_rsp_data = port_rsp_data[P_RR*WORD_W+:WORD_W];
-
-  assign port_valid[P_MS] = ms_req_valid && rst_n;
-  assign port_we[P_MS] = ms_req_we;
-  assign port_addr[P_MS*ADDR_W+:ADDR_W] = ms_req_addr;
-  assign port_wdata[P_MS*WORD_W+:WORD_W] = ms_req_wdata;
-  assign ms_req_ready = port_ready[P_MS];
-  assign ms_rsp_valid = port_rsp_valid[P_MS];
-  assign ms_rsp_data = port_rsp_data[P_MS*WORD_W+:WORD_W];
 
   // Channel reset state
   wire [NCH-1:0] flush;
   wire [NCH-1:0] gearbox_idle;
   wire [NCH-1:0] stage_chan_busy;
 
-  // NAND ports
-  wire [NCH-1:0] nand_nwr_ready;
-  wire [NCH-1:0] nand_nrd_req_ready;
+  // Buffer, crossbar and gearboxes
+  wire              din_req_valid;
+  wire              din_req_ready;
+  wire [ADDR_W-1:0] din_req_addr;
+  wire [WORD_W-1:0] din_req_wdata;
+  wire              dout_req_valid;
+  wire              dout_req_ready;
+  wire [ADDR_W-1:0] dout_req_addr;
+  wire              dout_rsp_valid;
+  wire [WORD_W-1:0] dout_rsp_data;
 
-  assign nwr_ready     = nand_nwr_ready & run_mask;
-  assign nrd_req_ready = nand_nrd_req_ready & run_mask;
-
-  mnf_buf_nand u_nand_a (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .flush        (flush[3:0]),
-      .nwr_valid    (nwr_valid[3:0] & run_mask[3:0]),
-      .nwr_ready    (nand_nwr_ready[3:0]),
-      .nwr_addr     (nwr_addr[0+:4*ADDR_W]),
-      .nwr_beat     (nwr_beat[0+:12]),
-      .nwr_data     (nwr_data[0+:128]),
-      .nwr_last     (nwr_last[3:0]),
-      .nwr_ack      (nwr_ack[3:0]),
-      .nrd_req_valid(nrd_req_valid[3:0] & run_mask[3:0]),
-      .nrd_req_ready(nand_nrd_req_ready[3:0]),
-      .nrd_req_addr (nrd_req_addr[0+:4*ADDR_W]),
-      .nrd_req_len  (nrd_req_len[0+:32]),
-      .nrd_valid    (nrd_valid[3:0]),
-      .nrd_ready    (nrd_ready[3:0]),
-      .nrd_data     (nrd_data[0+:128]),
-      .idle         (gearbox_idle[3:0]),
-      .m_req_valid  (port_valid[P_NAND_A]),
-      .m_req_ready  (port_ready[P_NAND_A]),
-      .m_req_we     (port_we[P_NAND_A]),
-      .m_req_addr   (port_addr[P_NAND_A*ADDR_W+:ADDR_W]),
-      .m_req_wdata  (port_wdata[P_NAND_A*WORD_W+:WORD_W]),
-      .m_rsp_valid  (port_rsp_valid[P_NAND_A]),
-      .m_rsp_data   (port_rsp_data[P_NAND_A*WORD_W+:WORD_W])
-  );
-
-  mnf_buf_nand u_nand_b (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .flush        (flush[7:4]),
-      .nwr_valid    (nwr_valid[7:4] & run_mask[7:4]),
-      .nwr_ready    (nand_nwr_ready[7:4]),
-      .nwr_addr     (nwr_addr[4*ADDR_W+:4*ADDR_W]),
-      .nwr_beat     (nwr_beat[12+:12]),
-      .nwr_data     (nwr_data[128+:128]),
-      .nwr_last     (nwr_last[7:4]),
-      .nwr_ack      (nwr_ack[7:4]),
-      .nrd_req_valid(nrd_req_valid[7:4] & run_mask[7:4]),
-      .nrd_req_ready(nand_nrd_req_ready[7:4]),
-      .nrd_req_addr (nrd_req_addr[4*ADDR_W+:4*ADDR_W]),
-      .nrd_req_len  (nrd_req_len[32+:32]),
-      .nrd_valid    (nrd_valid[7:4]),
-      .nrd_ready    (nrd_ready[7:4]),
-      .nrd_data     (nrd_data[128+:128]),
-      .idle         (gearbox_idle[7:4]),
-      .m_req_valid  (port_valid[P_NAND_B]),
-      .m_req_ready  (port_ready[P_NAND_B]),
-      .m_req_we     (port_we[P_NAND_B]),
-      .m_req_addr   (port_addr[P_NAND_B*ADDR_W+:ADDR_W]),
-      .m_req_wdata  (port_wdata[P_NAND_B*WORD_W+:WORD_W]),
-      .m_rsp_valid  (port_rsp_valid[P_NAND_B]),
-      .m_rsp_data   (port_rsp_data[P_NAND_B*WORD_W+:WORD_W])
+  mnf_buf_bank u_bank (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .flush            (flush),
+      .idle             (gearbox_idle),
+      .nwr_valid        (nwr_valid),
+      .nwr_ready        (nwr_ready),
+      .nwr_addr         (nwr_addr),
+      .nwr_beat         (nwr_beat),
+      .nwr_data         (nwr_data),
+      .nwr_last         (nwr_last),
+      .nwr_ack          (nwr_ack),
+      .nrd_req_valid    (nrd_req_valid),
+      .nrd_req_ready    (nrd_req_ready),
+      .nrd_req_addr     (nrd_req_addr),
+      .nrd_req_len      (nrd_req_len),
+      .nrd_valid        (nrd_valid),
+      .nrd_ready        (nrd_ready),
+      .nrd_data         (nrd_data),
+      .din_req_valid    (din_req_valid),
+      .din_req_ready    (din_req_ready),
+      .din_req_addr     (din_req_addr),
+      .din_req_wdata    (din_req_wdata),
+      .dout_req_valid   (dout_req_valid),
+      .dout_req_ready   (dout_req_ready),
+      .dout_req_addr    (dout_req_addr),
+      .dout_rsp_valid   (dout_rsp_valid),
+      .dout_rsp_data    (dout_rsp_data),
+      .bf0_rd_req_valid (bf0_rd_req_valid),
+      .bf0_rd_req_ready (bf0_rd_req_ready),
+      .bf0_rd_req_addr  (bf0_rd_req_addr),
+      .bf0_rd_rsp_valid (bf0_rd_rsp_valid),
+      .bf0_rd_rsp_data  (bf0_rd_rsp_data),
+      .bf0_wr_req_valid (bf0_wr_req_valid),
+      .bf0_wr_req_ready (bf0_wr_req_ready),
+      .bf0_wr_req_addr  (bf0_wr_req_addr),
+      .bf0_wr_req_wdata (bf0_wr_req_wdata),
+      .bf1_rd_req_valid (bf1_rd_req_valid),
+      .bf1_rd_req_ready (bf1_rd_req_ready),
+      .bf1_rd_req_addr  (bf1_rd_req_addr),
+      .bf1_rd_rsp_valid (bf1_rd_rsp_valid),
+      .bf1_rd_rsp_data  (bf1_rd_rsp_data),
+      .bf1_wr_req_valid (bf1_wr_req_valid),
+      .bf1_wr_req_ready (bf1_wr_req_ready),
+      .bf1_wr_req_addr  (bf1_wr_req_addr),
+      .bf1_wr_req_wdata (bf1_wr_req_wdata),
+      .enc_rd_req_valid (enc_rd_req_valid),
+      .enc_rd_req_ready (enc_rd_req_ready),
+      .enc_rd_req_addr  (enc_rd_req_addr),
+      .enc_rd_rsp_valid (enc_rd_rsp_valid),
+      .enc_rd_rsp_data  (enc_rd_rsp_data),
+      .enc_wr_req_valid (enc_wr_req_valid),
+      .enc_wr_req_ready (enc_wr_req_ready),
+      .enc_wr_req_addr  (enc_wr_req_addr),
+      .enc_wr_req_wdata (enc_wr_req_wdata),
+      .xor_rd_req_valid (xor_rd_req_valid),
+      .xor_rd_req_ready (xor_rd_req_ready),
+      .xor_rd_req_addr  (xor_rd_req_addr),
+      .xor_rd_rsp_valid (xor_rd_rsp_valid),
+      .xor_rd_rsp_data  (xor_rd_rsp_data),
+      .xor_wr_req_valid (xor_wr_req_valid),
+      .xor_wr_req_ready (xor_wr_req_ready),
+      .xor_wr_req_addr  (xor_wr_req_addr),
+      .xor_wr_req_wdata (xor_wr_req_wdata),
+      .xor_src_req_valid(xor_src_req_valid),
+      .xor_src_req_ready(xor_src_req_ready),
+      .xor_src_req_addr (xor_src_req_addr),
+      .xor_src_rsp_valid(xor_src_rsp_valid),
+      .xor_src_rsp_data (xor_src_rsp_data),
+      .rr_req_valid     (rr_req_valid),
+      .rr_req_ready     (rr_req_ready),
+      .rr_req_we        (rr_req_we),
+      .rr_req_addr      (rr_req_addr),
+      .rr_req_wdata     (rr_req_wdata),
+      .rr_rsp_valid     (rr_rsp_valid),
+      .rr_rsp_data      (rr_rsp_data),
+      .ms_req_valid     (ms_req_valid),
+      .ms_req_ready     (ms_req_ready),
+      .ms_req_we        (ms_req_we),
+      .ms_req_addr      (ms_req_addr),
+      .ms_req_wdata     (ms_req_wdata),
+      .ms_rsp_valid     (ms_rsp_valid),
+      .ms_rsp_data      (ms_rsp_data)
   );
 
   // Unit allocator
@@ -565,14 +463,51 @@ module mnf_buf (
       .err_slot        (stage_err_slot)
   );
 
-  // AXI read side
-  mnf_buf_axi_rd #(
+  // AXI4 manager
+  mnf_buf_host #(
       .SLOTS (SLOTS),
       .SLOT_W(SLOT_W)
-  ) u_axi_rd (
+  ) u_host (
       .clk             (clk),
       .rst_n           (rst_n),
-      .fch_valid       (fch_valid && rst_n),
+      .m_axi_awid      (m_axi_awid),
+      .m_axi_awaddr    (m_axi_awaddr),
+      .m_axi_awlen     (m_axi_awlen),
+      .m_axi_awsize    (m_axi_awsize),
+      .m_axi_awburst   (m_axi_awburst),
+      .m_axi_awlock    (m_axi_awlock),
+      .m_axi_awcache   (m_axi_awcache),
+      .m_axi_awprot    (m_axi_awprot),
+      .m_axi_awqos     (m_axi_awqos),
+      .m_axi_awvalid   (m_axi_awvalid),
+      .m_axi_awready   (m_axi_awready),
+      .m_axi_wdata     (m_axi_wdata),
+      .m_axi_wstrb     (m_axi_wstrb),
+      .m_axi_wlast     (m_axi_wlast),
+      .m_axi_wvalid    (m_axi_wvalid),
+      .m_axi_wready    (m_axi_wready),
+      .m_axi_bid       (m_axi_bid),
+      .m_axi_bresp     (m_axi_bresp),
+      .m_axi_bvalid    (m_axi_bvalid),
+      .m_axi_bready    (m_axi_bready),
+      .m_axi_arid      (m_axi_arid),
+      .m_axi_araddr    (m_axi_araddr),
+      .m_axi_arlen     (m_axi_arlen),
+      .m_axi_arsize    (m_axi_arsize),
+      .m_axi_arburst   (m_axi_arburst),
+      .m_axi_arlock    (m_axi_arlock),
+      .m_axi_arcache   (m_axi_arcache),
+      .m_axi_arprot    (m_axi_arprot),
+      .m_axi_arqos     (m_axi_arqos),
+      .m_axi_arvalid   (m_axi_arvalid),
+      .m_axi_arready   (m_axi_arready),
+      .m_axi_rid       (m_axi_rid),
+      .m_axi_rdata     (m_axi_rdata),
+      .m_axi_rresp     (m_axi_rresp),
+      .m_axi_rlast     (m_axi_rlast),
+      .m_axi_rvalid    (m_axi_rvalid),
+      .m_axi_rready    (m_axi_rready),
+      .fch_valid       (fch_valid),
       .fch_ready       (fch_ready),
       .fch_addr        (fch_addr),
       .fch_len         (fch_len),
@@ -583,6 +518,24 @@ module mnf_buf (
       .fdat_last       (fdat_last),
       .fdat_resp       (fdat_resp),
       .fdat_id         (fdat_id),
+      .cwr_valid       (cwr_valid),
+      .cwr_ready       (cwr_ready),
+      .cwr_addr        (cwr_addr),
+      .cwr_len         (cwr_len),
+      .cwr_id          (cwr_id),
+      .cwd_valid       (cwd_valid),
+      .cwd_ready       (cwd_ready),
+      .cwd_data        (cwd_data),
+      .cwd_last        (cwd_last),
+      .cwb_valid       (cwb_valid),
+      .cwb_resp        (cwb_resp),
+      .cwb_id          (cwb_id),
+      .dmo_valid       (dmo_valid),
+      .dmo_ready       (dmo_ready),
+      .dmo_data        (dmo_data),
+      .prt_valid       (prt_valid),
+      .prt_ready       (prt_ready),
+      .prt_data        (prt_data),
       .stage_ar_valid  (stage_ar_valid),
       .stage_ar_ready  (stage_ar_ready),
       .stage_ar_addr   (stage_ar_addr),
@@ -595,179 +548,27 @@ module mnf_buf (
       .stage_beat_slot (stage_beat_slot),
       .stage_err_valid (stage_err_valid),
       .stage_err_slot  (stage_err_slot),
-      .din_req_valid   (port_valid[P_DMA_IN]),
-      .din_req_ready   (port_ready[P_DMA_IN]),
-      .din_req_addr    (port_addr[P_DMA_IN*ADDR_W+:ADDR_W]),
-      .din_req_wdata   (port_wdata[P_DMA_IN*WORD_W+:WORD_W]),
-      .m_axi_arid      (m_axi_arid),
-      .m_axi_araddr    (m_axi_araddr),
-      .m_axi_arlen     (m_axi_arlen),
-      .m_axi_arsize    (m_axi_arsize),
-      .m_axi_arburst   (m_axi_arburst),
-      .m_axi_arlock    (m_axi_arlock),
-      .m_axi_arcache   (m_axi_arcache),
-      .m_axi_arprot    (m_axi_arprot),
-      .m_axi_arqos     (m_axi_arqos),
-      .m_axi_arvalid   (axi_arvalid),
-      .m_axi_arready   (m_axi_arready),
-      .m_axi_rid       (m_axi_rid),
-      .m_axi_rdata     (m_axi_rdata),
-      .m_axi_rresp     (m_axi_rresp),
-      .m_axi_rlast     (m_axi_rlast),
-      .m_axi_rvalid    (m_axi_rvalid),
-      .m_axi_rready    (axi_rready)
-  );
-
-  assign port_we[P_DMA_IN] = 1'b1;
-
-  // DMA out
-  wire dmo_job_ready;
-
-  assign dmo_ready = dmo_job_ready && rst_n;
-
-  wire                   dma_aw_valid;
-  wire                   dma_aw_ready;
-  wire [           63:0] dma_aw_addr;
-  wire [            7:0] dma_aw_len;
-  wire [            4:0] dma_aw_id;
-  wire                   dma_w_valid;
-  wire                   dma_w_ready;
-  wire [     WORD_W-1:0] dma_w_data;
-  wire [`MNF_STRB_W-1:0] dma_w_strb;
-  wire                   dma_w_last;
-  wire                   dma_w_free;
-  wire [     ADDR_W-1:0] dma_w_unit;
-  wire                   dma_b_valid;
-  wire [            4:0] dma_b_id;
-  wire [            1:0] dma_b_resp;
-  wire                   dmo_prt_valid;
-  wire                   dmo_prt_ready;
-  wire [ `MNF_PRT_W-1:0] dmo_prt_data;
-
-  mnf_buf_dmo u_dmo (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .dmo_valid      (dmo_valid && rst_n),
-      .dmo_ready      (dmo_job_ready),
-      .dmo_data       (dmo_data),
-      .lkp_valid      (dmo_lkp_valid),
-      .lkp_ready      (dmo_lkp_ready),
-      .lkp_tag        (dmo_lkp_tag),
-      .lkr_valid      (dmo_lkr_valid),
-      .lkr_data       (lkr_data),
-      .drop_free_valid(drop_free_valid),
-      .drop_free_addr (drop_free_addr),
-      .aw_valid       (dma_aw_valid),
-      .aw_ready       (dma_aw_ready),
-      .aw_addr        (dma_aw_addr),
-      .aw_len         (dma_aw_len),
-      .aw_id          (dma_aw_id),
-      .w_valid        (dma_w_valid),
-      .w_ready        (dma_w_ready),
-      .w_data         (dma_w_data),
-      .w_strb         (dma_w_strb),
-      .w_last         (dma_w_last),
-      .w_free         (dma_w_free),
-      .w_unit         (dma_w_unit),
-      .b_valid        (dma_b_valid),
-      .b_id           (dma_b_id),
-      .b_resp         (dma_b_resp),
-      .prt_valid      (dmo_prt_valid),
-      .prt_ready      (dmo_prt_ready),
-      .prt_data       (dmo_prt_data),
-      .dout_req_valid (port_valid[P_DMA_OUT]),
-      .dout_req_ready (port_ready[P_DMA_OUT]),
-      .dout_req_addr  (port_addr[P_DMA_OUT*ADDR_W+:ADDR_W]),
-      .dout_rsp_valid (port_rsp_valid[P_DMA_OUT]),
-      .dout_rsp_data  (port_rsp_data[P_DMA_OUT*WORD_W+:WORD_W])
-  );
-
-  assign port_we[P_DMA_OUT] = 1'b0;
-  assign port_wdata[P_DMA_OUT*WORD_W+:WORD_W] = {WORD_W{1'b0}};
-
-  // AXI write side
-  mnf_buf_axi_wr u_axi_wr (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .cwr_valid      (cwr_valid && rst_n),
-      .cwr_ready      (cwr_ready),
-      .cwr_addr       (cwr_addr),
-      .cwr_len        (cwr_len),
-      .cwr_id         (cwr_id),
-      .cwd_valid      (cwd_valid && rst_n),
-      .cwd_ready      (cwd_ready),
-      .cwd_data       (cwd_data),
-      .cwd_last       (cwd_last),
-      .cwb_valid      (cwb_valid),
-      .cwb_resp       (cwb_resp),
-      .cwb_id         (cwb_id),
-      .dma_aw_valid   (dma_aw_valid),
-      .dma_aw_ready   (dma_aw_ready),
-      .dma_aw_addr    (dma_aw_addr),
-      .dma_aw_len     (dma_aw_len),
-      .dma_aw_id      (dma_aw_id),
-      .dma_w_valid    (dma_w_valid),
-      .dma_w_ready    (dma_w_ready),
-      .dma_w_data     (dma_w_data),
-      .dma_w_strb     (dma_w_strb),
-      .dma_w_last     (dma_w_last),
-      .dma_w_free     (dma_w_free),
-      .dma_w_unit     (dma_w_unit),
-      .dma_b_valid    (dma_b_valid),
-      .dma_b_id       (dma_b_id),
-      .dma_b_resp     (dma_b_resp),
-      .unit_free_valid(wbeat_free_valid),
-      .unit_free_addr (wbeat_free_addr),
-      .m_axi_awid     (m_axi_awid),
-      .m_axi_awaddr   (m_axi_awaddr),
-      .m_axi_awlen    (m_axi_awlen),
-      .m_axi_awsize   (m_axi_awsize),
-      .m_axi_awburst  (m_axi_awburst),
-      .m_axi_awlock   (m_axi_awlock),
-      .m_axi_awcache  (m_axi_awcache),
-      .m_axi_awprot   (m_axi_awprot),
-      .m_axi_awqos    (m_axi_awqos),
-      .m_axi_awvalid  (axi_awvalid),
-      .m_axi_awready  (m_axi_awready),
-      .m_axi_wdata    (m_axi_wdata),
-      .m_axi_wstrb    (m_axi_wstrb),
-      .m_axi_wlast    (m_axi_wlast),
-      .m_axi_wvalid   (axi_wvalid),
-      .m_axi_wready   (m_axi_wready),
-      .m_axi_bid      (m_axi_bid),
-      .m_axi_bresp    (m_axi_bresp),
-      .m_axi_bvalid   (m_axi_bvalid),
-      .m_axi_bready   (axi_bready)
-  );
-
-  // Parts from the stager and DMA out
-  wire [1:0] part_grant;
-  wire       part_slice_ready;
-
-  mnf_rr_arb #(
-      .N(2)
-  ) u_part_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    ({dmo_prt_valid, stage_prt_valid}),
-      .advance(part_slice_ready),
-      .grant  (part_grant)
-  );
-
-  assign stage_prt_ready = part_grant[0] && part_slice_ready;
-  assign dmo_prt_ready   = part_grant[1] && part_slice_ready;
-
-  mnf_skid #(
-      .WIDTH(`MNF_PRT_W)
-  ) u_part_slice (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(stage_prt_valid || dmo_prt_valid),
-      .s_ready(part_slice_ready),
-      .s_data (part_grant[1] ? dmo_prt_data : stage_prt_data),
-      .m_valid(prt_valid),
-      .m_ready(prt_ready),
-      .m_data (prt_data)
+      .stage_prt_valid (stage_prt_valid),
+      .stage_prt_ready (stage_prt_ready),
+      .stage_prt_data  (stage_prt_data),
+      .lkp_valid       (dmo_lkp_valid),
+      .lkp_ready       (dmo_lkp_ready),
+      .lkp_tag         (dmo_lkp_tag),
+      .lkr_valid       (dmo_lkr_valid),
+      .lkr_data        (lkr_data),
+      .drop_free_valid (drop_free_valid),
+      .drop_free_addr  (drop_free_addr),
+      .wbeat_free_valid(wbeat_free_valid),
+      .wbeat_free_addr (wbeat_free_addr),
+      .din_req_valid   (din_req_valid),
+      .din_req_ready   (din_req_ready),
+      .din_req_addr    (din_req_addr),
+      .din_req_wdata   (din_req_wdata),
+      .dout_req_valid  (dout_req_valid),
+      .dout_req_ready  (dout_req_ready),
+      .dout_req_addr   (dout_req_addr),
+      .dout_rsp_valid  (dout_rsp_valid),
+      .dout_rsp_data   (dout_rsp_data)
   );
 
   // DMA-out codewords in flight, counted per channel for the reset
