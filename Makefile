@@ -54,12 +54,13 @@ lint-checkers:
 
 # Tests. The top-level testbench is built while the models and the unit
 # testbenches build and run, because its Verilator front end holds one core
-# for several minutes. Every part runs even when another has failed.
+# for several minutes, and its runs start as soon as it is built, whether or
+# not the unit testbenches are done. Every part runs even when another has
+# failed.
 test: test-tables test-regs
 	@rc=0; $(MAKE) --no-print-directory -k -j$$(( $(UNIT_PARALLEL) + 2 )) --output-sync=target UNIT_JOBS=2 \
-		test-models $(addprefix unit-,$(UNIT_TBS)) $(TB_BIN) || rc=1; \
-	if [ -x $(TB_BIN) ]; then $(MAKE) --no-print-directory test-top || rc=1; \
-	else echo "test-top: not run, the testbench did not build"; rc=1; fi; \
+		test-models $(addprefix unit-,$(UNIT_TBS)) test-top || rc=1; \
+	[ -x $(TB_BIN) ] || { echo "test-top: not run, the testbench did not build"; rc=1; }; \
 	exit $$rc
 
 test-tables:
@@ -108,7 +109,9 @@ TB_DEPS := $(wildcard rtl/*/*.v rtl/*/*.vh rtl/common/models/*.v dv/tb/* dv/chec
 # tb_top's initial block, which holds every test inlined, and gcc -O1 needs a
 # quarter of an hour for that one file against two minutes at -O0. Any
 # generated file past TB_HUGE_BYTES is therefore compiled at -O0, without the
-# precompiled header, which was built at the other level.
+# precompiled header, which was built at the other level. Those files are
+# named first on the make line, so that their long compile starts at once and
+# runs beside the many small ones instead of after them.
 TB_HUGE_BYTES := 4000000
 
 $(TB_BIN): $(TB_DEPS) $(TB_F) $(RTL_F)
@@ -124,7 +127,7 @@ $(TB_BIN): $(TB_DEPS) $(TB_F) $(RTL_F)
 	$(MAKE) --no-print-directory -C $(TB_DIR) -f Vtb_top.mk -j $(JOBS) $(TB_CXX_OPT) \
 		$${huge:+--eval="$$huge: private override OPT_FAST := -O0"} \
 		$${huge:+--eval="$$huge: private VK_PCH_I_FAST := -include Vtb_top__pch.h"} \
-		Vtb_top >> $(TB_DIR)/build.log 2>&1 \
+		$$huge Vtb_top >> $(TB_DIR)/build.log 2>&1 \
 		|| { tail -60 $(TB_DIR)/build.log; exit 1; }; \
 	end=$$(date +%s); \
 	echo "tb_top: verilator $$((middle - start)) s, C++ compile and link $$((end - middle)) s" \
@@ -209,9 +212,9 @@ uc6: $(TB_BIN)
 	done; [ $$ok -eq 1 ]
 
 # The longest runs of the list start first, so that none is left alone at
-# the end. The order is taken from the wall-clock times of a whole run and
-# changes no result.
-TOP_LONG := rec_unc:403 rec_ctrl:404 global_reset:107 rec_soft:402 dr7_parity_erase:707 \
+# the end. The order is taken from the wall-clock times of a whole run, with
+# holes_miscorrect added from its own timed run, and changes no result.
+TOP_LONG := holes_miscorrect:704 rec_unc:403 rec_ctrl:404 global_reset:107 rec_soft:402 dr7_parity_erase:707 \
 	read_latency:211 susp_dr6_cache_program:412 dr18_rebuild_units:718 susp_dr14_cache_suspend:413 \
 	chan_global_reset_ddr:234 erase_read:104 uc1_short:205 dr5_alloc_mixed:705 channel_reset:221 \
 	random_mix:201 random_mix:202 random_mix:203 random_mix:204 random_mix:205 random_mix:206 \
