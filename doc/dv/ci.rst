@@ -81,22 +81,22 @@ The testbench is verilated and then compiled with the generated makefile,
 and the build log (``build/tb_top/build.log``) ends with the time of each
 step. Verilator inlines every task of ``tb_top`` into the coroutine of its
 initial block, which holds all the tests, and it cannot split a coroutine
-across files. That function alone is a 6 MB file of 75,000 lines, and gcc
-needs more than a quarter of an hour of one core for it at ``-O1``. The
-Makefile compiles every generated file over 4 MB (``TB_HUGE_BYTES``) at
-``-O0``, which took 113 s for this file, and the build log names the files
-it picked. The file is compiled without the precompiled header, because a
-header built at ``-O1`` is refused at ``-O0``. The rest of the model keeps
-``-O1``.
+across files. That function alone is an 8 MB file of 103,000 lines, and
+gcc needs more than a quarter of an hour of one core for it at ``-O1``.
+The Makefile compiles every generated file over 4 MB (``TB_HUGE_BYTES``)
+at ``-O0``, which took 113 s when the file was 6 MB, and the build log
+names the files it picked. The file is compiled without the precompiled
+header, because a header built at ``-O1`` is refused at ``-O0``. The rest
+of the model keeps ``-O1``.
 
 This file is named first on the make line of the C++ step, so its compile
-starts at once and runs beside the other 240 files. Before, make reached
-it near the end. In a CI run of the integration head before this change it
-was launched as the 242nd of 244 compiles and ended 7.5 minutes after all
-the others, in a C++ step of 2,412 s at a load of about 30 (the testbench
-build of ``make test``). Started first, it would have ended before them,
-so we expect the C++ step to lose about a fifth of its time, or roughly a
-minute of the 700 s build on an idle machine.
+starts at once and runs beside the other 243 compiles. Before, make
+reached it near the end. In a CI run of the integration head before this
+change it was launched as the 242nd of 244 compiles and ended 7.5 minutes
+after all the others, in a C++ step of 2,412 s at a load of about 30 (the
+testbench build of ``make test``). Started first, it would have ended
+before them, so we expect the C++ step to lose about a fifth of its time,
+or roughly a minute of the 700 s build on an idle machine.
 
 The longest top-level runs start first (``TOP_LONG`` in the Makefile, taken
 from the wall-clock times of a whole run), so that no long run is left
