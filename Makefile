@@ -257,6 +257,9 @@ elab-reduced:
 # the time limit) counts as failed unless the known-failures list names it.
 FORMAL_DIR := $(abspath $(BUILD))/formal
 FORMAL_JOBS ?= 2
+# A proof alone ends in under five minutes. The limit is wall-clock time, and
+# CI runs the proofs beside the top-level runs on a loaded machine.
+FORMAL_TIMEOUT ?= 1800
 FORMAL_RUNS := $(foreach f,$(wildcard formal/*.sby),$(or \
 	$(addprefix $(basename $(notdir $(f))):,$(shell sed -n '/^\[tasks\]/,/^\[/{/^[a-z]/p}' $(f))),\
 	$(basename $(notdir $(f)))))
@@ -266,7 +269,7 @@ formal:
 	@echo $(FORMAL_RUNS) | tr ' ' '\n' | xargs -P $(FORMAL_JOBS) -I{} sh -c \
 		'run={}; file=$${run%%:*}; task=$$(echo $$run | sed -n "s/.*://p"); \
 		dir=$(FORMAL_DIR)/$$(echo $$run | tr : _); \
-		cd formal && timeout 600 sby -f $$file.sby $$task -d $$dir > $$dir.log 2>&1; \
+		cd formal && timeout $(FORMAL_TIMEOUT) sby -f $$file.sby $$task -d $$dir > $$dir.log 2>&1; \
 		echo "$$(cut -d" " -f1 $$dir/status 2>/dev/null || echo ERROR) $$run"'
 	@{ for run in $(FORMAL_RUNS); do \
 		name=$$(echo $$run | tr : _); \
