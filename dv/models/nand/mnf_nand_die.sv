@@ -186,6 +186,8 @@ package mnf_nand_die_pkg;
       out_col = data_col[plane];
     endfunction
 
+    // A program or erase that ends inside tSUS leaves nothing to suspend, so
+    // the pending suspend is dropped and cannot raise RDY over a later read.
     function void finish_array(longint t);
       array_op_e op;
       op = aop;
@@ -230,8 +232,9 @@ package mnf_nand_die_pkg;
             start_program(t, cp_planes, cp_row, !cp_final);
             rdy = 0;
             rdy_at = cp_final ? -1 : t + 4 * cfg.t_cbsy;
-          end else if (!rdy && rdy_at < 0) begin
-            set_ready(t);
+          end else begin
+            sus_at = -1;
+            if (!rdy && rdy_at < 0) set_ready(t);
           end
         end
         A_ERASE: begin
@@ -245,6 +248,7 @@ package mnf_nand_die_pkg;
           end
           fail = failed;
           log_done(t, 8'hd0);
+          sus_at = -1;
           if (!rdy && rdy_at < 0) set_ready(t);
         end
         default: ;
