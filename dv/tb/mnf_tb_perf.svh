@@ -26,7 +26,14 @@
   localparam int CAUSES = 13;
 
   // Opcodes counted per channel
-  localparam int PERF_OPS = 6;
+  localparam int PERF_OPS = 9;
+
+  // Member phases, from the staging job to seq
+  localparam int MEMBER_QUEUE = 0;
+  localparam int MEMBER_UNITS = 1;
+  localparam int MEMBER_STAGING = 2;
+  localparam int MEMBER_SLOT = 3;
+  localparam int MEMBER_PHASES = 4;
 
   class perf_epoch;
     longint first_token = -1;
@@ -36,6 +43,17 @@
     longint parity_staging = -1;
     longint parity_staged = -1;
     longint released = -1;
+    real member_sum[MEMBER_PHASES];
+    int member_count;
+  endclass
+
+  // One member program on its way through sched and the stager
+  class perf_member;
+    int context_index;
+    longint token = -1;
+    longint job = -1;
+    longint granted = -1;
+    longint staged = -1;
   endclass
 
   class perf_monitor;
@@ -47,6 +65,7 @@
     longint unsigned bus[8][PERF_CLASSES];
     longint unsigned idle[8][CAUSES];
     longint unsigned opcodes[8][PERF_OPS];
+    longint unsigned plane_groups[8][5];
     longint unsigned user_bytes;
     int user_commands;
     string wait_note;
@@ -55,6 +74,7 @@
     longint last_release[8];
     int acc_context[int];
     int parity_context[int];
+    perf_member members[int];
 
     function new();
       armed = 0;
@@ -93,7 +113,12 @@
 
     // Context events
 
-    function void member_token(int context_index, longint now);
+    function void member_token(int tag, int context_index, longint now);
+      perf_member member;
+      member = new();
+      member.context_index = context_index;
+      member.token = now;
+      members[tag] = member;
       if (open_epoch[context_index].first_token < 0) begin
         open_epoch[context_index].first_token = now;
         open_epoch[context_index].prev_release = last_release[context_index];
@@ -116,10 +141,32 @@
     endfunction
 
     function void staging_job(int tag, longint now);
+      if (members.exists(tag)) members[tag].job = now;
       if (parity_context.exists(tag)) open_epoch[parity_context[tag]].parity_staging = now;
     endfunction
 
+    function void units_granted(int tag, longint now);
+      if (members.exists(tag)) members[tag].granted = now;
+    endfunction
+
+    // A member leaves the view when its program goes to seq
+    function void member_sent(int tag, longint now);
+      perf_member member;
+      perf_epoch epoch;
+      if (!members.exists(tag)) return;
+      member = members[tag];
+      members.delete(tag);
+      if (member.job < 0 || member.granted < 0 || member.staged < 0) return;
+      epoch = open_epoch[member.context_index];
+      epoch.member_sum[MEMBER_QUEUE] += real'(member.job - member.token) * 2.5e-3;
+      epoch.member_sum[MEMBER_UNITS] += real'(member.granted - member.job) * 2.5e-3;
+      epoch.member_sum[MEMBER_STAGING] += real'(member.staged - member.granted) * 2.5e-3;
+      epoch.member_sum[MEMBER_SLOT] += real'(now - member.staged) * 2.5e-3;
+      epoch.member_count++;
+    endfunction
+
     function void staging_done(int tag, longint now);
+      if (members.exists(tag)) members[tag].staged = now;
       if (!parity_context.exists(tag)) return;
       open_epoch[parity_context[tag]].parity_staged = now;
       parity_context.delete(tag);
@@ -183,9 +230,10 @@
         end
       end
       for (int c = 0; c < 8; c++)
-        $display("%s ch%0d opcodes in the window: %0d 30h, %0d 31h, %0d 3Fh, %0d 78h, %0d 06h, %0d 80h",
+        $display("%s ch%0d opcodes in the window: %0d 30h, %0d 31h, %0d 3Fh, %0d 78h, %0d 06h, %0d 80h, %0d 10h, %0d 11h, %0d 15h; programs of 1 to 4 planes: %0d, %0d, %0d, %0d",
                  label, c, opcodes[c][0], opcodes[c][1], opcodes[c][2], opcodes[c][3], opcodes[c][4],
-                 opcodes[c][5]);
+                 opcodes[c][5], opcodes[c][6], opcodes[c][7], opcodes[c][8], plane_groups[c][1],
+                 plane_groups[c][2], plane_groups[c][3], plane_groups[c][4]);
     endfunction
 
     // A stripe group uses contexts 4k to 4k+3 at once. Its lifetime runs from
@@ -195,12 +243,16 @@
       int uses;
       real sums[6];
       int counted;
+      real phase_total[MEMBER_PHASES];
+      int phase_members;
       bit any;
       any = 0;
       for (int x = 0; x < 8; x++) if (done_epochs[x].size() != 0 || open_epoch[x].first_token >= 0) any = 1;
       if (!any) return;
       for (int k = 0; k < 6; k++) sums[k] = 0.0;
+      for (int k = 0; k < MEMBER_PHASES; k++) phase_total[k] = 0.0;
       counted = 0;
+      phase_members = 0;
       $display("%s stripe groups in us: contexts, use, members, firmware polling, member staging, wait for the last member, parity staging, parity data out, lifetime from first token",
                label);
       for (int half = 0; half < 2; half++) begin
@@ -217,6 +269,8 @@
           longint released;
           int members;
           real parts[6];
+          real phase_sum[MEMBER_PHASES];
+          int sent;
           first_token = -1;
           prev_release = -1;
           all_but_last = -1;
@@ -225,6 +279,8 @@
           parity_staged = -1;
           released = -1;
           members = 0;
+          sent = 0;
+          for (int k = 0; k < MEMBER_PHASES; k++) phase_sum[k] = 0.0;
           for (int x = 4 * half; x < 4 * half + 4; x++) begin
             perf_epoch epoch;
             int n;
@@ -238,6 +294,8 @@
             if (epoch.parity_staged > parity_staged) parity_staged = epoch.parity_staged;
             if (epoch.released > released) released = epoch.released;
             members += epoch.members;
+            for (int k = 0; k < MEMBER_PHASES; k++) phase_sum[k] += epoch.member_sum[k];
+            sent += epoch.member_count;
           end
           if (parity_start < last_member) parity_start = last_member;
           if (all_but_last < first_token) all_but_last = first_token;
@@ -251,6 +309,12 @@
                    4 * half, 4 * half + 3, u, members,
                    prev_release < 0 ? "first use" : $sformatf("%.1f", parts[0]), parts[1], parts[2], parts[3],
                    parts[4], parts[5]);
+          if (sent != 0)
+            $display("%s group %0d-%0d use %0d: %0d members to seq, mean us in sched queue %.1f, waiting for units %.1f, staging %.1f, staged in the sched slot %.1f",
+                     label, 4 * half, 4 * half + 3, u, sent, phase_sum[MEMBER_QUEUE] / sent,
+                     phase_sum[MEMBER_UNITS] / sent, phase_sum[MEMBER_STAGING] / sent, phase_sum[MEMBER_SLOT] / sent);
+          for (int k = 0; k < MEMBER_PHASES; k++) phase_total[k] += phase_sum[k];
+          phase_members += sent;
           if (prev_release >= 0) begin
             for (int k = 0; k < 6; k++) sums[k] += parts[k];
             counted++;
@@ -261,6 +325,11 @@
         $display("%s stripe group mean over %0d reuses: polling %.1f, member staging %.1f, last member %.1f, parity staging %.1f, parity data out %.1f, lifetime %.1f us",
                  label, counted, sums[0] / counted, sums[1] / counted, sums[2] / counted, sums[3] / counted,
                  sums[4] / counted, sums[5] / counted);
+      if (phase_members != 0)
+        $display("%s member mean over %0d members of every reported group: sched queue %.1f, waiting for units %.1f, staging %.1f, staged in the sched slot %.1f us",
+                 label, phase_members, phase_total[MEMBER_QUEUE] / phase_members,
+                 phase_total[MEMBER_UNITS] / phase_members, phase_total[MEMBER_STAGING] / phase_members,
+                 phase_total[MEMBER_SLOT] / phase_members);
 
       // Contexts still open
       for (int x = 0; x < 8; x++) begin
@@ -283,6 +352,8 @@
   logic [15:0] perf_unit_req  [8];
   logic [ 3:0] perf_slot_state[16];
   logic [ 2:0] perf_slot_chan [16];
+  logic [ 8:0] perf_slot_tag  [16];
+  logic        perf_slot_grant[16];
 
   for (genvar c = 0; c < 8; c++) begin : g_perf_chan
     assign perf_if_state[c]  = u_dut.g_chan[c].u_chan.u_if.state_reg;
@@ -296,6 +367,8 @@
   for (genvar s = 0; s < 16; s++) begin : g_perf_slot
     assign perf_slot_state[s] = u_dut.u_buf.u_stager.state_reg[s];
     assign perf_slot_chan[s]  = u_dut.u_buf.u_stager.chan_reg[s];
+    assign perf_slot_tag[s]   = u_dut.u_buf.u_stager.tag_reg[s];
+    assign perf_slot_grant[s] = u_dut.u_buf.u_stager.alloc_hit[s];
   end
 
   // Context and stager state codes of mnf_seq_lun, mnf_if and mnf_buf_stager
@@ -322,6 +395,7 @@
   // command time, because a new phase always opens with a latch or, for a
   // status or data read, goes straight to the read states.
   int perf_kind[8][8];
+  int perf_planes[8][8];
   int perf_target[8];
   bit perf_fresh[8];
   bit perf_read_op[128];
@@ -329,7 +403,10 @@
   initial begin
     perf = new();
     for (int c = 0; c < 8; c++) begin
-      for (int t = 0; t < 8; t++) perf_kind[c][t] = PERF_CMD;
+      for (int t = 0; t < 8; t++) begin
+        perf_kind[c][t] = PERF_CMD;
+        perf_planes[c][t] = 0;
+      end
       perf_target[c] = 0;
       perf_fresh[c] = 0;
     end
@@ -461,6 +538,16 @@
             opcode = phy_dq_out[32*c+8*b+:8];
             perf_kind[c][perf_target[c]] = perf_next_kind(perf_kind[c][perf_target[c]], opcode);
             perf_fresh[c] = 0;
+
+            // Planes of a program as they reach the die, counted by its 80h
+            if (opcode == 8'h80) perf_planes[c][perf_target[c]]++;
+            if ((opcode == 8'h10 || opcode == 8'h15) && perf.in_window(cycle)) begin
+              int planes;
+              planes = perf_planes[c][perf_target[c]];
+              perf.plane_groups[c][planes < 1 ? 1 : planes > 4 ? 4 : planes]++;
+            end
+            if (opcode == 8'h10 || opcode == 8'h15) perf_planes[c][perf_target[c]] = 0;
+
             if (perf.in_window(cycle)) begin
               case (opcode)
                 8'h30: perf.opcodes[c][0]++;
@@ -469,6 +556,9 @@
                 8'h78: perf.opcodes[c][3]++;
                 8'h06: perf.opcodes[c][4]++;
                 8'h80: perf.opcodes[c][5]++;
+                8'h10: perf.opcodes[c][6]++;
+                8'h11: perf.opcodes[c][7]++;
+                8'h15: perf.opcodes[c][8]++;
                 default: ;
               endcase
             end
@@ -494,6 +584,7 @@
         if (u_dut.lop_valid[c] && u_dut.lop_ready[c]) begin
           logic [`MNF_LOP_W-1:0] op;
           op = u_dut.lop_data[c*`MNF_LOP_W+:`MNF_LOP_W];
+          if (op[`MNF_LOP_OP] == `MNF_LOPC_PROGRAM) perf.member_sent(int'(op[`MNF_LOP_TAG]), longint'(cycle));
           if (op[`MNF_LOP_OP] == `MNF_LOPC_READ)
             perf_read_op[16 * c + 2 * op[`MNF_LOP_TGT] + op[`MNF_LOP_LUNSEL]] = 1'b1;
           else if (op[`MNF_LOP_OP] != `MNF_LOPC_SUSPEND && op[`MNF_LOP_OP] != `MNF_LOPC_RESUME)
@@ -506,11 +597,13 @@
         token = u_dut.tok_data;
         flags = token[`MNF_TOK_FLAGS];
         if (token[`MNF_TOK_OPCODE] == `MNF_OP_PROGRAM && flags[`MNF_FLAG_XOR])
-          perf.member_token(int'(token[`MNF_TOK_XCTX]), longint'(cycle));
+          perf.member_token(int'(token[`MNF_TOK_TAG]), int'(token[`MNF_TOK_XCTX]), longint'(cycle));
         if (token[`MNF_TOK_OPCODE] == `MNF_OP_PROG_PARITY)
           perf.parity_token(int'(token[`MNF_TOK_TAG]), int'(token[`MNF_TOK_XCTX]));
       end
       if (u_dut.stg_valid && u_dut.stg_ready) perf.staging_job(int'(u_dut.stg_data[`MNF_STG_TAG]), longint'(cycle));
+      for (int s = 0; s < 16; s++)
+        if (perf_slot_grant[s]) perf.units_granted(int'(perf_slot_tag[s]), longint'(cycle));
       if (u_dut.std_valid && u_dut.std_ready) perf.staging_done(int'(u_dut.std_data[`MNF_STD_TAG]), longint'(cycle));
       if (u_dut.xj_valid && u_dut.xj_ready)
         perf.xor_job(int'(u_dut.xj_data[`MNF_XJ_TAG]), int'(u_dut.xj_data[`MNF_XJ_CTX]), u_dut.xj_data[`MNF_XJ_MODE]);
