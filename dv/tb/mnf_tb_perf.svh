@@ -398,6 +398,7 @@
   int perf_planes[8][8];
   int perf_target[8];
   bit perf_fresh[8];
+  bit perf_latch[8];
   bit perf_read_op[128];
 
   initial begin
@@ -409,6 +410,7 @@
       end
       perf_target[c] = 0;
       perf_fresh[c] = 0;
+      perf_latch[c] = 0;
     end
     for (int l = 0; l < 128; l++) perf_read_op[l] = 1'b0;
   end
@@ -532,8 +534,12 @@
             perf_fresh[c] = 1;
           end
         end
+        // WE_n stays low for several slots of one latch, so only its first
+        // slot counts
         for (int b = 0; b < 4; b++) begin
-          if (phy_cle[4*c+b] && !phy_we_n[4*c+b]) begin
+          bit latch;
+          latch = phy_cle[4*c+b] && !phy_we_n[4*c+b];
+          if (latch && !perf_latch[c]) begin
             logic [7:0] opcode;
             opcode = phy_dq_out[32*c+8*b+:8];
             perf_kind[c][perf_target[c]] = perf_next_kind(perf_kind[c][perf_target[c]], opcode);
@@ -563,6 +569,7 @@
               endcase
             end
           end
+          perf_latch[c] = latch;
         end
 
         if (perf.in_window(cycle)) begin
