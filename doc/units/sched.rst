@@ -1096,117 +1096,135 @@ data.
 Use case 2
 ----------
 
-``make uc2`` now runs to the end of its loop on seeds 301 and 302 with no
-scoreboard error and no member program failed. The same binary was used for
-both seeds. The bus figures are the share of the last 600,000 cycles of the
-800,000-cycle loop, over all eight channels, and the range over the channels
-follows in parentheses.
+With the form wait, ``make uc2`` reaches 6.89 GB/s at seed 301 and 6.80 GB/s
+at seed 302, against 4.45 and 4.31 GB/s on the revision before it. Both runs
+end their loop with no scoreboard error and no member program failed, and
+both post 9 batches. Seed 302 ran the command line of ``make uc2`` on the
+binary that ``make`` built from this revision. Seed 301 ran the same command
+line on a binary that adds the program opcode and member phase counters to
+the monitor. The monitor only reads, so the design under test is the same.
+The bus figures are the share of the last 600,000 cycles of the
+800,000-cycle loop, over all eight channels, and the range over the
+channels follows in parentheses.
 
-================================ ======================= =======================
-Figure                           Seed 301                Seed 302
-================================ ======================= =======================
-user throughput                  4.45 GB/s               4.31 GB/s
-stripe groups posted in the loop 6                       5
-program data                     31.5 % (29.2 to 33.3)   31.4 % (29.5 to 33.0)
-command and address              0.9 %                   0.9 %
-polls                            0.5 %                   0.5 %
-idle                             67.1 %                  67.2 %
-idle, a phase was requested      0.7 %                   0.5 %
-idle, next member                17.3 % (9.6 to 45.0)    19.1 % (12.7 to 48.1)
-idle, stager slot                0.1 %                   0.2 %
-idle, seq timers                 0.2 %                   0.2 %
-idle, busy die                   37.6 % (22.3 to 59.0)   34.9 % (19.6 to 47.6)
-idle, firmware                   11.1 % (0.0 to 19.6)    12.2 % (0.4 to 20.9)
-================================ ======================= =======================
+================================ ===================== ===================== ========== ==========
+Figure                           Seed 301              Seed 302              Seed 301,  Seed 302,
+                                                                             before     before
+================================ ===================== ===================== ========== ==========
+user throughput                  6.89 GB/s             6.80 GB/s             4.45 GB/s  4.31 GB/s
+share of the 11.02 GB/s bound    62.5 %                61.7 %                40.3 %     39.2 %
+program data                     60.0 % (53.5 to 62.9) 59.9 % (54.8 to 61.8) 31.5 %     31.4 %
+command and address              1.6 %                 1.6 %                 0.9 %      0.9 %
+polls                            1.0 %                 1.0 %                 0.5 %      0.5 %
+idle                             37.3 %                37.4 %                67.1 %     67.2 %
+idle, a phase was requested      0.2 %                 0.3 %                 0.7 %      0.5 %
+idle, next member                28.1 % (19.5 to 35.3) 28.6 % (19.4 to 35.1) 17.3 %     19.1 %
+idle, stager slot                0.4 %                 0.4 %                 0.1 %      0.2 %
+idle, seq timers                 0.1 %                 0.1 %                 0.2 %      0.2 %
+idle, busy die                   5.5 % (0.0 to 21.7)   4.9 % (0.0 to 22.6)   37.6 %     34.9 %
+idle, firmware                   3.0 % (0.0 to 6.1)    3.2 % (0.0 to 6.2)    11.1 %     12.2 %
+================================ ===================== ===================== ========== ==========
 
-Read units, chain follower, XOR context, staging units, staging, pair wait
-and held in sched are below 0.05 % on every channel. Note that the next
-member cause ranks above the staging causes, so the time a staged member
-waits in its slot while the next member is staged is counted there and not
-as staging.
+The other causes are below 0.05 % on every channel. The busy die share fell
+from about 36 % to 5 %, and the bus carries program data for 60 % of the
+window. The channels split in two. Channels 0 and 2 have 22 % and 16 % busy
+die at seed 301 and about 54 % and 57 % program data. The other six channels
+have 0 % to 3 % busy die and 61 % to 63 % program data.
 
-The bus is idle for two thirds of the window, and the stager is not where it
-waits. A stripe group puts 16 pages on each channel, 184 us of bus time, but
-a group is posted only every 455 us on average (407 member programs, 3.3
-groups, completed in the 1.5 ms window). The largest cause is a busy die
-with work queued behind it. In this test a LUN gets work only from the
-group that owns it, so that work can only be further members of the same
-group waiting behind one member's array time, or the parity pages on
-channel 7. The opcode counters do not split 10h, 11h and 15h, so the runs do
-not show directly how the members went to the die. The RTL gives a likely
-reason, which is not yet traced. While one LUN of a channel forms a group,
-``form_other`` is set for every other LUN of that channel, and their
-programs are sent alone instead of joining a group. In use case 2 four LUNs
-of every channel receive their members at the same time, so three of them
-probably program their pages one plane at a time (as cache programs, 15h,
-when another program follows), each plane with its own array time, and their
-remaining members wait behind it. That would give the busy die cause.
+The program commands on the pins at seed 301 are given below. That run's
+monitor counted every PHY slot of a latch, and every count it printed is a
+multiple of 16, the four slots of each of the four cycles that WE_n is held
+low. The table gives the counts divided by 16, and the monitor now counts
+each latch once. No 15h went out, so no member was sent as a cache program.
 
-The next member cause, 10 % to 18 % on channels 0 to 6, is the slot wait
-of a held group member while the next member is staged. Channel 7 carries
-the parity die of every group, and its 45 % to 48 % also holds the time its
-PROG_PARITY pages wait in the stager for the members of all 31 other dies,
-because ``lun_slot`` is set for them too. The firmware cause is the
-firmware model waiting before it posts the next group. A group can be
-posted only when the four contexts of the group two before it are released,
-so at most two groups fill at a time, and the release needs every member of
-31 dies staged and the parity page's data out.
+========= ===== ===== ===== ===================
+Channel   80h   11h   10h   planes per 10h
+========= ===== ===== ===== ===================
+0         69    33    37    1.9
+1         80    56    24    3.3
+2         74    37    37    2.0
+3         81    57    25    3.2
+4         79    55    23    3.4
+5         80    60    20    4.0
+6         78    59    20    3.9
+7         80    60    19    4.2 (window edge)
+========= ===== ===== ===== ===================
 
-The stripe group lifetimes come from seed 301 (the seed 302 run was
-stopped before its group report). Times are in microseconds, and a group's
-lifetime runs from the release of the group before it in the same four
-contexts.
+Channels 5 to 7 send their members as four-plane programs. Channels 0 and 2
+send groups of two planes on average, which is consistent with their busy
+die share, because each group of fewer planes costs its die one more tPROG
+while the rest of its members wait. By the test's code the four-plane erases
+fall on dies of channel 0, which then sit out the stripes. Why channels 0
+and 2 split their groups is not traced.
 
-=================== ====== ====== ====== ====== ====== ====== ========
-Contexts and use    0-3/0  0-3/1  0-3/2  4-7/0  4-7/1  4-7/2  Mean of
-                                                              reuses
-=================== ====== ====== ====== ====== ====== ====== ========
-firmware polling    first  0.3    0.2    first  0.2    0.4    0.3
-member staging      785.2  744.6  750.5  1132.5 804.3  766.4  766.5
-wait, last member   1.7    8.2    294.4  81.2   12.1   234.8  137.4
-parity staging      12.6   2.8    14.7   3.0    13.6   2.8    8.5
-parity data out     24.6   11.9   24.7   11.9   24.7   11.9   18.3
-lifetime            824.2  1170.0 1084.3 1258.5 854.6  1105.5 1053.6
-=================== ====== ====== ====== ====== ====== ====== ========
+The largest cause is now the next member, 28 % of the window. It is the time
+a staged member waits in its sched slot for the next member's ``std``, and on
+channel 7 also the time the parity pages wait in the stager. The stripe group
+lifetimes at seed 302 show where a group's time goes. Times are in
+microseconds, and a group's lifetime runs from its first member's token to
+the release of its last context. Polling is the time from the release of
+the group before it in the same four contexts to its first token.
 
-Member staging, from the first member's token to the accumulation of all
-but the last member, takes about 750 us, four times the 184 us of bus time
-a group needs on each channel. The parity page and the firmware model add
-little. This agrees with the busy die cause above: members are accumulated
-only when they are staged, and a LUN whose members go one plane at a time
-stages its next member only after the array time of the one before.
+=================== ====== ====== ====== ====== ====== ====== ====== ====== ====== ========
+Contexts and use    0-3/0  0-3/1  0-3/2  0-3/3  0-3/4  4-7/0  4-7/1  4-7/2  4-7/3  Mean of
+                                                                                   reuses
+=================== ====== ====== ====== ====== ====== ====== ====== ====== ====== ========
+firmware polling    first  0.3    0.4    0.6    0.2    first  0.6    0.7    0.7    0.5
+member staging      531.0  539.3  559.1  472.1  498.1  534.1  594.5  484.8  541.4  527.0
+wait, last member   1.8    3.8    31.9   44.8   8.8    70.5   48.1   11.9   46.4   27.9
+parity staging      4.4    3.0    14.8   12.3   2.8    15.8   7.2    15.9   7.1    9.0
+parity data out     24.6   25.0   25.0   25.0   25.1   24.6   24.6   25.0   24.6   24.9
+lifetime            561.9  571.0  643.4  554.2  534.8  692.0  674.4  551.0  619.5  592.6
+=================== ====== ====== ====== ====== ====== ====== ====== ====== ====== ========
+
+With eight contexts the firmware model keeps two stripe groups in flight. A
+group puts 16 pages on each channel, 184 us of bus time, so the bus is full
+only if each group releases its contexts within about twice that, 370 us.
+The groups live 593 us on average, and 527 us of it is member staging, from
+the first member's token to the accumulation of all but the last member.
+Polling, the parity page and the last member add about 60 us. The firmware
+model is not the limit, because it posts the next group within a microsecond
+of the release.
+
+As we read the RTL, a forming group holds at most two pages of the
+channel's eight units, the staged member that waits in its slot and the
+member being staged. The stager takes four units at once, so a member can
+start staging only when the member two before it has sent all four
+codewords, and each member then costs its page transfer plus its own
+staging time instead of the page transfer alone. This is not yet shown by a
+trace. The member phases that the monitor now reports split this
+time into the wait for units, the staging itself and the wait in the slot.
+They were not run in time for this revision.
 
 Design changes
 --------------
 
 Ranked by what the figures show, with the measured gain where there is one:
 
-1. Use case 1: cache read chains cost 0.58 us of bus time per read at seed
+1. Use case 2: the form wait is built and gave 6.89 and 6.80 GB/s at seeds
+   301 and 302, from 4.45 and 4.31 GB/s.
+2. Use case 2: a member should go to seq once its own data is staged, with
+   ``LAST`` given later, instead of waiting in its slot for the next
+   member's ``std``. This is the next member share, 28 % of the window. The
+   gain is not measured.
+3. Use case 2: staging that takes units codeword by codeword, so that the
+   next member's fetch overlaps the data output of the member before it. It
+   shortens the same slot wait as item 2 and needs the allocator to grant
+   one unit at a time. It is not built.
+4. Use case 2: channels 0 and 2 program groups of two planes on average.
+   Finding why would recover part of their 16 % to 22 % busy die share.
+5. Use case 1: cache read chains cost 0.58 us of bus time per read at seed
    201, 0.49 GB/s. Leaving random reads out of chains, or having seq bring a
    chained read out with no more column changes than a plain read, should
    give the 10.51 GB/s of the run with cache read off. Only the first was
    measured.
-2. Use case 1: even plain reads need 2.35 column changes each. The bus time
+6. Use case 1: even plain reads need 2.35 column changes each. The bus time
    beside the data is 0.83 us then, against the 0.73 us that
    ``ddr_read_bus_time`` measures on an idle channel. Output of every
    codeword in one burst would save part of it. The gain is not measured.
-3. Use case 2: a program that ``form_other`` keeps from grouping should
-   wait at the head of its list until the forming LUN's last member has gone
-   to seq, and then form its own group, instead of being sent alone. By the
-   breakdown this is the largest item (up to the 37 % busy die share), but
-   the cause is reasoned from the RTL and not yet traced on the pins.
-4. Use case 2: a member should go to seq once its own data is staged, with
-   ``LAST`` given later, instead of waiting in its slot for the next
-   member's ``std``. This is the next member share, 17 % to 19 % of the
-   window on most channels.
-5. Use case 2: staging that takes units codeword by codeword, so that the
-   next member's fetch overlaps the data output of the member before it.
-   It shortens the same slot wait as item 4 and needs the allocator to grant
-   one unit at a time. Neither change is built, so the gains are not
-   measured.
-6. Use case 2: a PROG_PARITY that holds no stager slot and no LUN while its
+7. Use case 2: a PROG_PARITY that holds no stager slot and no LUN while its
    context has pending members. Channel 7 carries the parity die of every
-   group and has a next member share of 45 % to 48 %, against 10 % to 18 %
-   elsewhere. A PROG_PARITY waiting in the stager also sets ``lun_slot``, and
-   the next member cause ranks above XOR context, so most of that difference
-   is probably the parity wait.
+   group and has the highest next member share, 35 %, against 20 % to 30 %
+   elsewhere. A PROG_PARITY waiting in the stager also sets ``lun_slot``,
+   and the next member cause ranks above XOR context, so part of that
+   difference is probably the parity wait.
