@@ -1077,13 +1077,16 @@ none. A read group needs two queued reads of one page in different planes of
 the same block group, and the random rows of use case 1 almost never give
 that.
 
-On this revision ``make uc1`` at seed 201 gives 10.02 GB/s again, with the
-bus split per target: 90.9 % read data, 7.1 % command and address, 0.9 %
-polls and 1.1 % idle (all of it a requested phase). The runs with a rule
-turned off in turn (``SCHED_CTRL`` 6 for cache read, 3 for multi-plane,
-which also turns off the pair wait and the read-group holds, and 2 for
-both, as the tests ``uc1_cache_off``, ``uc1_groups_off`` and
-``uc1_both_off``) were not run on this revision for lack of time.
+On the revision with the form wait, ``make uc1`` at seed 201 gives
+10.11 GB/s (926 reads in the window), with the bus split per target:
+90.8 % read data, 7.1 % command and address, 0.9 % polls and 1.1 % idle
+(all of it a requested phase). Per read there are 1.02 31h, 1.03 78h and
+3.32 06h-E0h, the same as at seed 201 in the table above. On the revision
+before it the same seed gave 10.02 GB/s with 90.9 % read data. Seed 202 and
+the runs with a rule turned off in turn (``SCHED_CTRL`` 6 for cache read, 3
+for multi-plane, which also turns off the pair wait and the read-group
+holds, and 2 for both, as the tests ``uc1_cache_off``, ``uc1_groups_off``
+and ``uc1_both_off``) were not run on this revision for lack of time.
 
 The figures above were taken when the monitor kept one phase kind per
 channel and reset it when the chip select moved. A data output that
