@@ -1189,15 +1189,31 @@ Polling, the parity page and the last member add about 60 us. The firmware
 model is not the limit, because it posts the next group within a microsecond
 of the release.
 
-As we read the RTL, a forming group holds at most two pages of the
-channel's eight units, the staged member that waits in its slot and the
-member being staged. The stager takes four units at once, so a member can
-start staging only when the member two before it has sent all four
-codewords, and each member then costs its page transfer plus its own
-staging time instead of the page transfer alone. This is not yet shown by a
-trace. The member phases that the monitor now reports split this
-time into the wait for units, the staging itself and the wait in the slot.
-They were not run in time for this revision.
+The monitor follows every member from its token to the LUN operation that
+takes it to seq. At seed 301 (the same run as the 301 column above, 1,108
+members in 9 groups) a member spends on average:
+
+============================================= ==========
+Phase                                          Mean
+============================================= ==========
+in the sched queue, token to staging job       217.7 us
+waiting for four units, job to unit grant      10.6 us
+staging, unit grant to ``std``                 6.9 us
+staged in the sched slot, ``std`` to seq       11.4 us
+============================================= ==========
+
+The group means at that seed are close to seed 302: lifetime 589.7 us, member
+staging 523.2 us, last member 27.7 us. As we read the RTL, the queue
+time is mostly the form wait, because the four LUNs of a channel form their
+groups one after the other. The
+10.6 us a staging job waits for units is nearly one page transfer
+(11.52 us), so the trace confirms that staging waits for four units at
+once. A forming group holds at most two pages of the channel's eight units,
+the staged member in its slot and the member being staged, so a member
+gets its units only when the member two before it has sent all four
+codewords. Each member then takes its units wait and its staging, about
+17.5 us, for an 11.52 us page on the bus, which is 66 % and close to the
+60 % program data share.
 
 Design changes
 --------------
@@ -1211,9 +1227,9 @@ Ranked by what the figures show, with the measured gain where there is one:
    member's ``std``. This is the next member share, 28 % of the window. The
    gain is not measured.
 3. Use case 2: staging that takes units codeword by codeword, so that the
-   next member's fetch overlaps the data output of the member before it. It
-   shortens the same slot wait as item 2 and needs the allocator to grant
-   one unit at a time. It is not built.
+   next member's fetch overlaps the data output of the member before it.
+   The 10.6 us units wait of every member is the share it would remove. It
+   needs the allocator to grant one unit at a time and is not built.
 4. Use case 2: channels 0 and 2 program groups of two planes on average.
    Finding why would recover part of their 16 % to 22 % busy die share.
 5. Use case 1: cache read chains cost 0.58 us of bus time per read at seed
