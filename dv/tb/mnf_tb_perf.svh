@@ -1,4 +1,5 @@
 // Bus activity and idle causes per channel, and stripe context lifetimes
+`include "mnf_seq_lun.vh"
 
   // Bus classes
   localparam int PERF_PROG = 0;
@@ -346,7 +347,7 @@
   perf_monitor perf;
 
   // Observed unit state. The monitor only reads these.
-  logic [ 4:0] perf_ctx_state [8][16];
+  logic [`MNF_LS_W-1:0] perf_ctx_state [8][16];
   logic [ 3:0] perf_if_state  [8];
   logic [15:0] perf_phase_req [8];
   logic [15:0] perf_unit_req  [8];
@@ -372,14 +373,14 @@
   end
 
   // Context and stager state codes of mnf_seq_lun, mnf_if and mnf_buf_stager
-  localparam logic [4:0] CTX_IDLE = 5'd0;
-  localparam logic [4:0] CTX_WB = 5'd3;
-  localparam logic [4:0] CTX_BUSY = 5'd4;
-  localparam logic [4:0] CTX_POLL_GAP = 5'd7;
-  localparam logic [4:0] CTX_ALLOC = 5'd10;
-  localparam logic [4:0] CTX_GROUP = 5'd17;
-  localparam logic [4:0] CTX_REPORT = 5'd20;
-  localparam logic [4:0] CTX_CACHE_WAIT = 5'd26;
+  localparam logic [`MNF_LS_W-1:0] CTX_IDLE = `MNF_LS_IDLE;
+  localparam logic [`MNF_LS_W-1:0] CTX_WB = `MNF_LS_WB;
+  localparam logic [`MNF_LS_W-1:0] CTX_BUSY = `MNF_LS_BUSY;
+  localparam logic [`MNF_LS_W-1:0] CTX_POLL_GAP = `MNF_LS_POLL_GAP;
+  localparam logic [`MNF_LS_W-1:0] CTX_ALLOC = `MNF_LS_ALLOC;
+  localparam logic [`MNF_LS_W-1:0] CTX_GROUP = `MNF_LS_GROUP;
+  localparam logic [`MNF_LS_W-1:0] CTX_REPORT = `MNF_LS_REPORT;
+  localparam logic [`MNF_LS_W-1:0] CTX_CACHE_WAIT = `MNF_LS_CACHE_WAIT;
   localparam logic [3:0] ENGINE_IDLE = 4'd0;
   localparam logic [3:0] ENGINE_WPRE = 4'd8;
   localparam logic [3:0] ENGINE_WPST = 4'd10;
