@@ -56,11 +56,10 @@ the soft reset counts arrivals on both.
 
 Each decoder has a one-job slot in front of it. When a decode ID is free and
 a slot is empty, the head of the recovery queue moves into a slot, or else
-the head of the main queue if it is an ordinary codeword. With recovery on, a
-host codeword is only handed out while the number of host codewords in the
-decoders plus the entries of the pending table is below 16. Every host
-codeword that may fail so has its pending entry reserved, and a decode result
-never waits for room. If both slots are empty it goes to the decoder with fewer jobs
+the head of the main queue if it is an ordinary codeword. Host codewords do
+not wait for recovery, because a first-pass failure always finds room in the
+pending table or its spill FIFO (see `Recovery`_), so a decode result never
+waits either. If both slots are empty it goes to the decoder with fewer jobs
 assigned (in its slot, inside the decoder or waiting on ``dr``), and ties
 alternate. A slot offers its job on ``dj`` until the decoder takes it, so a
 decoder always finds its next job waiting. The job carries the codeword
@@ -168,6 +167,17 @@ count. An entry moves into one of four contexts when one is free and no other
 context works on the same LUN, and entries behind a blocked one may go first,
 so a LUN that is busy with recovery holds up no other LUN. Context ``c`` owns
 the recovery slot at ``MNF_REG_RCV_BASE + 144c``.
+
+A failure that finds the table full, or finds older failures still in the
+spill, is written to a spill FIFO of 2,048 records in RAM. That is one record
+for each codeword of the 512 tags, so the spill can never be full
+(``a_spill_room`` of ``mnf_rr_rcv_chk`` checks it). The head of the spill
+moves into the table as soon as an entry is free, at most one record every
+three cycles, so failures reach the table in the order they happened. Host
+codewords are never held back for room in the table. If they were, landed
+codewords would keep their channel units while recovery runs, and a recovery
+read of a LUN whose program waits for those units could never go out.
+
 
 A context runs these steps, each one started when the previous one has
 ended:
@@ -359,8 +369,6 @@ Known gaps
 * A recovery read is not held by the read-after-program rule. A program of the
   same page fetched after the read and finished before a recovery step gives
   that step the new data.
-* With the pending table full, host codewords of every channel wait in the
-  main queue until recovery catches up. Recovery reads still go ahead.
 * Because recovery reads are not held by the read-after-program rule, a
   rebuild that reaches the parity page's LUN before sched has dispatched
   the PROG_PARITY reads the erased page, and the codeword ends

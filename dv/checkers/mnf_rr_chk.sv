@@ -315,22 +315,23 @@ bind mnf_rr mnf_rr_chk u_mnf_rr_chk (
 
 // Bound assertions for the recovery contexts
 module mnf_rr_rcv_chk (
-    input logic       clk,
-    input logic       rst_n,
-    input logic [3:0] state        [4],
-    input logic [6:0] lun          [4],
-    input logic [6:0] read_lun     [4],
-    input logic [1:0] flight       [4],
-    input logic       rb_valid,
-    input logic [1:0] rb_owner,
-    input logic [3:0] rbld_mode,
-    input logic       owner_valid,
-    input logic [1:0] owner,
-    input logic [3:0] soft_mode,
-    input logic       step_valid,
-    input logic       step_soft,
-    input logic       fail_valid,
-    input logic [4:0] pend_count
+    input logic        clk,
+    input logic        rst_n,
+    input logic [ 3:0] state        [4],
+    input logic [ 6:0] lun          [4],
+    input logic [ 6:0] read_lun     [4],
+    input logic [ 1:0] flight       [4],
+    input logic        rb_valid,
+    input logic [ 1:0] rb_owner,
+    input logic [ 3:0] rbld_mode,
+    input logic        owner_valid,
+    input logic [ 1:0] owner,
+    input logic [ 3:0] soft_mode,
+    input logic        step_valid,
+    input logic        step_soft,
+    input logic        spill_push,
+    input logic [11:0] spill_write,
+    input logic [11:0] spill_read
 );
 
   localparam logic [3:0] C_IDLE = 4'd0;
@@ -372,9 +373,9 @@ module mnf_rr_rcv_chk (
                      owner_valid && owner == a && soft_mode[a]);
   end
 
-  // Room for a failure is reserved before its decode starts
-  a_pending_room :
-  assert property (fail_valid |-> pend_count < 5'd16);
+  // The spill holds every codeword of the 512 tags and never fills
+  a_spill_room :
+  assert property (spill_push |-> 12'(spill_write - spill_read) < 12'd2048);
 
   a_ms_result_owned :
   assert property (step_valid && step_soft |-> owner_valid && state[owner] == C_MS_RUN);
@@ -396,6 +397,7 @@ bind mnf_rr_rcv mnf_rr_rcv_chk u_mnf_rr_rcv_chk (
     .soft_mode  (soft_reg),
     .step_valid (step_valid),
     .step_soft  (step_soft),
-    .fail_valid (fail_valid),
-    .pend_count (pend_count)
+    .spill_push (spill_push),
+    .spill_write(spill_write_reg),
+    .spill_read (spill_read_reg)
 );

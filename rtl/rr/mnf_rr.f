@@ -1,4 +1,5 @@
 +incdir+rtl/include
+rtl/common/mnf_ram_1r1w.v
 rtl/common/mnf_fifo.v
 rtl/common/mnf_rr_arb.v
 rtl/common/mnf_crc32.v

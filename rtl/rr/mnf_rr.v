@@ -120,7 +120,6 @@ module mnf_rr (
   localparam QUEUE_W = CH_W + CWL_W;
   localparam QUEUE_DEPTH = 16;
   localparam RQ_DEPTH = 4;
-  localparam PENDING = 16;
   localparam OUT_DEPTH = 4;
   localparam IDS = 16;
   localparam ID_W = 4;
@@ -134,8 +133,8 @@ module mnf_rr (
   localparam CWL_LEN_LO = 56;
 
   // Landed codewords into the queues. Recovery reads land on their own
-  // ports into a short queue of their own, so they never wait behind host
-  // codewords that are held back until recovery has room for them.
+  // ports into a short queue of their own, so a full main queue never holds
+  // up a recovery.
   wire [  NCH-1:0] cwl_grant;
   wire [  NCH-1:0] cwl_req;
   wire             queue_in_ready;
@@ -248,14 +247,13 @@ module mnf_rr (
   wire                 find_hit;
   wire    [       1:0] find_context;
   wire                 find_nocrc;
-  wire                 host_room;
   // Soft reads are only counted here, mnf_ms loads them itself. A recovery
   // read that no context waits for is dropped.
   wire                 rq_soft = rq_cwl[`MNF_CWL_ADDR] >= `MNF_REG_SOFT_BASE;
   wire                 soft_take = rq_valid && rq_soft && find_hit;
   wire                 orphan_take = rq_valid && !find_hit;
   wire                 rq_decode = rq_valid && !rq_soft && find_hit;
-  wire                 main_decode = queue_valid && !head_raw && host_room;
+  wire                 main_decode = queue_valid && !head_raw;
   wire                 pick_rcv = rq_decode;
   /* verilator lint_off UNUSEDSIGNAL */
   wire    [ CWL_W-1:0] job_cwl = pick_rcv ? rq_cwl : head_cwl;
@@ -312,7 +310,11 @@ module mnf_rr (
 
   // Results
   wire                  out_space;
+  // Only the testbench's hang dump reads these two
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [           4:0] pend_count;
+  reg  [           4:0] host_flight_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [           5:0] result_req;
   wire [           5:0] result_grant;
   wire                  raw_take = result_grant[0];
@@ -767,15 +769,11 @@ module mnf_rr (
       .count  (prt_count)
   );
 
-  // A host codeword is handed to a decoder only while the pending table can
-  // take it should it fail, so decode results never wait for room.
-  reg  [4:0] host_flight_reg;
-  wire       host_dispatch = dispatch && !pick_rcv;
-  wire       job_move = (job_cwl[`MNF_CWL_PURPOSE] == `MNF_PURP_MOVE) && !pick_rcv;
-  wire       host_result = result_decoded && !result_rcv;
-  wire [5:0] host_claim = {1'b0, host_flight_reg} + {1'b0, pend_count};
+  wire job_move = (job_cwl[`MNF_CWL_PURPOSE] == `MNF_PURP_MOVE) && !pick_rcv;
 
-  assign host_room = !recovery_on || (host_claim < PENDING);
+  // Host codewords in the slots and decoders
+  wire host_dispatch = dispatch && !pick_rcv;
+  wire host_result = result_decoded && !result_rcv;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -825,7 +823,11 @@ module mnf_rr (
         job_cwl[`MNF_CWL_TAG], job_cwl[`MNF_CWL_ADDR], job_cwl[`MNF_CWL_CWIDX], job_channel
       };
       info_reg[ctx_pick_id] <= {
-        job_cwl[`MNF_CWL_NORCV], pick_rcv, find_context, job_cwl[`MNF_CWL_ROW], job_cwl[`MNF_CWL_LUN]
+        job_cwl[`MNF_CWL_NORCV],
+        pick_rcv,
+        find_context,
+        job_cwl[`MNF_CWL_ROW],
+        job_cwl[`MNF_CWL_LUN]
       };
     end
   end

@@ -3,7 +3,9 @@
 // Recovery contexts of mnf_rr
 //
 // A codeword that fails its first decode waits in a pending table until one
-// of four contexts is free and no other context works on its LUN. The
+// of four contexts is free and no other context works on its LUN. Failures
+// that find the table full, or others ahead of them, wait in a spill FIFO
+// in RAM deep enough for every codeword of every tag. The
 // context then walks the retry ladder, one offset read per step through
 // sched, and if every level fails takes the soft staging region for three
 // soft reads and a min-sum decode. After that it may take the rebuild region,
@@ -126,6 +128,8 @@ module mnf_rr_rcv (
   localparam CONTEXTS = 4;
   localparam PENDING = 16;
   localparam PEND_W = 4;
+  localparam SPILL_DEPTH = 2048;
+  localparam SPILL_W = 11;
   localparam TAG_W = `MNF_TAG_W;
   localparam LUN_W = `MNF_LUN_W;
   localparam ROW_W = `MNF_ROW_W;
@@ -322,8 +326,7 @@ module mnf_rr_rcv (
     for (i = 0; i < CONTEXTS; i = i + 1) if (context_pick[i]) pick_context = i[1:0];
   end
 
-  // The caller reserves an entry for every host codeword in a decoder, so a
-  // failure always finds one free
+  // Table occupancy, for the testbench's hang dump
   reg [4:0] pend_ones;
   always @* begin
     pend_ones = 5'd0;
@@ -331,6 +334,64 @@ module mnf_rr_rcv (
   end
 
   assign pend_count = pend_ones;
+
+  // Spill FIFO. We size it for every codeword of the 512 tags, so a failure
+  // never waits and host codewords never wait for recovery. Entries reach
+  // the table in failure order, one every three cycles at most.
+  localparam RECORD_W = ADDR_W + 1 + 7 + 2 + ROW_W + LUN_W + TAG_W;
+
+  reg  [  SPILL_W:0] spill_write_reg;
+  reg  [  SPILL_W:0] spill_read_reg;
+  reg                spill_fetch_reg;
+  reg                spill_head_valid_reg;
+  reg  [RECORD_W-1:0] spill_head_reg;
+  wire [RECORD_W-1:0] spill_rdata;
+  wire [RECORD_W-1:0] fail_record = {
+    fail_addr, fail_move, fail_iter, fail_cwidx, fail_row, fail_lun, fail_tag
+  };
+
+  wire spill_stored = spill_write_reg != spill_read_reg;
+  wire spill_empty = !spill_stored && !spill_fetch_reg && !spill_head_valid_reg;
+  wire pend_full = &pend_valid_reg;
+  wire fail_direct = fail_valid && spill_empty && !pend_full;
+  wire spill_push = fail_valid && !fail_direct;
+  wire spill_fetch = spill_stored && !spill_fetch_reg && !spill_head_valid_reg;
+  wire spill_drain = spill_head_valid_reg && !pend_full;
+  wire pend_enter = fail_direct || spill_drain;
+  wire [RECORD_W-1:0] enter_record = spill_drain ? spill_head_reg : fail_record;
+
+  mnf_ram_1r1w #(
+      .DEPTH (SPILL_DEPTH),
+      .WIDTH (RECORD_W),
+      .ADDR_W(SPILL_W)
+  ) u_spill (
+      .clk  (clk),
+      .re   (spill_fetch),
+      .raddr(spill_read_reg[SPILL_W-1:0]),
+      .rdata(spill_rdata),
+      .we   (spill_push),
+      .waddr(spill_write_reg[SPILL_W-1:0]),
+      .wdata(fail_record)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      spill_write_reg      <= {(SPILL_W + 1) {1'b0}};
+      spill_read_reg       <= {(SPILL_W + 1) {1'b0}};
+      spill_fetch_reg      <= 1'b0;
+      spill_head_valid_reg <= 1'b0;
+    end else begin
+      if (spill_push) spill_write_reg <= spill_write_reg + 1'b1;
+      if (spill_fetch) spill_read_reg <= spill_read_reg + 1'b1;
+      spill_fetch_reg <= spill_fetch;
+      if (spill_fetch_reg) spill_head_valid_reg <= 1'b1;
+      else if (spill_drain) spill_head_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (spill_fetch_reg) spill_head_reg <= spill_rdata;
+  end
 
   // Recovery read requests, lowest context first
   wire [CONTEXTS-1:0] req_pick = context_req & ~(context_req - 1'b1);
@@ -554,21 +615,16 @@ module mnf_rr_rcv (
     if (!rst_n) begin
       pend_valid_reg <= {PENDING{1'b0}};
     end else begin
-      pend_valid_reg <= (pend_valid_reg | (fail_valid ? pend_put : {PENDING{1'b0}})) &
+      pend_valid_reg <= (pend_valid_reg | (pend_enter ? pend_put : {PENDING{1'b0}})) &
                         ~(allocate ? pend_pick : {PENDING{1'b0}});
     end
   end
 
   always @(posedge clk) begin
     for (i = 0; i < PENDING; i = i + 1) begin
-      if (fail_valid && pend_put[i]) begin
-        pend_tag_reg[i]   <= fail_tag;
-        pend_lun_reg[i]   <= fail_lun;
-        pend_row_reg[i]   <= fail_row;
-        pend_cwidx_reg[i] <= fail_cwidx;
-        pend_iter_reg[i]  <= fail_iter;
-        pend_move_reg[i]  <= fail_move;
-        pend_addr_reg[i]  <= fail_addr;
+      if (pend_enter && pend_put[i]) begin
+        {pend_addr_reg[i], pend_move_reg[i], pend_iter_reg[i], pend_cwidx_reg[i],
+         pend_row_reg[i], pend_lun_reg[i], pend_tag_reg[i]} <= enter_record;
       end
     end
   end
