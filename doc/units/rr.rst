@@ -162,11 +162,11 @@ Recovery
 ========
 
 Recovery lives in ``mnf_rr_rcv``. A first-pass failure enters a pending
-table of 16 entries with its tag, LUN, row, codeword index and iteration
-count. An entry moves into one of four contexts when one is free and no other
-context works on the same LUN, and entries behind a blocked one may go first,
-so a LUN that is busy with recovery holds up no other LUN. Context ``c`` owns
-the recovery slot at ``MNF_REG_RCV_BASE + 144c``.
+table of 16 entries with its tag, LUN, row, codeword index, iteration count
+and ``NOCRC``. An entry moves into one of four contexts when one is free and
+no other context works on the same LUN, and entries behind a blocked one may
+go first, so a LUN that is busy with recovery holds up no other LUN. Context
+``c`` owns the recovery slot at ``MNF_REG_RCV_BASE + 144c``.
 
 A failure that finds the table full, or finds older failures still in the
 spill, is written to a spill FIFO of 2,048 records in RAM. That is one record
@@ -178,6 +178,12 @@ codewords are never held back for room in the table. If they were, landed
 codewords would keep their channel units while recovery runs, and a recovery
 read of a LUN whose program waits for those units could never go out.
 
+A codeword read with ``NO_CRC`` keeps the flag through its recovery. Its
+ladder decodes and its min-sum decode run without the CRC check, like its
+first decode, because recovery reads themselves carry no ``NOCRC``. Stripe
+members of its rebuild are decoded with their own CRC check (off only for
+the parity page), and the rebuilt codeword must still pass the CRC check at
+the end.
 
 A context runs these steps, each one started when the previous one has
 ended:

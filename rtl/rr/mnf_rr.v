@@ -124,7 +124,7 @@ module mnf_rr (
   localparam IDS = 16;
   localparam ID_W = 4;
   localparam CTX_W = `MNF_TAG_W + `MNF_BADDR_W + 2 + CH_W;
-  localparam INFO_W = 4 + `MNF_ROW_W + `MNF_LUN_W;
+  localparam INFO_W = 5 + `MNF_ROW_W + `MNF_LUN_W;
   localparam JOBS_W = 6;
   localparam [6:0] ITER_MAX = 7'd127;
 
@@ -393,9 +393,10 @@ module mnf_rr (
   wire [CH_W-1:0] result_channel = result_ctx[CH_W-1:0];
   wire result_decoded = dr0_take || dr1_take;
   wire [INFO_W-1:0] result_info = info_reg[result_id];
-  wire result_norcv = result_info[INFO_W-1];
-  wire result_rcv = result_info[INFO_W-2];
-  wire [1:0] result_context = result_info[INFO_W-3-:2];
+  wire result_nocrc = result_info[INFO_W-1];
+  wire result_norcv = result_info[INFO_W-2];
+  wire result_rcv = result_info[INFO_W-3];
+  wire [1:0] result_context = result_info[INFO_W-4-:2];
   wire [`MNF_ROW_W-1:0] result_row = result_info[`MNF_LUN_W+:`MNF_ROW_W];
   wire [`MNF_LUN_W-1:0] result_lun = result_info[`MNF_LUN_W-1:0];
   wire [6:0] result_iter7 = (result_iter > {1'b0, ITER_MAX}) ? ITER_MAX : result_iter[6:0];
@@ -655,6 +656,7 @@ module mnf_rr (
       .fail_iter      (result_iter7),
       .fail_move      (result_move),
       .fail_addr      (result_addr),
+      .fail_nocrc     (result_nocrc),
       .rgn_valid      (rgn_valid),
       .rgn_ready      (rgn_ready),
       .rgn_tag        (rgn_tag),
@@ -823,6 +825,7 @@ module mnf_rr (
         job_cwl[`MNF_CWL_TAG], job_cwl[`MNF_CWL_ADDR], job_cwl[`MNF_CWL_CWIDX], job_channel
       };
       info_reg[ctx_pick_id] <= {
+        job_cwl[`MNF_CWL_NOCRC],
         job_cwl[`MNF_CWL_NORCV],
         pick_rcv,
         find_context,

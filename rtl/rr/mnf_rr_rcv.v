@@ -30,6 +30,7 @@ module mnf_rr_rcv (
     input  wire [              6:0] fail_iter,
     input  wire                     fail_move,
     input  wire [ `MNF_BADDR_W-1:0] fail_addr,
+    input  wire                     fail_nocrc,
 
     // REGEN_PARITY commands
     input  wire                     rgn_valid,
@@ -186,6 +187,7 @@ module mnf_rr_rcv (
   reg  [          6:0] pend_iter_reg    [0:PENDING-1];
   reg  [  PENDING-1:0] pend_move_reg;
   reg  [   ADDR_W-1:0] pend_addr_reg    [0:PENDING-1];
+  reg  [  PENDING-1:0] pend_nocrc_reg;
 
   // Contexts
   reg  [          3:0] state_reg        [0:CONTEXTS-1];
@@ -203,6 +205,7 @@ module mnf_rr_rcv (
   reg  [ CONTEXTS-1:0] regen_reg;
   reg  [ CONTEXTS-1:0] claimed_reg;
   reg  [ CONTEXTS-1:0] move_reg;
+  reg  [ CONTEXTS-1:0] nocrc_reg;
   reg  [   ADDR_W-1:0] move_addr_reg    [0:CONTEXTS-1];
   reg  [          7:0] lost_status_reg  [0:CONTEXTS-1];
   reg  [          1:0] flight_reg       [0:CONTEXTS-1];
@@ -338,7 +341,7 @@ module mnf_rr_rcv (
   // Spill FIFO. We size it for every codeword of the 512 tags, so a failure
   // never waits and host codewords never wait for recovery. Entries reach
   // the table in failure order, one every three cycles at most.
-  localparam RECORD_W = ADDR_W + 1 + 7 + 2 + ROW_W + LUN_W + TAG_W;
+  localparam RECORD_W = 1 + ADDR_W + 1 + 7 + 2 + ROW_W + LUN_W + TAG_W;
 
   reg  [  SPILL_W:0] spill_write_reg;
   reg  [  SPILL_W:0] spill_read_reg;
@@ -347,7 +350,7 @@ module mnf_rr_rcv (
   reg  [RECORD_W-1:0] spill_head_reg;
   wire [RECORD_W-1:0] spill_rdata;
   wire [RECORD_W-1:0] fail_record = {
-    fail_addr, fail_move, fail_iter, fail_cwidx, fail_row, fail_lun, fail_tag
+    fail_nocrc, fail_addr, fail_move, fail_iter, fail_cwidx, fail_row, fail_lun, fail_tag
   };
 
   wire spill_stored = spill_write_reg != spill_read_reg;
@@ -439,8 +442,9 @@ module mnf_rr_rcv (
 
   assign find_hit = |find_match;
   assign find_context = find_index;
-  // The parity page's CRC slots hold the XOR of its members' CRCs
-  assign find_nocrc = parity_read_reg[find_index];
+  // The parity page's CRC slots hold the XOR of its members' CRCs. A read
+  // with NO_CRC keeps it for its own ladder reads but not for stripe members.
+  assign find_nocrc = parity_read_reg[find_index] || (nocrc_reg[find_index] && !rbld_reg[find_index]);
 
   // Step outcome. A stripe member that decodes goes into the accumulator and
   // one that fails ends the rebuild, so neither sends anything here. Nor
@@ -474,7 +478,7 @@ module mnf_rr_rcv (
   // Min-sum job of the region owner
   assign msj_valid = rst_n && owner_valid_reg && (state_reg[owner_reg] == C_MS_JOB);
   assign msj_data = {
-    {(`MNF_DJ_W - 19) {1'b0}}, {2'b00, owner_reg}, 1'b1, `MNF_REG_SOFT_BASE
+    {(`MNF_DJ_W - 19) {1'b0}}, {2'b00, owner_reg}, !nocrc_reg[owner_reg], `MNF_REG_SOFT_BASE
   };
   wire msj_fire = msj_valid && msj_ready;
 
@@ -623,7 +627,7 @@ module mnf_rr_rcv (
   always @(posedge clk) begin
     for (i = 0; i < PENDING; i = i + 1) begin
       if (pend_enter && pend_put[i]) begin
-        {pend_addr_reg[i], pend_move_reg[i], pend_iter_reg[i], pend_cwidx_reg[i],
+        {pend_nocrc_reg[i], pend_addr_reg[i], pend_move_reg[i], pend_iter_reg[i], pend_cwidx_reg[i],
          pend_row_reg[i], pend_lun_reg[i], pend_tag_reg[i]} <= enter_record;
       end
     end
@@ -649,6 +653,7 @@ module mnf_rr_rcv (
       regen_reg        <= {CONTEXTS{1'b0}};
       claimed_reg      <= {CONTEXTS{1'b0}};
       move_reg         <= {CONTEXTS{1'b0}};
+      nocrc_reg        <= {CONTEXTS{1'b0}};
       rg_valid_reg     <= 1'b0;
     end else begin
       if (rgn_take) rg_valid_reg <= 1'b1;
@@ -661,6 +666,7 @@ module mnf_rr_rcv (
         regen_reg[pick_context] <= 1'b1;
         claimed_reg[pick_context] <= 1'b0;
         move_reg[pick_context] <= 1'b0;
+        nocrc_reg[pick_context] <= 1'b0;
       end
 
       if (allocate) begin
@@ -670,6 +676,7 @@ module mnf_rr_rcv (
         parity_read_reg[pick_context] <= 1'b0;
         regen_reg[pick_context] <= 1'b0;
         move_reg[pick_context]  <= pend_move_reg[pick_entry];
+        nocrc_reg[pick_context] <= pend_nocrc_reg[pick_entry];
       end
 
       if (rcv_fire) state_reg[req_context] <= C_LAND;
