@@ -329,6 +329,8 @@ module mnf_rr_rcv_chk (
     input logic [ 3:0] soft_mode,
     input logic        step_valid,
     input logic        step_soft,
+    input logic        fail_valid,
+    input logic [ 4:0] pend_count,
     input logic        spill_push,
     input logic [11:0] spill_write,
     input logic [11:0] spill_read
@@ -380,6 +382,29 @@ module mnf_rr_rcv_chk (
   a_ms_result_owned :
   assert property (step_valid && step_soft |-> owner_valid && state[owner] == C_MS_RUN);
 
+  // Recovery progress, every 100,000 cycles while recovery has work
+  longint cycles;
+  int failures;
+  int soft_steps;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cycles <= 0;
+      failures <= 0;
+      soft_steps <= 0;
+    end else begin
+      cycles <= cycles + 1;
+      if (fail_valid) failures <= failures + 1;
+      if (step_valid && step_soft) soft_steps <= soft_steps + 1;
+      if (cycles % 100_000 == 99_999 &&
+          (pend_count != 0 || spill_write != spill_read || state[0] != C_IDLE || state[1] != C_IDLE ||
+           state[2] != C_IDLE || state[3] != C_IDLE))
+        $display("[%0d] rr recovery: %0d failures, %0d min-sum results, pending %0d, spill %0d, contexts %0d %0d %0d %0d",
+                 cycles + 1, failures, soft_steps, pend_count, 12'(spill_write - spill_read), state[0], state[1],
+                 state[2], state[3]);
+    end
+  end
+
 endmodule
 
 bind mnf_rr_rcv mnf_rr_rcv_chk u_mnf_rr_rcv_chk (
@@ -397,6 +422,8 @@ bind mnf_rr_rcv mnf_rr_rcv_chk u_mnf_rr_rcv_chk (
     .soft_mode  (soft_reg),
     .step_valid (step_valid),
     .step_soft  (step_soft),
+    .fail_valid (fail_valid),
+    .pend_count (pend_count),
     .spill_push (spill_push),
     .spill_write(spill_write_reg),
     .spill_read (spill_read_reg)
