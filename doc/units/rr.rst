@@ -380,6 +380,14 @@ Known gaps
   the PROG_PARITY reads the erased page, and the codeword ends
   uncorrectable. ``rec_rebuild_busy`` covers only the case where the
   parity program is already running.
+* The soft region serves one context at a time, and the context keeps it
+  while each of its three soft reads waits for the LUN. On
+  ``make top-one-random_mix:204`` the progress line of the checker showed 92
+  first-pass failures by cycle 200,000 against 5 min-sum results, about one
+  every 33,000 cycles. Once host traffic has ended it is one every 14,000
+  cycles, and the run meets the watchdog at cycle 1,500,000 with 88 of its
+  97 failures recovered at cycle 1,400,000. The test reads unwritten pages on purpose, and
+  with a zero LLR table every such codeword costs a full soft step.
 * A stripe member that fails its BF decode ends the rebuild. The ladder and
   the soft read are not run on members.
 * Member reads go one at a time, so a rebuild of a 32-die stripe takes about
