@@ -56,11 +56,10 @@ the soft reset counts arrivals on both.
 
 Each decoder has a one-job slot in front of it. When a decode ID is free and
 a slot is empty, the head of the recovery queue moves into a slot, or else
-the head of the main queue if it is an ordinary codeword. With recovery on, a
-host codeword is only handed out while the number of host codewords in the
-decoders plus the entries of the pending table is below 16. Every host
-codeword that may fail so has its pending entry reserved, and a decode result
-never waits for room. If both slots are empty it goes to the decoder with fewer jobs
+the head of the main queue if it is an ordinary codeword. Host codewords do
+not wait for recovery, because a first-pass failure always finds room in the
+pending table or its spill FIFO (see `Recovery`_), so a decode result never
+waits either. If both slots are empty it goes to the decoder with fewer jobs
 assigned (in its slot, inside the decoder or waiting on ``dr``), and ties
 alternate. A slot offers its job on ``dj`` until the decoder takes it, so a
 decoder always finds its next job waiting. The job carries the codeword
@@ -163,11 +162,28 @@ Recovery
 ========
 
 Recovery lives in ``mnf_rr_rcv``. A first-pass failure enters a pending
-table of 16 entries with its tag, LUN, row, codeword index and iteration
-count. An entry moves into one of four contexts when one is free and no other
-context works on the same LUN, and entries behind a blocked one may go first,
-so a LUN that is busy with recovery holds up no other LUN. Context ``c`` owns
-the recovery slot at ``MNF_REG_RCV_BASE + 144c``.
+table of 16 entries with its tag, LUN, row, codeword index, iteration count
+and ``NOCRC``. An entry moves into one of four contexts when one is free and
+no other context works on the same LUN, and entries behind a blocked one may
+go first, so a LUN that is busy with recovery holds up no other LUN. Context
+``c`` owns the recovery slot at ``MNF_REG_RCV_BASE + 144c``.
+
+A failure that finds the table full, or finds older failures still in the
+spill, is written to a spill FIFO of 2,048 records in RAM. That is one record
+for each codeword of the 512 tags, so the spill can never be full
+(``a_spill_room`` of ``mnf_rr_rcv_chk`` checks it). The head of the spill
+moves into the table as soon as an entry is free, at most one record every
+three cycles, so failures reach the table in the order they happened. Host
+codewords are never held back for room in the table. If they were, landed
+codewords would keep their channel units while recovery runs, and a recovery
+read of a LUN whose program waits for those units could never go out.
+
+A codeword read with ``NO_CRC`` keeps the flag through its recovery. Its
+ladder decodes and its min-sum decode run without the CRC check, like its
+first decode, because recovery reads themselves carry no ``NOCRC``. Stripe
+members of its rebuild are decoded with their own CRC check (off only for
+the parity page), and the rebuilt codeword must still pass the CRC check at
+the end.
 
 A context runs these steps, each one started when the previous one has
 ended:
@@ -359,13 +375,19 @@ Known gaps
 * A recovery read is not held by the read-after-program rule. A program of the
   same page fetched after the read and finished before a recovery step gives
   that step the new data.
-* With the pending table full, host codewords of every channel wait in the
-  main queue until recovery catches up. Recovery reads still go ahead.
 * Because recovery reads are not held by the read-after-program rule, a
   rebuild that reaches the parity page's LUN before sched has dispatched
   the PROG_PARITY reads the erased page, and the codeword ends
   uncorrectable. ``rec_rebuild_busy`` covers only the case where the
   parity program is already running.
+* The soft region serves one context at a time, and the context keeps it
+  while each of its three soft reads waits for the LUN. On
+  ``make top-one-random_mix:204`` the progress line of the checker showed 92
+  first-pass failures by cycle 200,000 against 5 min-sum results, about one
+  every 33,000 cycles. Once host traffic has ended it is one every 14,000
+  cycles, and the run meets the watchdog at cycle 1,500,000 with 88 of its
+  97 failures recovered at cycle 1,400,000. The test reads unwritten pages on purpose, and
+  with a zero LLR table every such codeword costs a full soft step.
 * A stripe member that fails its BF decode ends the rebuild. The ladder and
   the soft read are not run on members.
 * Member reads go one at a time, so a rebuild of a 32-die stripe takes about

@@ -315,22 +315,25 @@ bind mnf_rr mnf_rr_chk u_mnf_rr_chk (
 
 // Bound assertions for the recovery contexts
 module mnf_rr_rcv_chk (
-    input logic       clk,
-    input logic       rst_n,
-    input logic [3:0] state        [4],
-    input logic [6:0] lun          [4],
-    input logic [6:0] read_lun     [4],
-    input logic [1:0] flight       [4],
-    input logic       rb_valid,
-    input logic [1:0] rb_owner,
-    input logic [3:0] rbld_mode,
-    input logic       owner_valid,
-    input logic [1:0] owner,
-    input logic [3:0] soft_mode,
-    input logic       step_valid,
-    input logic       step_soft,
-    input logic       fail_valid,
-    input logic [4:0] pend_count
+    input logic        clk,
+    input logic        rst_n,
+    input logic [ 3:0] state        [4],
+    input logic [ 6:0] lun          [4],
+    input logic [ 6:0] read_lun     [4],
+    input logic [ 1:0] flight       [4],
+    input logic        rb_valid,
+    input logic [ 1:0] rb_owner,
+    input logic [ 3:0] rbld_mode,
+    input logic        owner_valid,
+    input logic [ 1:0] owner,
+    input logic [ 3:0] soft_mode,
+    input logic        step_valid,
+    input logic        step_soft,
+    input logic        fail_valid,
+    input logic [ 4:0] pend_count,
+    input logic        spill_push,
+    input logic [11:0] spill_write,
+    input logic [11:0] spill_read
 );
 
   localparam logic [3:0] C_IDLE = 4'd0;
@@ -372,12 +375,35 @@ module mnf_rr_rcv_chk (
                      owner_valid && owner == a && soft_mode[a]);
   end
 
-  // Room for a failure is reserved before its decode starts
-  a_pending_room :
-  assert property (fail_valid |-> pend_count < 5'd16);
+  // The spill holds every codeword of the 512 tags and never fills
+  a_spill_room :
+  assert property (spill_push |-> 12'(spill_write - spill_read) < 12'd2048);
 
   a_ms_result_owned :
   assert property (step_valid && step_soft |-> owner_valid && state[owner] == C_MS_RUN);
+
+  // Recovery progress, every 100,000 cycles while recovery has work
+  longint cycles;
+  int failures;
+  int soft_steps;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cycles <= 0;
+      failures <= 0;
+      soft_steps <= 0;
+    end else begin
+      cycles <= cycles + 1;
+      if (fail_valid) failures <= failures + 1;
+      if (step_valid && step_soft) soft_steps <= soft_steps + 1;
+      if (cycles % 100_000 == 99_999 &&
+          (pend_count != 0 || spill_write != spill_read || state[0] != C_IDLE || state[1] != C_IDLE ||
+           state[2] != C_IDLE || state[3] != C_IDLE))
+        $display("[%0d] rr recovery: %0d failures, %0d min-sum results, pending %0d, spill %0d, contexts %0d %0d %0d %0d",
+                 cycles + 1, failures, soft_steps, pend_count, 12'(spill_write - spill_read), state[0], state[1],
+                 state[2], state[3]);
+    end
+  end
 
 endmodule
 
@@ -397,5 +423,8 @@ bind mnf_rr_rcv mnf_rr_rcv_chk u_mnf_rr_rcv_chk (
     .step_valid (step_valid),
     .step_soft  (step_soft),
     .fail_valid (fail_valid),
-    .pend_count (pend_count)
+    .pend_count (pend_count),
+    .spill_push (spill_push),
+    .spill_write(spill_write_reg),
+    .spill_read (spill_read_reg)
 );

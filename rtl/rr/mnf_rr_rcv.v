@@ -3,7 +3,9 @@
 // Recovery contexts of mnf_rr
 //
 // A codeword that fails its first decode waits in a pending table until one
-// of four contexts is free and no other context works on its LUN. The
+// of four contexts is free and no other context works on its LUN. Failures
+// that find the table full, or others ahead of them, wait in a spill FIFO
+// in RAM deep enough for every codeword of every tag. The
 // context then walks the retry ladder, one offset read per step through
 // sched, and if every level fails takes the soft staging region for three
 // soft reads and a min-sum decode. After that it may take the rebuild region,
@@ -28,6 +30,7 @@ module mnf_rr_rcv (
     input  wire [              6:0] fail_iter,
     input  wire                     fail_move,
     input  wire [ `MNF_BADDR_W-1:0] fail_addr,
+    input  wire                     fail_nocrc,
 
     // REGEN_PARITY commands
     input  wire                     rgn_valid,
@@ -126,6 +129,8 @@ module mnf_rr_rcv (
   localparam CONTEXTS = 4;
   localparam PENDING = 16;
   localparam PEND_W = 4;
+  localparam SPILL_DEPTH = 2048;
+  localparam SPILL_W = 11;
   localparam TAG_W = `MNF_TAG_W;
   localparam LUN_W = `MNF_LUN_W;
   localparam ROW_W = `MNF_ROW_W;
@@ -182,6 +187,7 @@ module mnf_rr_rcv (
   reg  [          6:0] pend_iter_reg    [0:PENDING-1];
   reg  [  PENDING-1:0] pend_move_reg;
   reg  [   ADDR_W-1:0] pend_addr_reg    [0:PENDING-1];
+  reg  [  PENDING-1:0] pend_nocrc_reg;
 
   // Contexts
   reg  [          3:0] state_reg        [0:CONTEXTS-1];
@@ -199,6 +205,7 @@ module mnf_rr_rcv (
   reg  [ CONTEXTS-1:0] regen_reg;
   reg  [ CONTEXTS-1:0] claimed_reg;
   reg  [ CONTEXTS-1:0] move_reg;
+  reg  [ CONTEXTS-1:0] nocrc_reg;
   reg  [   ADDR_W-1:0] move_addr_reg    [0:CONTEXTS-1];
   reg  [          7:0] lost_status_reg  [0:CONTEXTS-1];
   reg  [          1:0] flight_reg       [0:CONTEXTS-1];
@@ -322,8 +329,7 @@ module mnf_rr_rcv (
     for (i = 0; i < CONTEXTS; i = i + 1) if (context_pick[i]) pick_context = i[1:0];
   end
 
-  // The caller reserves an entry for every host codeword in a decoder, so a
-  // failure always finds one free
+  // Table occupancy, for the testbench's hang dump
   reg [4:0] pend_ones;
   always @* begin
     pend_ones = 5'd0;
@@ -331,6 +337,64 @@ module mnf_rr_rcv (
   end
 
   assign pend_count = pend_ones;
+
+  // Spill FIFO. We size it for every codeword of the 512 tags, so a failure
+  // never waits and host codewords never wait for recovery. Entries reach
+  // the table in failure order, one every three cycles at most.
+  localparam RECORD_W = 1 + ADDR_W + 1 + 7 + 2 + ROW_W + LUN_W + TAG_W;
+
+  reg  [  SPILL_W:0] spill_write_reg;
+  reg  [  SPILL_W:0] spill_read_reg;
+  reg                spill_fetch_reg;
+  reg                spill_head_valid_reg;
+  reg  [RECORD_W-1:0] spill_head_reg;
+  wire [RECORD_W-1:0] spill_rdata;
+  wire [RECORD_W-1:0] fail_record = {
+    fail_nocrc, fail_addr, fail_move, fail_iter, fail_cwidx, fail_row, fail_lun, fail_tag
+  };
+
+  wire spill_stored = spill_write_reg != spill_read_reg;
+  wire spill_empty = !spill_stored && !spill_fetch_reg && !spill_head_valid_reg;
+  wire pend_full = &pend_valid_reg;
+  wire fail_direct = fail_valid && spill_empty && !pend_full;
+  wire spill_push = fail_valid && !fail_direct;
+  wire spill_fetch = spill_stored && !spill_fetch_reg && !spill_head_valid_reg;
+  wire spill_drain = spill_head_valid_reg && !pend_full;
+  wire pend_enter = fail_direct || spill_drain;
+  wire [RECORD_W-1:0] enter_record = spill_drain ? spill_head_reg : fail_record;
+
+  mnf_ram_1r1w #(
+      .DEPTH (SPILL_DEPTH),
+      .WIDTH (RECORD_W),
+      .ADDR_W(SPILL_W)
+  ) u_spill (
+      .clk  (clk),
+      .re   (spill_fetch),
+      .raddr(spill_read_reg[SPILL_W-1:0]),
+      .rdata(spill_rdata),
+      .we   (spill_push),
+      .waddr(spill_write_reg[SPILL_W-1:0]),
+      .wdata(fail_record)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      spill_write_reg      <= {(SPILL_W + 1) {1'b0}};
+      spill_read_reg       <= {(SPILL_W + 1) {1'b0}};
+      spill_fetch_reg      <= 1'b0;
+      spill_head_valid_reg <= 1'b0;
+    end else begin
+      if (spill_push) spill_write_reg <= spill_write_reg + 1'b1;
+      if (spill_fetch) spill_read_reg <= spill_read_reg + 1'b1;
+      spill_fetch_reg <= spill_fetch;
+      if (spill_fetch_reg) spill_head_valid_reg <= 1'b1;
+      else if (spill_drain) spill_head_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (spill_fetch_reg) spill_head_reg <= spill_rdata;
+  end
 
   // Recovery read requests, lowest context first
   wire [CONTEXTS-1:0] req_pick = context_req & ~(context_req - 1'b1);
@@ -378,8 +442,9 @@ module mnf_rr_rcv (
 
   assign find_hit = |find_match;
   assign find_context = find_index;
-  // The parity page's CRC slots hold the XOR of its members' CRCs
-  assign find_nocrc = parity_read_reg[find_index];
+  // The parity page's CRC slots hold the XOR of its members' CRCs. A read
+  // with NO_CRC keeps it for its own ladder reads but not for stripe members.
+  assign find_nocrc = parity_read_reg[find_index] || (nocrc_reg[find_index] && !rbld_reg[find_index]);
 
   // Step outcome. A stripe member that decodes goes into the accumulator and
   // one that fails ends the rebuild, so neither sends anything here. Nor
@@ -413,7 +478,7 @@ module mnf_rr_rcv (
   // Min-sum job of the region owner
   assign msj_valid = rst_n && owner_valid_reg && (state_reg[owner_reg] == C_MS_JOB);
   assign msj_data = {
-    {(`MNF_DJ_W - 19) {1'b0}}, {2'b00, owner_reg}, 1'b1, `MNF_REG_SOFT_BASE
+    {(`MNF_DJ_W - 19) {1'b0}}, {2'b00, owner_reg}, !nocrc_reg[owner_reg], `MNF_REG_SOFT_BASE
   };
   wire msj_fire = msj_valid && msj_ready;
 
@@ -554,21 +619,16 @@ module mnf_rr_rcv (
     if (!rst_n) begin
       pend_valid_reg <= {PENDING{1'b0}};
     end else begin
-      pend_valid_reg <= (pend_valid_reg | (fail_valid ? pend_put : {PENDING{1'b0}})) &
+      pend_valid_reg <= (pend_valid_reg | (pend_enter ? pend_put : {PENDING{1'b0}})) &
                         ~(allocate ? pend_pick : {PENDING{1'b0}});
     end
   end
 
   always @(posedge clk) begin
     for (i = 0; i < PENDING; i = i + 1) begin
-      if (fail_valid && pend_put[i]) begin
-        pend_tag_reg[i]   <= fail_tag;
-        pend_lun_reg[i]   <= fail_lun;
-        pend_row_reg[i]   <= fail_row;
-        pend_cwidx_reg[i] <= fail_cwidx;
-        pend_iter_reg[i]  <= fail_iter;
-        pend_move_reg[i]  <= fail_move;
-        pend_addr_reg[i]  <= fail_addr;
+      if (pend_enter && pend_put[i]) begin
+        {pend_nocrc_reg[i], pend_addr_reg[i], pend_move_reg[i], pend_iter_reg[i], pend_cwidx_reg[i],
+         pend_row_reg[i], pend_lun_reg[i], pend_tag_reg[i]} <= enter_record;
       end
     end
   end
@@ -593,6 +653,7 @@ module mnf_rr_rcv (
       regen_reg        <= {CONTEXTS{1'b0}};
       claimed_reg      <= {CONTEXTS{1'b0}};
       move_reg         <= {CONTEXTS{1'b0}};
+      nocrc_reg        <= {CONTEXTS{1'b0}};
       rg_valid_reg     <= 1'b0;
     end else begin
       if (rgn_take) rg_valid_reg <= 1'b1;
@@ -605,6 +666,7 @@ module mnf_rr_rcv (
         regen_reg[pick_context] <= 1'b1;
         claimed_reg[pick_context] <= 1'b0;
         move_reg[pick_context] <= 1'b0;
+        nocrc_reg[pick_context] <= 1'b0;
       end
 
       if (allocate) begin
@@ -614,6 +676,7 @@ module mnf_rr_rcv (
         parity_read_reg[pick_context] <= 1'b0;
         regen_reg[pick_context] <= 1'b0;
         move_reg[pick_context]  <= pend_move_reg[pick_entry];
+        nocrc_reg[pick_context] <= pend_nocrc_reg[pick_entry];
       end
 
       if (rcv_fire) state_reg[req_context] <= C_LAND;
