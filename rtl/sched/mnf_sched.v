@@ -334,6 +334,9 @@ module mnf_sched (
   // ---------------------------------------------------------------------
   // Output queues
 
+  wire [`MNF_LOP_W-1:0] lop_head[0:NCH-1];
+  wire [`MNF_LOP_W-1:0] copyback_mask = {{(`MNF_LOP_W - 1) {1'b0}}, 1'b1} << `MNF_LOP_COPYBACK;
+
   generate
     for (gc = 0; gc < NCH; gc = gc + 1) begin : g_lop
       /* verilator lint_off PINCONNECTEMPTY */
@@ -349,10 +352,24 @@ module mnf_sched (
           .s_data (lop_push_word),
           .m_valid(lop_valid[gc]),
           .m_ready(lop_ready[gc]),
-          .m_data (lop_data[gc*`MNF_LOP_W+:`MNF_LOP_W]),
+          .m_data (lop_head[gc]),
           .count  (lop_count[gc*3+:3])
       );
       /* verilator lint_on PINCONNECTEMPTY */
+
+      // A channel reset ends every copy-back on the die, so the operations
+      // queued here when it ran go out without COPYBACK (00h-30h and
+      // 80h-10h). seq takes nothing while the reset runs.
+      reg [2:0] strip_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) strip_reg <= 3'd0;
+        else if (ch_reset_req[gc]) strip_reg <= lop_count[gc*3+:3];
+        else if (lop_valid[gc] && lop_ready[gc] && (strip_reg != 3'd0)) strip_reg <= strip_reg - 3'd1;
+      end
+
+      assign lop_data[gc*`MNF_LOP_W+:`MNF_LOP_W] = lop_head[gc] &
+                                                  ~((strip_reg != 3'd0) ? copyback_mask : {`MNF_LOP_W{1'b0}});
     end
   endgenerate
 
@@ -705,7 +722,8 @@ module mnf_sched (
       .lop_tag(lop_push_data[`MNF_LOP_TAG]),
       .lop_op(lop_push_data[`MNF_LOP_OP]),
       .lop_purpose(lop_push_data[`MNF_LOP_PURPOSE]),
-      .lop_copyback(lop_copyback)
+      .lop_copyback(lop_copyback),
+      .ch_reset_req(ch_reset_req)
   );
 
   // The drop reaches rr two cycles on, when stage 2 takes the program out of

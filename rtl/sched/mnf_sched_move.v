@@ -66,13 +66,16 @@ module mnf_sched_move #(
     input  wire [   `MNF_TAG_W-1:0] lop_tag,
     input  wire [`MNF_LOP_OP_W-1:0] lop_op,
     input  wire [              1:0] lop_purpose,
-    output wire                     lop_copyback
+    output wire                     lop_copyback,
+
+    input wire [`MNF_NCH-1:0] ch_reset_req
 );
 
   localparam TAG_W = `MNF_TAG_W;
   localparam LUN_W = `MNF_LUN_W;
   localparam ROW_W = `MNF_ROW_W;
   localparam NLUN = `MNF_NLUN;
+  localparam CH_W = `MNF_CH_W;
   localparam WAIT_W = TAG_W + LUN_W + ROW_W + LUN_W + ROW_W;
   localparam [`MNF_BADDR_W-1:0] SLOT_SIZE = 14'd576;
 
@@ -130,6 +133,9 @@ module mnf_sched_move #(
 
   // Entry 0 is older when both are valid unless entry 1 came first
   wire [1:0] older = second_first_reg ? 2'b10 : 2'b01;
+
+  // Source channel in reset
+  wire [1:0] src_reset = {ch_reset_req[src_reg[1][LUN_W-1-:CH_W]], ch_reset_req[src_reg[0][LUN_W-1-:CH_W]]};
 
   // Source reads
   reg  [1:0] read_hit;
@@ -252,6 +258,10 @@ module mnf_sched_move #(
           read_run_reg[i]  <= 1'b1;
           copyback_reg[i]  <= copyback_fit[i];
         end
+
+        // The reset's FFh ends the die's copy-back state, so the program
+        // must go as 80h-10h with the whole slot.
+        if (src_reset[i]) copyback_reg[i] <= 1'b0;
 
         if (final_valid && valid_reg[i] && (final_tag == tag_reg[i])) begin
           if (read_run_reg[i] && (final_lun == src_reg[i])) begin
