@@ -116,6 +116,17 @@ holding the LUN would keep that write from going. ``COPYBACK`` is set on
 both LUN operations in ``mnf_sched``, from a lookup of the move's tag in
 ``mnf_sched_move``.
 
+A channel reset ends the copy-back, because the reset's FFh ends the die's
+copy-back state, and the die would refuse an 85h that follows it.
+While the request of the source LUN's channel is high the slot's copy-back
+mark is cleared, so the program goes as 80h-10h with the whole slot, which
+its staging job fetches in both cases. The LUN operations that wait in
+sched's output queue of that channel when the reset runs leave it without
+``COPYBACK``, so a copy-back read that seq had not yet taken goes as 00h-30h
+and a copy-back program that had been pushed goes as 80h-10h. We keep the
+move rather than abort it, because its slot is already decoded and, like
+any staged program, it is programmed after the reset.
+
 Ordering
 ========
 
@@ -187,11 +198,10 @@ copy-back program with a program behind   sched sends the copy-back program as
 it                                        a cache page, and the next page waits
                                           in seq for one tPROG with four
                                           channel units
-channel reset during a copy-back hold     the FFh of the reset ends the die's
-                                          copy-back state, but the program
-                                          keeps its COPYBACK flag and the die
-                                          refuses the 85h
-                                          (``ver_reset_copyback``, seed 806)
+channel reset during a copy-back hold     the reset clears the copy-back mark
+                                          and the program goes as 80h-10h
+                                          (``ver_reset_copyback``, seed 806,
+                                          passes)
 channel reset during a move               not tested
 ========================================= =====================================
 
