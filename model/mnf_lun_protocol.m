@@ -88,6 +88,8 @@ var
   up_n: array [lun_t] of qcnt_t;
   bus: 0..NLUN;
   rst: rst_t;
+  -- commands fetched before the reset began
+  rst_mark: cnt_t;
   susp_en: boolean;
 
 -- Queues
@@ -492,10 +494,24 @@ rule "channel reset"
 ==>
 begin
   rst := R_SEQ;
+  rst_mark := nfetched;
+end;
+
+-- sched completes its queued commands ABORTED, one at a time, and keeps
+-- those fetched during the reset for later
+ruleset t: tag_t do
+  rule "sched abort queued"
+    rst = R_SEQ & t < rst_mark & cmd[t].st = C_QUEUED
+  ==>
+  begin
+    cmd[t].st := C_DONE;
+    cmd[t].aborted := true;
+  end;
 end;
 
 rule "seq reset"
   rst = R_SEQ & bus = NLUN
+  & forall t: tag_t do t >= rst_mark | cmd[t].st != C_QUEUED end
 ==>
 begin
   for l: lun_t do
@@ -583,6 +599,7 @@ begin
   end;
   bus := NLUN;
   rst := R_OFF;
+  rst_mark := 0;
   susp_en := true;
 end;
 
@@ -608,4 +625,12 @@ invariant "one LUN owns the bus"
 invariant "completed exactly once"
   forall t: tag_t do
     cmd[t].st = C_DONE -> cmd[t].rver = NCMD | cmd[t].kind = K_READ
+  end;
+
+invariant "queued commands end with the reset"
+  rst = R_DONE -> forall t: tag_t do t >= rst_mark | cmd[t].st != C_QUEUED end;
+
+invariant "commands fetched in the reset are not aborted"
+  forall t: tag_t do
+    cmd[t].aborted -> t < rst_mark
   end;

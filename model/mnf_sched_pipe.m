@@ -1,7 +1,8 @@
 -- sched event pipeline, cycle by cycle: one channel, one target, two LUNs,
 -- rows 0 and 1 in block 0 and row 2 in block 1, one hazard entry per LUN.
 -- A move is represented by its source read, which waits for a relocation
--- slot and then sits in the recovery table of its LUN.
+-- slot and then sits in the recovery table of its LUN. One channel reset may
+-- come at any point of a run.
 
 const
   NLUN: 2;
@@ -52,6 +53,8 @@ type
     ovf_out: cnt_t;
     rhmark: cnt_t;
     rhseq: cnt_t;
+    rhep: boolean;
+    whep: boolean;
     wfetch: cnt_t;
     wdisp: cnt_t;
     wbase: cnt_t;
@@ -66,11 +69,13 @@ type
     nnoent: boolean;
     nmark: cnt_t;
     nseq: cnt_t;
+    nep: boolean;
   end;
 
   op_rec: record
     kind: kind_t;
     row: row_t;
+    ep: boolean;
   end;
 
   stage_rec: record
@@ -82,6 +87,8 @@ type
     row: row_t;
     wr: boolean;
     rc: boolean;
+    ab: boolean;
+    ep: boolean;
     st: lst_rec;
     lnk: link_rec;
     op: op_rec;
@@ -129,6 +136,17 @@ var
   rcv_held: array [lun_t] of boolean;
   claim_sel: array [lun_t] of boolean;
   slot_wait: array [tag_t] of boolean;
+  -- list heads for the drop at a channel reset
+  rd_ne: array [lun_t] of boolean;
+  rd_ep: array [lun_t] of boolean;
+  wr_ne: array [lun_t] of boolean;
+  wr_ep: array [lun_t] of boolean;
+  drop_sel: array [lun_t] of boolean;
+  -- the channel reset: its request, the epoch that flips when it starts,
+  -- and one reset per run
+  rst_on: boolean;
+  rst_used: boolean;
+  epoch: boolean;
 
   -- pipeline
   s1: stage_rec;
@@ -289,6 +307,39 @@ begin
   end;
 end;
 
+-- A command dropped at a channel reset was queued and fetched before it
+
+procedure check_drop(l: lun_t; t: tag_t);
+begin
+  assert rst_on "command dropped outside a channel reset";
+  assert cmd[t].st = C_QUEUED "dropped command was not queued";
+  assert cmd[t].lun = l "command dropped on the wrong LUN";
+  assert op[t].ep != epoch "dropped a command fetched during the reset";
+end;
+
+-- A list head fetched before the reset, which a drop can take (a write once
+-- it has a hazard entry)
+
+function drop_read(l: lun_t): boolean;
+begin
+  return rst_on & !drop_sel[l] & rd_ne[l] & rd_ep[l] != epoch;
+end;
+
+function drop_write(l: lun_t): boolean;
+begin
+  return rst_on & !drop_sel[l] & wr_ne[l] & wr_ep[l] != epoch & rdy_wr[l];
+end;
+
+function in_flight(l: lun_t): boolean;
+begin
+  return (s1.v & s1.ev = EV_DISP & s1.lun = l) | (s2.v & s2.ev = EV_DISP & s2.lun = l);
+end;
+
+function drop_ready(l: lun_t): boolean;
+begin
+  return (drop_read(l) | drop_write(l)) & !in_flight(l);
+end;
+
 -- A write of a LUN goes ahead of a queued read only while a write fetched
 -- before that read is pending (queued, in seq or with its final event not
 -- yet taken).
@@ -345,7 +396,19 @@ var wb_old: wb_rec;
 var rcv_old: array [lun_t] of rcv_rec;
 var rcv_held_old: array [lun_t] of boolean;
 var claim_sel_old: array [lun_t] of boolean;
+var dsel: lunx_t;
+var dread: boolean;
 begin
+  -- Drop candidate from the flags of the cycle start
+  dsel := NLUN;
+  dread := false;
+  for l: lun_t do
+    if dsel = NLUN & drop_ready(l) then
+      dsel := l;
+      dread := drop_read(l);
+    end;
+  end;
+
   -- The RAMs return the old word when a read meets a write.
   lst_old := lst;
   link_old := link;
@@ -377,6 +440,7 @@ begin
           st.rhrow := s2.row;
           st.rhmark := st.ovf_in;
           st.rhseq := st.wfetch;
+          st.rhep := s2.ep;
         else
           link[st.rt].next := s2.tag;
           link[st.rt].nkind := K_READ;
@@ -384,6 +448,7 @@ begin
           link[st.rt].nnoent := false;
           link[st.rt].nmark := st.ovf_in;
           link[st.rt].nseq := st.wfetch;
+          link[st.rt].nep := s2.ep;
           lw.v := true;
           lw.addr := st.rt;
           lw.data := link[st.rt];
@@ -405,11 +470,13 @@ begin
           st.whrow := s2.row;
           st.whnoent := !ok;
           st.whaged := false;
+          st.whep := s2.ep;
         else
           link[st.wt].next := s2.tag;
           link[st.wt].nkind := s2.kind;
           link[st.wt].nrow := s2.row;
           link[st.wt].nnoent := !ok;
+          link[st.wt].nep := s2.ep;
           undefine link[st.wt].nmark;
           undefine link[st.wt].nseq;
           lw.v := true;
@@ -439,17 +506,28 @@ begin
       if lw.v & lw.addr = s2.tag then
         nl := lw.data;
       end;
-      check_dispatch(s2.lun, s2.tag);
-      cmd[s2.tag].st := C_SEQ;
-      inseq[s2.lun] := s2.tag;
+      if s2.ab then
+        check_drop(s2.lun, s2.tag);
+        cmd[s2.tag].st := C_DONE;
+        drop_sel[s2.lun] := false;
+      else
+        check_dispatch(s2.lun, s2.tag);
+        cmd[s2.tag].st := C_SEQ;
+        inseq[s2.lun] := s2.tag;
+      end;
       if s2.rc then
         -- taken from the recovery table at the pick
       elsif s2.wr then
         assert st.wh = s2.tag "write head moved under a dispatch";
-        if st.wflight = 0 then
-          st.wbase := st.wdisp;
+        if s2.ab then
+          -- dispatched and finished in one event
+          hz_leave(st, op[s2.tag].kind, op[s2.tag].row);
+        else
+          if st.wflight = 0 then
+            st.wbase := st.wdisp;
+          end;
+          st.wflight := st.wflight + 1;
         end;
-        st.wflight := st.wflight + 1;
         st.wdisp := st.wdisp + 1;
         if st.wt = s2.tag then
           st.wh := NCMD;
@@ -465,6 +543,7 @@ begin
           st.whkind := nl.nkind;
           st.whrow := nl.nrow;
           st.whnoent := nl.nnoent;
+          st.whep := nl.nep;
         end;
         st.whaged := false;
       else
@@ -483,6 +562,7 @@ begin
           st.rhrow := nl.nrow;
           st.rhmark := nl.nmark;
           st.rhseq := nl.nseq;
+          st.rhep := nl.nep;
         end;
       end;
     end;
@@ -516,6 +596,10 @@ begin
 
     rdy_rd[s2.lun] := st.rh != NCMD & !held(st, st.rhrow, st.rhmark, st.rhseq);
     rdy_wr[s2.lun] := st.wh != NCMD & !st.whnoent;
+    rd_ne[s2.lun] := st.rh != NCMD;
+    rd_ep[s2.lun] := st.rh != NCMD & st.rhep;
+    wr_ne[s2.lun] := st.wh != NCMD;
+    wr_ep[s2.lun] := st.wh != NCMD & st.whep;
     aged[s2.lun] := st.wh != NCMD & st.whaged & (st.rh = NCMD | st.wdisp < st.rhseq);
     lst[s2.lun] := st;
     wb.v := true;
@@ -554,7 +638,8 @@ begin
   -- Stage 0: pick the event
   sel := NLUN;
   for l: lun_t do
-    if sel = NLUN & !busy_old[l] & (rdy_rd_old[l] | rdy_wr_old[l] | rcv_ready(rcv_old[l], rcv_held_old[l])) then
+    if sel = NLUN & !rst_on & !busy_old[l]
+       & (rdy_rd_old[l] | rdy_wr_old[l] | rcv_ready(rcv_old[l], rcv_held_old[l])) then
       sel := l;
     end;
   end;
@@ -583,8 +668,17 @@ begin
         claim_sel[l] := true;
       end;
     end;
+  elsif dsel != NLUN then
+    n0.v := true;
+    n0.ev := EV_DISP;
+    n0.lun := dsel;
+    n0.rc := false;
+    n0.ab := true;
+    n0.wr := !dread;
+    drop_sel[dsel] := true;
   elsif sel != NLUN then
     dl := sel;
+    n0.ab := false;
     n0.v := true;
     n0.ev := EV_DISP;
     n0.lun := dl;
@@ -606,8 +700,10 @@ begin
     n0.lun := tl;
     n0.kind := tk;
     n0.row := tr;
+    n0.ep := epoch;
     op[nfetched].kind := tk;
     op[nfetched].row := tr;
+    op[nfetched].ep := epoch;
     cmd[nfetched].st := C_QUEUED;
     cmd[nfetched].kind := tk;
     cmd[nfetched].lun := tl;
@@ -656,7 +752,8 @@ end;
 ruleset age: boolean do
   rule "cycle"
     s1.v | s2.v | levn > 0
-    | exists l: lun_t do !busy[l] & (rdy_rd[l] | rdy_wr[l] | rcv_ready(rcv[l], rcv_held[l])) | claim_wanted(rcv[l], claim_sel[l]) end
+    | exists l: lun_t do (!rst_on & !busy[l] & (rdy_rd[l] | rdy_wr[l] | rcv_ready(rcv[l], rcv_held[l])))
+                         | claim_wanted(rcv[l], claim_sel[l]) | drop_ready(l) end
   ==>
   begin
     cycle(false, K_READ, 0, 0, age);
@@ -679,6 +776,37 @@ ruleset t: tag_t do
     undefine rcv[cmd[t].lun].seq;
     rcv_held[cmd[t].lun] := false;
   end;
+end;
+
+-- Channel reset. seq goes on answering the operations it holds, as
+-- ABORTED in the design, which makes no difference here. The reset ends
+-- once no list head of the older epoch is left and no drop or such token is
+-- in the pipeline.
+
+-- Only a reset with a command in the lists is explored, and one per run,
+-- to keep the state space within reach.
+rule "channel reset starts"
+  !rst_on & !rst_used & exists t: tag_t do cmd[t].st = C_QUEUED & cmd[t].kind != K_MOVE end
+==>
+begin
+  rst_on := true;
+  rst_used := true;
+  epoch := !epoch;
+end;
+
+rule "channel reset ends"
+  rst_on
+  & !(s1.v & ((s1.ev = EV_DISP & s1.ab) | (s1.ev = EV_TOK & s1.ep != epoch)))
+  & !(s2.v & ((s2.ev = EV_DISP & s2.ab) | (s2.ev = EV_TOK & s2.ep != epoch)))
+  & forall l: lun_t do !(rd_ne[l] & rd_ep[l] != epoch) & !(wr_ne[l] & wr_ep[l] != epoch) end
+==>
+begin
+  for t: tag_t do
+    if t < nfetched & cmd[t].kind != K_MOVE then
+      assert cmd[t].st != C_QUEUED | op[t].ep = epoch "command fetched before the reset still queued";
+    end;
+  end;
+  rst_on := false;
 end;
 
 -- seq finishes the operation of a LUN and sends its final event
@@ -722,7 +850,17 @@ begin
     rcv[l].v := false;
     rcv_held[l] := false;
     claim_sel[l] := false;
+    rd_ne[l] := false;
+    rd_ep[l] := false;
+    wr_ne[l] := false;
+    wr_ep[l] := false;
+    drop_sel[l] := false;
+    lst[l].rhep := false;
+    lst[l].whep := false;
   end;
+  rst_on := false;
+  rst_used := false;
+  epoch := false;
   for t: tag_t do
     undefine link[t];
     undefine op[t];
@@ -743,7 +881,7 @@ begin
 end;
 
 rule "finished"
-  nfetched = NCMD & levn = 0 & !s1.v & !s2.v
+  nfetched = NCMD & levn = 0 & !s1.v & !s2.v & !rst_on
   & forall t: tag_t do cmd[t].st = C_DONE end
 ==>
 begin
