@@ -51,7 +51,13 @@ module mnf_sched_chk (
     input logic                           pipe_lev_take,
     input logic                           pipe_lev_final,
     input logic [         `MNF_LUN_W-1:0] pipe_lev_lun,
-    input logic [         `MNF_LUN_W-1:0] pipe_s2_lun
+    input logic [         `MNF_LUN_W-1:0] pipe_s2_lun,
+    input logic                           disp_abort,
+    input logic                           abort_push,
+    input logic [                    2:0] abort_count,
+    input logic                           prt_valid,
+    input logic                           prt_ready,
+    input logic [         `MNF_PRT_W-1:0] prt_data
 );
 
   default clocking cb @(posedge clk);
@@ -77,8 +83,10 @@ module mnf_sched_chk (
       ));
       a_lop_fifo_room :
       assert property (lop_push && (lop_push_ch == c) |-> lop_count[c*3+:3] < 3'd4);
+      // during a reset a pick only drops a queued command
       a_reset_no_dispatch :
-      assert property (disp_take && !disp_claim && (disp_lun[`MNF_LUN_W-1:4] == c) |-> !ch_reset_req[c]);
+      assert property (disp_take && !disp_claim && (disp_lun[`MNF_LUN_W-1:4] == c) && ch_reset_req[c] |->
+                       disp_abort && !disp_ctl);
       a_reset_done_held :
       assert property (ch_reset_done[c] |-> ch_reset_req[c]);
     end
@@ -92,6 +100,15 @@ module mnf_sched_chk (
   assert property (stg_valid && !stg_ready |=> stg_valid && $stable(stg_data));
   a_stg_fifo_room :
   assert property (stg_push |-> stg_count < 2'd2);
+  a_prt_hold :
+  assert property (prt_valid && !prt_ready |=> prt_valid && $stable(prt_data));
+  a_abort_fifo_room :
+  assert property (abort_push |-> abort_count < 3'd4);
+  // a dropped command sends nothing to seq or buf
+  a_abort_silent :
+  assert property (abort_push |-> !lop_push && !stg_push);
+  a_abort_status :
+  assert property (prt_valid |-> prt_data[`MNF_PRT_STATUS] == `MNF_ST_ABORTED);
 
   // Nothing is taken while the LUN table is being cleared
   a_init_quiet :
@@ -200,6 +217,8 @@ module mnf_sched_chk (
   cover property (lop_push && (lop_push_data[`MNF_LOP_OP] == `MNF_LOPC_SUSPEND));
   c_stage_error :
   cover property (std_valid && std_ready && std_data[`MNF_STD_ERR]);
+  c_dropped :
+  cover property (prt_valid && prt_ready);
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */
@@ -251,7 +270,13 @@ bind mnf_sched mnf_sched_chk u_mnf_sched_chk (
     .pipe_lev_take (u_pipe.take_lev),
     .pipe_lev_final(u_pipe.lev_final),
     .pipe_lev_lun  (u_pipe.lun0),
-    .pipe_s2_lun   (u_pipe.s2_lun_reg)
+    .pipe_s2_lun   (u_pipe.s2_lun_reg),
+    .disp_abort    (disp_abort),
+    .abort_push    (abort_push),
+    .abort_count   (abort_count),
+    .prt_valid     (prt_valid),
+    .prt_ready     (prt_ready),
+    .prt_data      (prt_data)
 );
 
 // Suspend minimum time, against cycle counts kept here

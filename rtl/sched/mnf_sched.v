@@ -65,7 +65,12 @@ module mnf_sched (
     /* verilator lint_on UNUSEDSIGNAL */
 
     input  wire [`MNF_NCH-1:0] ch_reset_req,
-    output wire [`MNF_NCH-1:0] ch_reset_done
+    output wire [`MNF_NCH-1:0] ch_reset_done,
+
+    // completions of the commands dropped at a channel reset
+    output wire                  prt_valid,
+    input  wire                  prt_ready,
+    output wire [`MNF_PRT_W-1:0] prt_data
 );
 
   localparam NCH = `MNF_NCH;
@@ -241,6 +246,14 @@ module mnf_sched (
   wire pipe_tok_valid;
   wire pipe_tok_ready;
   wire [`MNF_STG_W-1:0] stg_pipe_data;
+  wire disp_abort;
+  wire [NLUN*3-1:0] lun_head_epoch;
+  wire [NLUN-1:0] lun_wkeep;
+  wire [NCH-1:0] ch_old_flight;
+  wire [1:0] abort_flight;
+  wire abort_push;
+  wire [`MNF_TAG_W-1:0] abort_tag;
+  reg [NCH-1:0] epoch_reg;
 
   mnf_sched_pipe u_pipe (
       .clk              (clk),
@@ -261,6 +274,7 @@ module mnf_sched (
       .disp_tag         (disp_tag),
       .disp_rcv         (disp_rcv),
       .disp_drop        (disp_drop),
+      .disp_abort       (disp_abort),
       .disp_take        (disp_take),
       .lop_count        (lop_count),
       .lop_push         (lop_push),
@@ -301,10 +315,17 @@ module mnf_sched (
       .lun_pair_wait    (lun_pair_wait),
       .lun_form_wait    (lun_form_wait),
       .ch_reset_req     (ch_reset_req),
+      .ch_epoch         (epoch_reg),
       .ch_room          (ch_room),
       .stg_room         (stg_room),
       .ch_quiet         (ch_quiet),
       .init_busy        (init_busy),
+      .lun_head_epoch   (lun_head_epoch),
+      .lun_wkeep        (lun_wkeep),
+      .ch_old_flight    (ch_old_flight),
+      .abort_flight     (abort_flight),
+      .abort_push       (abort_push),
+      .abort_tag        (abort_tag),
       .fin_valid        (fin_valid),
       .fin_write        (fin_write),
       .fin_lun          (fin_lun),
@@ -787,6 +808,76 @@ module mnf_sched (
   endgenerate
 
   // ---------------------------------------------------------------------
+  // Commands dropped at a channel reset
+  //
+  // Each channel's epoch bit flips when its reset starts, and every command
+  // carries the bit of its fetch. While the reset runs, a list head of the
+  // older epoch is picked like a dispatch and leaves its list without an
+  // operation, and its ABORTED part goes to q. Commands fetched during the
+  // reset wait behind them.
+
+  reg [NCH-1:0] reset_seen_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen_reg <= {NCH{1'b0}};
+      epoch_reg <= {NCH{1'b0}};
+    end else begin
+      reset_seen_reg <= ch_reset_req;
+      epoch_reg <= epoch_reg ^ (ch_reset_req & ~reset_seen_reg);
+    end
+  end
+
+  wire [NLUN-1:0] old_read;
+  wire [NLUN-1:0] old_write;
+  wire [NLUN-1:0] old_other;
+  wire [NCH-1:0] old_left;
+  wire [2:0] abort_count;
+  wire abort_room = ({1'b0, abort_count} + {2'b00, abort_flight}) < 4'd4;
+
+  generate
+    for (gl = 0; gl < NLUN; gl = gl + 1) begin : g_old
+      localparam CH = gl / LUNS_CH;
+      assign old_read[gl] = lun_ne[gl*2] && (lun_head_epoch[gl*3] != epoch_reg[CH]);
+      assign old_write[gl] = lun_ne[gl*2+1] && (lun_head_epoch[gl*3+1] != epoch_reg[CH]) && !lun_wkeep[gl];
+      assign old_other[gl] = lun_rdy[gl*3+2] && (lun_head_epoch[gl*3+2] != epoch_reg[CH]);
+    end
+    for (gc = 0; gc < NCH; gc = gc + 1) begin : g_old_ch
+      assign old_left[gc] = |(old_read[gc*LUNS_CH+:LUNS_CH] | old_write[gc*LUNS_CH+:LUNS_CH] |
+                              old_other[gc*LUNS_CH+:LUNS_CH]) || ch_old_flight[gc];
+    end
+  endgenerate
+
+  reg [`MNF_PRT_W-1:0] abort_part;
+
+  always @* begin
+    abort_part = {`MNF_PRT_W{1'b0}};
+    abort_part[`MNF_PRT_TAG] = abort_tag;
+    abort_part[`MNF_PRT_STATUS] = `MNF_ST_ABORTED;
+    // the largest count ends the record whatever it still expects
+    abort_part[`MNF_PRT_COUNT] = 3'd7;
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // room is reserved in stage 0
+  mnf_fifo #(
+      .WIDTH(`MNF_PRT_W),
+      .DEPTH(4),
+      .CNT_W(3)
+  ) u_abort_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(abort_push),
+      .s_ready(),
+      .s_data (abort_part),
+      .m_valid(prt_valid),
+      .m_ready(prt_ready),
+      .m_data (prt_data),
+      .count  (abort_count)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // ---------------------------------------------------------------------
   // Dispatch pick
 
   wire [NLUN-1:0] elig_claim;
@@ -827,8 +918,10 @@ module mnf_sched (
       // Its source read is decided as copy-back when it enters the recovery
       // entries, so that read itself must still go.
       wire held = move_hold[gl];
-      assign elig_read[gl] = base && !held && (grp_read ? read_member :
-                             ((start || susp_read_ok[gl] || chain) && lun_rdy[gl*3]));
+      wire drop = ch_reset_req[CH] && !lun_sel[gl] && !init_busy && abort_room;
+      assign elig_read[gl] = (drop && old_read[gl]) ||
+                             (base && !held && (grp_read ? read_member :
+                                                ((start || susp_read_ok[gl] || chain) && lun_rdy[gl*3])));
       assign elig_close[gl] = base && lun_cache[gl] && (lun_ops[gl*3+:3] <= 3'd1) &&
                               !(chain && lun_rdy[gl*3]);
       // The next cache page is staged while the page before it is the
@@ -841,14 +934,17 @@ module mnf_sched (
                         !lun_cache[gl] && !in_scope[gl] && !other_wait[gl] && !lun_ne[gl*2] &&
                         lun_wprog[gl] && lun_wmore[gl];
       // a move program waits at the head until its slot is decoded
-      assign elig_write[gl] = base && (!lun_wprog[gl] || stg_room) &&
-                              (!lun_wmove[gl] || move_go[gl] || move_drop[gl]) &&
-                              (grp_write ? lun_ne[gl*2+1] :
-                               ((start || cache_next) && lun_rdy[gl*3+1] &&
-                                !(lun_pair_wait[gl] && no_program_group[gl]) &&
-                                !(lun_form_wait[gl] && form_elsewhere)));
-      assign elig_other[gl] = base && !held && lun_free[gl] && lun_rdy[gl*3+2] && !other_wait[gl] &&
-                              (lun_bar[gl] ? (owner && scope_idle[CH] && !bar_sent_reg[CH]) : !in_scope[gl]);
+      // a write without a hazard entry claims one before it is dropped
+      assign elig_write[gl] = (drop && old_write[gl] && lun_rdy[gl*3+1]) ||
+                              (base && (!lun_wprog[gl] || stg_room) &&
+                               (!lun_wmove[gl] || move_go[gl] || move_drop[gl]) &&
+                               (grp_write ? lun_ne[gl*2+1] :
+                                ((start || cache_next) && lun_rdy[gl*3+1] &&
+                                 !(lun_pair_wait[gl] && no_program_group[gl]) &&
+                                 !(lun_form_wait[gl] && form_elsewhere))));
+      assign elig_other[gl] = (drop && old_other[gl]) ||
+                              (base && !held && lun_free[gl] && lun_rdy[gl*3+2] && !other_wait[gl] &&
+                               (lun_bar[gl] ? (owner && scope_idle[CH] && !bar_sent_reg[CH]) : !in_scope[gl]));
       assign elig_claim[gl] = (lun_claim[gl] || lun_rcv_new[gl]) && !lun_sel[gl] && !init_busy;
       assign elig_recovery[gl] = base && (!held || lun_rcv_move[gl]) && lun_rcv[gl] && start;
       assign elig_suspend[gl] = base && !held && suspend_ok[gl] && !other_wait[gl];
@@ -923,11 +1019,17 @@ module mnf_sched (
   assign disp_cls = disp_cls_sel;
   assign disp_ctl = disp_ctl_sel;
   assign disp_tag = run_tag[disp_lun*`MNF_TAG_W+:`MNF_TAG_W];
+  assign disp_abort = ch_reset_req[disp_ch];
 
   // ---------------------------------------------------------------------
   // Channel soft reset share: no dispatch while requested, done once no
-  // staging or LUN operation of the channel is left inside sched.
+  // staging or LUN operation of the channel is left inside sched and every
+  // command fetched before the reset has been dropped and its part sent.
 
-  assign ch_reset_done = ch_reset_req & ch_quiet;
+  wire parts_out = (abort_count == 3'd0) && (abort_flight == 2'd0);
+
+  // The epoch flips at the end of the first cycle of the request, so the old
+  // heads show only from the second.
+  assign ch_reset_done = ch_reset_req & reset_seen_reg & ch_quiet & ~old_left & {NCH{parts_out}};
 
 endmodule

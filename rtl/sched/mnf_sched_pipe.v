@@ -43,6 +43,7 @@ module mnf_sched_pipe (
     input  wire [`MNF_TAG_W-1:0] disp_tag,
     input  wire [`MNF_RCV_W-1:0] disp_rcv,
     input  wire                  disp_drop,
+    input  wire                  disp_abort,
     output wire                  disp_take,
 
     // output queues
@@ -61,6 +62,7 @@ module mnf_sched_pipe (
     input wire cfg_cache_read,
     input wire cfg_cache_prog,
     input wire [`MNF_NCH-1:0] ch_reset_req,
+    input wire [`MNF_NCH-1:0] ch_epoch,
     input wire [`MNF_NLUN-1:0] no_group,
     input wire [`MNF_NLUN-1:0] no_program_group,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -96,6 +98,14 @@ module mnf_sched_pipe (
     output wire                   stg_room,
     output wire [   `MNF_NCH-1:0] ch_quiet,
     output wire                   init_busy,
+
+    // commands dropped at a channel reset
+    output wire [`MNF_NLUN*3-1:0] lun_head_epoch,
+    output wire [  `MNF_NLUN-1:0] lun_wkeep,
+    output wire [   `MNF_NCH-1:0] ch_old_flight,
+    output wire [            1:0] abort_flight,
+    output wire                   abort_push,
+    output wire [ `MNF_TAG_W-1:0] abort_tag,
 
     // suspend bookkeeping
     output wire fin_valid,
@@ -201,7 +211,11 @@ module mnf_sched_pipe (
   localparam LS_WSTAMP = LS_HZ + HZ_W;
   localparam LS_WAGED = LS_WSTAMP + STAMP_W;
   localparam LS_WMOVE = LS_WAGED + 1;
-  localparam LS_W = LS_WMOVE + 1;
+  localparam LS_REPOCH = LS_WMOVE + 1;
+  localparam LS_WEPOCH = LS_REPOCH + 1;
+  localparam LS_OEPOCH = LS_WEPOCH + 1;
+  localparam LS_WKEEP = LS_OEPOCH + 1;
+  localparam LS_W = LS_WKEEP + 1;
 
   // Link word: next tag and the fields of the next command
   localparam LK_NEXT = 0;
@@ -213,7 +227,9 @@ module mnf_sched_pipe (
   localparam LK_NSTAMP = LK_NBARCH + 1;
   localparam LK_NMARK = LK_NSTAMP + STAMP_W;
   localparam LK_NMOVE = LK_NMARK + MARK_W;
-  localparam LK_W = LK_NMOVE + 1;
+  localparam LK_NEPOCH = LK_NMOVE + 1;
+  localparam LK_NKEEP = LK_NEPOCH + 1;
+  localparam LK_W = LK_NKEEP + 1;
   // read lists keep the write mark where write lists keep the fetch time
   localparam LK_NSEQ = LK_NSTAMP;
 
@@ -233,7 +249,8 @@ module mnf_sched_pipe (
   localparam OP_BAR = 79;
   localparam OP_BARCH = 80;
   localparam OP_NORCV = 81;
-  localparam OP_W = 82;
+  localparam OP_EPOCH = 82;
+  localparam OP_W = 83;
 
   genvar gc;
   integer i;
@@ -262,6 +279,8 @@ module mnf_sched_pipe (
   reg [NLUN-1:0] form_wait_reg;
   reg [NLUN-1:0] rcv_held_reg;
   reg [NLUN-1:0] cprog_last_reg;
+  reg [2:0] head_epoch_reg[0:NLUN-1];
+  reg [NLUN-1:0] wkeep_reg;
 
   generate
     for (gc = 0; gc < NLUN; gc = gc + 1) begin : g_lun_out
@@ -271,6 +290,7 @@ module mnf_sched_pipe (
       assign lun_ne[gc*2+:2] = ne_reg[gc];
       assign lun_chain[gc] = chain_reg[gc] && (ops_reg[gc] == 3'd1);
       assign lun_cprog[gc] = cprog_last_reg[gc] && (ops_reg[gc] == 3'd1);
+      assign lun_head_epoch[gc*3+:3] = head_epoch_reg[gc];
     end
   endgenerate
 
@@ -289,6 +309,7 @@ module mnf_sched_pipe (
   assign lun_pair_wait = pair_wait_reg;
   assign lun_form_wait = form_wait_reg;
   assign lun_rcv_held = rcv_held_reg;
+  assign lun_wkeep = wkeep_reg;
 
   // ---------------------------------------------------------------------
   // Stage registers
@@ -311,6 +332,7 @@ module mnf_sched_pipe (
   reg  [    SLOT_W-1:0] s1_held_slot_reg;
   reg  [    4*CW_W-1:0] s1_std_cw_reg;
   reg                   s1_drop_reg;
+  reg                   s1_abort_reg;
 
   reg                   s2_valid_reg;
   reg  [           2:0] s2_ev_reg;
@@ -333,6 +355,7 @@ module mnf_sched_pipe (
   reg  [    SLOT_W-1:0] s2_held_slot_reg;
   reg  [    4*CW_W-1:0] s2_std_cw_reg;
   reg                   s2_drop_reg;
+  reg                   s2_abort_reg;
   reg  [      LS_W-1:0] s2_row_reg;
 
   reg                   wb_valid_reg;
@@ -474,6 +497,7 @@ module mnf_sched_pipe (
     tok_opf[OP_ERASE] = map_erase;
     tok_opf[OP_BAR] = map_barrier;
     tok_opf[OP_BARCH] = map_barrier_channel;
+    tok_opf[OP_EPOCH] = ch_epoch[tok_lun[LUN_W-1:4]];
   end
 
   // ---------------------------------------------------------------------
@@ -526,6 +550,7 @@ module mnf_sched_pipe (
   wire              slot_more;
   wire              slot_done;
   wire              slot_flushed;
+  wire              slot_close;
 
   mnf_sched_slots #(
       .SLOTS (SLOTS),
@@ -560,6 +585,8 @@ module mnf_sched_pipe (
       .done_held_slot(s2_held_slot_reg),
       .flushed       (slot_flushed),
       .flushed_slot  (s2_std_slot_reg),
+      .close         (slot_close),
+      .close_lun     (s2_lun_reg),
       .rd_slot       (rd_slot),
       .rd_tag        (rd_tag),
       .rd_row        (rd_row),
@@ -610,6 +637,7 @@ module mnf_sched_pipe (
   reg mk_lop0;
   reg mk_stg0;
   reg drop0;
+  reg abort0;
   reg take_lev;
   reg take_std;
   reg take_disp;
@@ -623,6 +651,7 @@ module mnf_sched_pipe (
     mk_lop0 = 1'b0;
     mk_stg0 = 1'b0;
     drop0 = 1'b0;
+    abort0 = 1'b0;
     take_lev = 1'b0;
     take_std = 1'b0;
     take_disp = 1'b0;
@@ -652,9 +681,11 @@ module mnf_sched_pipe (
       lun0 = disp_lun;
       tag0 = (disp_ctl && (disp_cls == CTL_RECOVERY)) ? disp_rcv[`MNF_RCV_TAG] : disp_tag;
       cls0 = disp_cls;
-      drop0 = !disp_ctl && (disp_cls == CLS_WRITE) && disp_drop;
+      // A head dropped at a channel reset leaves its list like a dropped move
+      abort0 = !disp_ctl && (disp_cls != CLS_CLAIM) && disp_abort;
+      drop0 = !disp_ctl && (disp_cls == CLS_WRITE) && (disp_drop || abort0);
       mk_stg0 = !disp_ctl && (disp_cls == CLS_WRITE) && wprog_reg[disp_lun] && !drop0;
-      mk_lop0 = disp_ctl || ((disp_cls != CLS_CLAIM) && !mk_stg0 && !drop0);
+      mk_lop0 = disp_ctl || ((disp_cls != CLS_CLAIM) && !mk_stg0 && !drop0 && !abort0);
     end else if (tok_valid) begin
       take_tok = 1'b1;
       ev0 = tok_known ? EV_TOK : EV_NONE;
@@ -814,6 +845,10 @@ module mnf_sched_pipe (
   wire form_defer;
   wire ev_disp_go = ev_disp && !pair_defer && !form_defer;
 
+  // A channel reset drops no XOR member, parity page or move from sched,
+  // because their contexts and slots are released elsewhere.
+  wire tok_keep = s2_opf_reg[OP_XEN] || (s2_opf_reg[OP_SRC+:2] != `MNF_SRC_HOST);
+
   // Lists
   reg [LS_W-1:0] mid;
   reg tok_noent;
@@ -837,6 +872,7 @@ module mnf_sched_pipe (
             mid[LS_RROW+:ROW_W]   = s2_opf_reg[OP_ROW+:ROW_W];
             mid[LS_RMARK+:MARK_W] = cur_ovf_in;
             mid[LS_RSEQ+:MARK_W]  = cur_wfetch;
+            mid[LS_REPOCH]        = s2_opf_reg[OP_EPOCH];
           end else begin
             link_we = 1'b1;
             link_waddr = cur_tail_read;
@@ -844,6 +880,7 @@ module mnf_sched_pipe (
             link_wdata[LK_NROW+:ROW_W] = s2_opf_reg[OP_ROW+:ROW_W];
             link_wdata[LK_NMARK+:MARK_W] = cur_ovf_in;
             link_wdata[LK_NSEQ+:MARK_W] = cur_wfetch;
+            link_wdata[LK_NEPOCH] = s2_opf_reg[OP_EPOCH];
           end
           mid[LS_RTAIL+:TAG_W] = s2_tag_reg;
           mid[LS_RNE] = 1'b1;
@@ -859,6 +896,8 @@ module mnf_sched_pipe (
             mid[LS_WSTAMP+:STAMP_W] = now;
             mid[LS_WAGED] = 1'b0;
             mid[LS_WMOVE] = (s2_opf_reg[OP_SRC+:2] == `MNF_SRC_RELOC);
+            mid[LS_WEPOCH] = s2_opf_reg[OP_EPOCH];
+            mid[LS_WKEEP] = tok_keep;
           end else begin
             link_we = 1'b1;
             link_waddr = cur_tail_write;
@@ -868,6 +907,8 @@ module mnf_sched_pipe (
             link_wdata[LK_NNOENT] = tok_noent;
             link_wdata[LK_NSTAMP+:STAMP_W] = now;
             link_wdata[LK_NMOVE] = (s2_opf_reg[OP_SRC+:2] == `MNF_SRC_RELOC);
+            link_wdata[LK_NEPOCH] = s2_opf_reg[OP_EPOCH];
+            link_wdata[LK_NKEEP] = tok_keep;
           end
           mid[LS_WTAIL+:TAG_W] = s2_tag_reg;
           mid[LS_WNE] = 1'b1;
@@ -877,12 +918,14 @@ module mnf_sched_pipe (
             mid[LS_OHEAD+:TAG_W] = s2_tag_reg;
             mid[LS_OBAR] = s2_opf_reg[OP_BAR];
             mid[LS_OBARCH] = s2_opf_reg[OP_BARCH];
+            mid[LS_OEPOCH] = s2_opf_reg[OP_EPOCH];
           end else begin
             link_we = 1'b1;
             link_waddr = cur_tail_other;
             link_wdata[LK_NEXT+:TAG_W] = s2_tag_reg;
             link_wdata[LK_NBAR] = s2_opf_reg[OP_BAR];
             link_wdata[LK_NBARCH] = s2_opf_reg[OP_BARCH];
+            link_wdata[LK_NEPOCH] = s2_opf_reg[OP_EPOCH];
           end
           mid[LS_OTAIL+:TAG_W] = s2_tag_reg;
           mid[LS_ONE] = 1'b1;
@@ -899,6 +942,7 @@ module mnf_sched_pipe (
           mid[LS_RROW+:ROW_W] = link2[LK_NROW+:ROW_W];
           mid[LS_RMARK+:MARK_W] = link2[LK_NMARK+:MARK_W];
           mid[LS_RSEQ+:MARK_W] = link2[LK_NSEQ+:MARK_W];
+          mid[LS_REPOCH] = link2[LK_NEPOCH];
           if (pop_last) mid[LS_RNE] = 1'b0;
         end
         CLS_WRITE: begin
@@ -913,10 +957,13 @@ module mnf_sched_pipe (
           mid[LS_WSTAMP+:STAMP_W] = link2[LK_NSTAMP+:STAMP_W];
           mid[LS_WAGED] = 1'b0;
           mid[LS_WMOVE] = link2[LK_NMOVE];
+          mid[LS_WEPOCH] = link2[LK_NEPOCH];
+          mid[LS_WKEEP] = link2[LK_NKEEP];
           if (pop_last) begin
             mid[LS_WNE] = 1'b0;
             mid[LS_WNOENT] = 1'b0;
             mid[LS_WMOVE] = 1'b0;
+            mid[LS_WKEEP] = 1'b0;
           end
         end
         default: begin
@@ -924,6 +971,7 @@ module mnf_sched_pipe (
           mid[LS_OHEAD+:TAG_W] = link2[LK_NEXT+:TAG_W];
           mid[LS_OBAR] = link2[LK_NBAR];
           mid[LS_OBARCH] = link2[LK_NBARCH];
+          mid[LS_OEPOCH] = link2[LK_NEPOCH];
           if (pop_last) mid[LS_ONE] = 1'b0;
         end
       endcase
@@ -1082,7 +1130,7 @@ module mnf_sched_pipe (
 
   always @* begin
     group_more = 1'b0;
-    if (ev_disp_go && cfg_mplane && !no_group[s2_lun_reg] && !pop_last && same_block_group) begin
+    if (ev_disp_go && !s2_abort_reg && cfg_mplane && !no_group[s2_lun_reg] && !pop_last && same_block_group) begin
       // A read group starts only on a LUN with nothing in seq, because a read
       // behind a running read goes as a cache read. Members of an open group
       // go while the first ones are still in seq.
@@ -1137,11 +1185,31 @@ module mnf_sched_pipe (
   assign slot_more = group_more;
   assign slot_done = ev_std;
   assign slot_flushed = ev_flush;
+  // the next member of a forming group was dropped, so the group ends
+  assign slot_close = ev_disp && s2_abort_reg && (s2_cls_reg == CLS_WRITE);
+
+  // Dropped at a channel reset
+  assign abort_push = ev_disp && s2_abort_reg;
+  assign abort_tag = s2_tag_reg;
+  assign abort_flight = {1'b0, s1_valid_reg && s1_abort_reg} + {1'b0, s2_valid_reg && s2_abort_reg};
+
+  reg [NCH-1:0] old_flight;
+
+  always @* begin
+    for (i = 0; i < NCH; i = i + 1) begin
+      old_flight[i] = (s1_valid_reg && (s1_ev_reg == EV_TOK) && (s1_lun_reg[LUN_W-1:4] == i[`MNF_CH_W-1:0]) &&
+                       (s1_opf_reg[OP_EPOCH] != ch_epoch[i])) ||
+                      (s2_valid_reg && (s2_ev_reg == EV_TOK) && (s2_lun_reg[LUN_W-1:4] == i[`MNF_CH_W-1:0]) &&
+                       (s2_opf_reg[OP_EPOCH] != ch_epoch[i]));
+    end
+  end
+
+  assign ch_old_flight = old_flight;
 
   // A read that follows a read still in seq continues the LUN's cache read
   // sequence. Stage 0 only picks it while exactly that one read is in seq;
   // if its final event overtakes the dispatch, the read goes plain.
-  wire cache_push = ev_disp && (s2_cls_reg == CLS_READ) && !group_more && cfg_cache_read &&
+  wire cache_push = ev_disp && !s2_abort_reg && (s2_cls_reg == CLS_READ) && !group_more && cfg_cache_read &&
                     chain_reg[s2_lun_reg] && (ops_reg[s2_lun_reg] != 3'd0) && !no_group[s2_lun_reg];
 
   // Outputs of stage 2
@@ -1294,6 +1362,7 @@ module mnf_sched_pipe (
     s1_std_slot_reg <= (ev0 == EV_FLUSH) ? flush_slot : std_slot;
     s1_std_more_reg <= std_more;
     s1_drop_reg <= drop0;
+    s1_abort_reg <= abort0;
     s1_held_reg <= held_any;
     s1_held_slot_reg <= held_slot;
     s1_std_cw_reg <= {
@@ -1313,6 +1382,7 @@ module mnf_sched_pipe (
     s2_std_slot_reg <= s1_std_slot_reg;
     s2_std_more_reg <= s1_std_more_reg;
     s2_drop_reg <= s1_drop_reg;
+    s2_abort_reg <= s1_abort_reg;
     s2_held_reg <= s1_held_reg;
     s2_held_slot_reg <= s1_held_slot_reg;
     s2_std_cw_reg <= s1_std_cw_reg;
@@ -1332,7 +1402,9 @@ module mnf_sched_pipe (
         grp_cls_reg[i] <= CLS_READ;
         rdy_reg[i] <= 3'b000;
         ne_reg[i] <= 2'b00;
+        head_epoch_reg[i] <= 3'b000;
       end
+      wkeep_reg <= {NLUN{1'b0}};
       grp_reg <= {NLUN{1'b0}};
       stg_reg <= {NLUN{1'b0}};
       sel_reg <= {NLUN{1'b0}};
@@ -1370,6 +1442,8 @@ module mnf_sched_pipe (
         claim_reg[s2_lun_reg] <= mid_ne_write && mid[LS_WNOENT] && look_room;
         aged_reg[s2_lun_reg] <= write_first;
         rcv_held_reg[s2_lun_reg] <= rcv_held;
+        head_epoch_reg[s2_lun_reg] <= {mid[LS_OEPOCH], mid[LS_WEPOCH], mid[LS_REPOCH]};
+        wkeep_reg[s2_lun_reg] <= mid_ne_write && mid[LS_WKEEP];
       end
       if (ev_disp || ev_claim || ev_ctl) sel_reg[s2_lun_reg] <= 1'b0;
       // SUSPEND and RESUME get an answer, not a final event

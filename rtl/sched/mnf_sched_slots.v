@@ -49,6 +49,9 @@ module mnf_sched_slots #(
     input wire [                       SLOT_W-1:0] done_held_slot,
     input wire                                     flushed,
     input wire [                       SLOT_W-1:0] flushed_slot,
+    // the LUN's queued group members were dropped at a channel reset
+    input wire                                     close,
+    input wire [                   `MNF_LUN_W-1:0] close_lun,
 
     // read port for the LUN operation, stage 2
     input  wire [                       SLOT_W-1:0] rd_slot,
@@ -151,6 +154,19 @@ module mnf_sched_slots #(
     end
   end
 
+  // A group closed at a channel reset: a member still at buf becomes the
+  // last, or else the member held in its slot is flushed.
+  reg [SLOTS-1:0] close_hit;
+  reg             close_unstaged;
+
+  always @* begin
+    close_unstaged = 1'b0;
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      close_hit[i] = close && valid_reg[i] && (lun_reg[i] == close_lun);
+      if (close_hit[i] && !staged_reg[i]) close_unstaged = 1'b1;
+    end
+  end
+
   // Slot state
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -168,12 +184,14 @@ module mnf_sched_slots #(
           if (done_err || (!done_more && !done_held)) begin
             valid_reg[i] <= 1'b0;
           end else begin
+            // more may have been cleared by a close since stage 0 read it
             staged_reg[i] <= 1'b1;
-            flush_reg[i]  <= !done_more;
+            flush_reg[i]  <= !done_more || !more_reg[i];
           end
         end
         if (done && done_held && (done_held_slot == i[SLOT_W-1:0])) valid_reg[i] <= 1'b0;
         if (flushed && (flushed_slot == i[SLOT_W-1:0])) valid_reg[i] <= 1'b0;
+        if (close_hit[i] && staged_reg[i] && !close_unstaged) flush_reg[i] <= 1'b1;
       end
     end
   end
@@ -186,6 +204,7 @@ module mnf_sched_slots #(
         row_reg[i]  <= alloc_row;
         more_reg[i] <= alloc_more;
       end
+      if (close_hit[i] && !staged_reg[i]) more_reg[i] <= 1'b0;
       if (done && (done_slot == i[SLOT_W-1:0])) cw_reg[i] <= done_cw;
     end
   end

@@ -54,6 +54,9 @@ module tb_sched;
   logic [`MNF_SCFG_W-1:0] cfg_sched = '0;
   logic [NCH-1:0] ch_reset_req = '0;
   wire [NCH-1:0] ch_reset_done;
+  wire prt_valid;
+  logic prt_ready = 1'b0;
+  wire [`MNF_PRT_W-1:0] prt_data;
 
   mnf_sched u_dut (
       .clk          (clk),
@@ -76,7 +79,10 @@ module tb_sched;
       .cfg_ctrl     (cfg_ctrl),
       .cfg_sched    (cfg_sched),
       .ch_reset_req (ch_reset_req),
-      .ch_reset_done(ch_reset_done)
+      .ch_reset_done(ch_reset_done),
+      .prt_valid    (prt_valid),
+      .prt_ready    (prt_ready),
+      .prt_data     (prt_data)
   );
 
   // Commands by tag
@@ -204,6 +210,7 @@ module tb_sched;
   int test_errors;
   int reset_port_errors = 0;
   int n_tok, n_lop, n_stg, n_err, n_group, n_susp, n_resume, n_first, n_fair, n_noentry, n_abort, n_late;
+  int n_drop;
   int reports;
   int passed = 0;
   int failed = 0;
@@ -770,6 +777,50 @@ module tb_sched;
       end
   endfunction
 
+  // XOR members, parity pages and moves stay queued through a reset, and so
+  // do the writes behind them
+  function automatic bit kept(int tag);
+    int l = cmd[tag].lun;
+    if (cmd[tag].cls != CLS_WRITE) return 0;
+    foreach (lunq[l][i]) begin
+      int u = lunq[l][i];
+      if (cmd[u].cls == CLS_WRITE && cmd[u].state == ST_QUEUED &&
+          (cmd[u].flags[`MNF_FLAG_XOR] || cmd[u].opcode == `MNF_OP_PROG_PARITY || cmd[u].opcode == `MNF_OP_MOVE))
+        return 1;
+      if (u == tag) return 0;
+    end
+    return 0;
+  endfunction
+
+  // Part of a command dropped at a channel reset
+  function automatic void take_part(bit [`MNF_PRT_W-1:0] w);
+    int tag = int'(w[`MNF_PRT_TAG]);
+    int c = cmd[tag].lun / 16;
+    if (verbose) $display("[%0d] dropped tag %0d LUN %0d", now, tag, cmd[tag].lun);
+    last_activity = now;
+    if (w[`MNF_PRT_STATUS] != `MNF_ST_ABORTED || w[`MNF_PRT_COUNT] != 3'd7 || w[`MNF_PRT_INPAR])
+      fail($sformatf("part of tag %0d has status %0h count %0d", tag, w[`MNF_PRT_STATUS], w[`MNF_PRT_COUNT]));
+    if (cmd[tag].state != ST_QUEUED) begin
+      fail($sformatf("part for tag %0d in state %0d", tag, cmd[tag].state));
+      return;
+    end
+    if (!ch_reset_req[c]) fail($sformatf("tag %0d dropped with no reset of channel %0d", tag, c));
+    if (cmd[tag].t_fetch > t_req_rise[c])
+      fail($sformatf("tag %0d fetched at %0d dropped by the reset of %0d", tag, cmd[tag].t_fetch, t_req_rise[c]));
+    if (kept(tag)) fail($sformatf("tag %0d dropped behind a kept write", tag));
+    n_drop++;
+    retire(tag);
+    update_free(cmd[tag].lun);
+  endfunction
+
+  // Once the reset is done, nothing fetched before it is left in the lists
+  function automatic void check_dropped(int c);
+    for (int t = 0; t < NTAG; t++)
+      if (cmd[t].state == ST_QUEUED && cmd[t].lun / 16 == c && cmd[t].t_fetch + MARGIN < t_req_rise[c] && !kept(t))
+        fail($sformatf("tag %0d LUN %0d fetched at %0d still queued after the reset of %0d", t, cmd[t].lun,
+                       cmd[t].t_fetch, t_req_rise[c]));
+  endfunction
+
   // lop taken by seq
   function automatic void take_lop(int c, bit [LOPW-1:0] w);
     int tag = int'(w[`MNF_LOP_TAG]);
@@ -1018,6 +1069,7 @@ module tb_sched;
       end
       for (int c = 0; c < NCH; c++)
         if (lop_valid[c] && lop_ready[c]) take_lop(c, lop_data[c*LOPW+:LOPW]);
+      if (prt_valid && prt_ready) take_part(prt_data);
       if (stg_valid && stg_ready) begin
         automatic bit [`MNF_STG_W-1:0] s = stg_data;
         automatic int tag = int'(s[`MNF_STG_TAG]);
@@ -1052,6 +1104,7 @@ module tb_sched;
         end
         if (ch_reset_req[c]) t_reset_last[c] = now;
         if (ch_reset_done[c] && !ch_reset_req[c]) fail($sformatf("ch_reset_done[%0d] without request", c));
+        if (ch_reset_req[c] && ch_reset_done[c] && !done_seen[c]) check_dropped(c);
         if (ch_reset_req[c] && ch_reset_done[c]) done_seen[c] = 1;
         if (ch_reset_req[c] && done_seen[c] && !ch_reset_done[c])
           fail($sformatf("ch_reset_done[%0d] fell while requested", c));
@@ -1077,6 +1130,8 @@ module tb_sched;
   end
 
   always @(negedge clk) begin
+    prt_ready = rst_n && chance(75);
+
     // Tokens
     if (tok_taken) tok_valid = 1'b0;
     tok_taken = 0;
@@ -1232,6 +1287,7 @@ module tb_sched;
     test_errors = 0;
     reports = 0;
     {n_tok, n_lop, n_stg, n_err, n_group, n_susp, n_resume, n_first, n_fair, n_noentry, n_abort, n_late} = '0;
+    n_drop = 0;
     defaults();
     ch_reset_req <= '0;
     unit_reset(8);
@@ -1274,6 +1330,7 @@ module tb_sched;
              n_tok, n_lop, n_stg, n_err, n_group, n_susp, n_resume, n_abort);
     $display("    read-first checks %0d fairness watches %0d writes without entry %0d late commands %0d",
              n_first, n_fair, n_noentry, n_late);
+    $display("    dropped at a channel reset %0d", n_drop);
     if (test_errors == 0) begin
       passed++;
       $display("[%0d] PASS %s", now, name);
@@ -1868,7 +1925,10 @@ module tb_sched;
       if (lop_log[i].lun == 21 && lop_log[i].op == `MNF_LOPC_RESUME && lop_log[i].t < final_time[p])
         fail("P3: RESUME before the program was aborted");
     if (n_resume != 1) fail($sformatf("P3: %0d RESUME, expected one", n_resume));
-    for (int i = 0; i < 4; i++) expect_seen("P3", r[i]);
+    // the reads were still queued, so the reset drops them
+    for (int i = 0; i < 4; i++)
+      if (lop_time(r[i]) >= 0) fail($sformatf("P3: queued read tag %0d reached seq after the reset", r[i]));
+    if (n_drop != 4) fail($sformatf("P3: %0d commands dropped, expected the four reads", n_drop));
     end_test("p3_reset_drops_suspend");
   endtask
 
