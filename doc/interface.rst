@@ -680,32 +680,46 @@ Channel soft reset
 ==================
 
 Writing 1 to ``CH_CTRL.RESET`` aborts every command of the channel that has
-not finished its NAND phase. Commands past their NAND phase complete
-normally. Units finish the current step of an aborted command's parts and
-drop the rest, and the ABORTED completion is written once, when the last part
-has been dropped. Outstanding AXI reads of the channel are drained. The
-channel's buffer units are then freed, a Reset (FFh) goes to each of its
-targets in the channel's current mode, and a channel in NV-DDR3 then returns
-every target and itself to SDR timing mode 0 with the timing-mode Set
-Features. ``CH_CTRL.RESET`` reads 1
-until all of this is done, and ``IRQ_STATUS.CH_RESET`` is set when it is. The
-other seven channels keep running throughout. While the reset runs the
-channel's LUN operations are not accepted, and commands for it that are
-fetched meanwhile wait in their queues. A MODE_SWITCH that has sent its first
-Set Features when the reset arrives is not aborted. It finishes and
-completes OK first, so that every target is in one mode for the FFh. A LUN operation that sched has sent
-but seq has not yet taken waits as well and is issued after the reset. A
-program whose data is staged in channel units but not yet taken by seq keeps
-those units through the reset and is programmed after it, so it completes
+not finished its NAND phase, apart from the queued commands listed at the
+end of this section. Commands past their NAND phase complete normally.
+Commands still queued in sched when the reset starts complete ABORTED at
+once, without ``IN_PARITY``. Units finish the current step of an aborted
+command's parts and drop the rest, and the ABORTED completion is written
+once, when the last part has been dropped. Outstanding AXI reads of the
+channel are drained. The channel's buffer units are then freed, a Reset
+(FFh) goes to each of its targets in the channel's current mode, and a
+channel in NV-DDR3 then returns every target and itself to SDR timing mode 0
+with the timing-mode Set Features. ``CH_CTRL.RESET`` reads 1 until all of
+this is done, and ``IRQ_STATUS.CH_RESET`` is set when it is. The other seven
+channels keep running throughout.
+
+While the reset runs the channel's LUN operations are not accepted, and
+commands for it that are fetched meanwhile wait in their queues and run
+after it. A MODE_SWITCH that has sent its first Set Features when the reset
+arrives is not aborted. It finishes and completes OK first, so that every
+target is in one mode for the FFh. A LUN operation that sched has sent but
+seq has not yet taken waits as well and is issued after the reset. A program
+whose data is staged in channel units but not yet taken by seq keeps those
+units through the reset and is programmed after it, so it completes
 normally. A program whose staging is still waiting for units completes
 ABORTED without IN_PARITY, and a program that seq aborts completes ABORTED
-with IN_PARITY as accumulated. A PROG_PARITY completes ABORTED in both
-cases as well. When seq had taken it, its context reads free in
-``XOR_CTX_FREE`` again by the end of the reset. When it was still waiting
-for its members or for units, the context reads free at the latest when
-every member fetched before the PROG_PARITY has completed. Programs naming
-the context complete with INV_CTX until then, and firmware regenerates the
-stripe's parity with REGEN_PARITY.
+with IN_PARITY as accumulated. A PROG_PARITY completes ABORTED in both cases
+as well. When seq had taken it, its context reads free in ``XOR_CTX_FREE``
+again by the end of the reset. When it was still waiting for its members or
+for units, the context reads free at the latest when every member fetched
+before the PROG_PARITY has completed. Programs naming the context complete
+with INV_CTX until then, and firmware regenerates the stripe's parity with
+REGEN_PARITY. A move whose source read is a copy-back (35h) read is
+programmed after the reset with 80h-10h, because the FFh ends the die's
+copy-back state.
+
+A few queued commands are not aborted by the reset and run after it like
+the commands fetched during it: a PROGRAM with the XOR flag, a PROG_PARITY
+and a MOVE that are still queued for their LUN, every PROGRAM and ERASE
+queued behind one of them on the same LUN, and the recovery reads and move
+source reads that rr has handed to sched. For example, with an erase, an XOR
+member and a plain program queued on one LUN in that order, the reset aborts
+the erase, and the member and the program run after it.
 
 Units and internal streams
 ==========================

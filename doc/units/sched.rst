@@ -125,7 +125,7 @@ reset the LUN table is cleared in 128 cycles, during which no event is taken.
 Per-LUN state
 =============
 
-LUN table row (128 rows of 589 bits). The field names are the ``LS_``
+LUN table row (128 rows of 593 bits). The field names are the ``LS_``
 localparams of ``mnf_sched_pipe``, and the link fields are its ``LK_``
 localparams.
 
@@ -154,6 +154,9 @@ hazard row          384   eight entries, below
 write head time     16    fetch time of the write at the head, in units of
                           256 cycles
 write head aged     1     the write at the head has waited past the limit
+write head move     1     the write at the head is a move
+head epochs x3      3     channel epoch at the fetch of each list head
+write head kept     1     the write at the head stays through a channel reset
 =================== ===== =====================================================
 
 Hazard entry (48 bits):
@@ -170,11 +173,12 @@ programs        9     fetched, uncompleted programs of the block
 erases          9     fetched, uncompleted erases of the block
 =============== ===== =========================================================
 
-Link word (512 x 61 bits): next tag, and the next command's row, erase bit,
-no-entry bit, barrier bits, fetch time and overflow mark, so that popping a
+Link word (512 x 63 bits): next tag, and the next command's row, erase bit,
+no-entry bit, barrier bits, fetch time, overflow mark, move bit, epoch and
+kept bit, so that popping a
 head also yields the new head's fields without a second RAM read. In the
 read lists the fetch time field holds the read's writes-fetched mark
-instead. Operation word (512 x 82 bits): the
+instead. Operation word (512 x 83 bits): the
 LUN operation code, row, codeword mask, feature address and data, staging
 source, ``XEN``, ``NOCRC``, ``NORCV``, XOR context, class and barrier bits.
 
@@ -440,19 +444,56 @@ Channel soft reset
 ------------------
 
 While ``ch_reset_req`` is high no LUN operation or staging job of the channel
-is dispatched. ``ch_reset_done`` is raised while the request is high, no
-staging job of the channel is outstanding at buf, and no event that sends a
-LUN operation or staging job of the channel is in the pipeline. Queued
-commands stay queued and go after the reset. Final events from seq
+is dispatched. Instead, the commands that were queued in sched when the
+reset started are dropped. Each channel has an epoch bit that flips in the
+first cycle of its request, and every token takes its channel's bit in stage
+0. The bit is kept with each list head in the LUN table and in the link
+word, and per LUN in flops. A list head whose bit differs from its channel's
+bit was fetched before the reset. The pick treats such a head as a dispatch
+of its class, without the usual conditions (LUN free, room in the queues),
+and the pipeline pops it like a dispatch but pushes nothing to seq or buf.
+A dropped program or erase leaves its hazard entry at once, as a dropped move
+does, and a write head without an entry claims one first. The drop sends a
+completion part on ``prt`` with ``ABORTED``, no ``IN_PARITY`` and a count of
+7, which ends the tag's record in q whatever it still expects. The parts wait
+in a queue of four, whose room is reserved in stage 0.
+
+For example, with a program running on LUN 48 and a read of its page, a
+second program, an erase and a read of the second page queued behind it,
+a reset of channel 3 drops the two reads from the read list and the program
+and the erase from the write list, four drop events in all, while seq
+aborts the running program. Commands fetched after the first cycle of the
+request carry the new bit and wait for the end of the reset.
+
+A PROGRAM with the XOR flag, a PROG_PARITY and a MOVE are kept (the kept bit
+of the write head), and so is every write queued behind one of them on its
+LUN, because only the head of a list can leave it. An XOR member that never
+reaches the stager would leave its context's member count up, and a move's
+relocation slot may still be filled by its source read, so these need
+parts of buf, xor and rr that a drop in sched does not reach. Recovery reads
+and move source reads waiting in sched's recovery entries are not dropped
+either. They go after the reset, so rr keeps their context and hears the end
+of each of them as usual.
+
+A dropped head that was the next member of a forming program group ends the
+group. The member still at buf loses its more flag, so it becomes the last,
+or the member held in its slot is marked for a flush. A read or erase group
+open at seq is closed by seq's own abort, and the drop clears the LUN's
+group flag.
+
+``ch_reset_done`` is raised from the second cycle of the request once no
+staging job of the channel is outstanding at buf, no event that sends a LUN
+operation or staging job of the channel is in the pipeline, no list head of
+the channel has the old bit (apart from kept writes), no token with the old
+bit is in stage 1 or 2, and the part queue is empty. Final events from seq
 (``ABORTED``) are taken as usual.
 
-Staged data is not aborted. A ``std`` that returns during the reset is
+Staged data is not dropped. A ``std`` that returns during the reset is
 handled as usual, and a group member waiting in its slot keeps waiting. The
 flush of a last member also waits until the request falls, because a flush
-is not counted by ``ch_reset_done`` and would take it low again. So their
-LUN operations reach seq after the reset, although buf has freed the
-channel's units by then. This is a gap in the specification that is still
-open, because sched has no completion port to abort such a program itself.
+is not counted by ``ch_reset_done`` and would take it low again. Their LUN
+operations reach seq after the reset, as the interface document states for
+a staged program.
 
 Ordering
 ========
@@ -596,8 +637,8 @@ Not built yet
 =============
 
 The following are not built: REGEN_PARITY tokens (dropped, and the checker
-fails on them), and aborting commands that are still queued at a channel
-reset.
+fails on them), and the drop at a channel reset of queued XOR members,
+parity pages, moves and the writes behind them (see `Channel soft reset`_).
 
 Trace
 =====
@@ -639,7 +680,12 @@ out erases, multi-plane groups, cache program, timeouts, staging and the
 suspend timing limits, and it lets sched dispatch in any order rather than
 reads first. The constant ``ENDED_RULE`` set to false drops the rule that an
 answer with nothing suspended ends the write, and the model then finds
-counterexample P6.
+counterexample P6. At the reset, sched completes every command that is still
+queued and was fetched before the reset, and the reset ends only once none
+is left. The model checks that no such command is left when the reset ends
+and that no command fetched during the reset is dropped. With the fetch
+check of the drop removed, it finds a command fetched during the reset that
+is dropped.
 
 Pipeline model
 --------------
@@ -668,6 +714,18 @@ gives it its marks, and it is picked ahead of the LUN's lists once marked
 and not held, so the read-after-program check covers it. With the held flag
 of the table forced low the model finds a move read that passes an earlier
 program of its page.
+The channel reset is in the model as the epoch bits of the RTL. It may start
+once per run in any cycle in which a command is queued, and from then on the
+lowest LUN with a list head of the old epoch is picked for a drop, a write
+head only once it has a hazard entry. A drop takes the place of a dispatch
+in stage 0, runs through the same stages, and leaves its hazard entry in
+stage 2. The reset ends once no list head, drop or token of the old epoch is
+left, and the model checks then that no command fetched before the reset is
+still queued, and at each drop that the command was queued and fetched
+before the reset. Run by hand with two threads, it explored 35,650,446
+states in 1,000 s with no error. ``make model`` was not run again after this
+change, and its 900 s limit may be too short for this model on a loaded
+machine.
 The staging slots, program groups and the suspend rules (minimum time,
 counts) were added to the RTL after the model was run and are not in it. Some rules need four
 commands on one LUN to show, so the model is also run with ``NLUN`` 1 and
