@@ -454,9 +454,10 @@ of its class, without the usual conditions (LUN free, room in the queues),
 and the pipeline pops it like a dispatch but pushes nothing to seq or buf.
 A dropped program or erase leaves its hazard entry at once, as a dropped move
 does, and a write head without an entry claims one first. The drop sends a
-completion part on ``prt`` with ``ABORTED``, no ``IN_PARITY`` and a count of
-7, which ends the tag's record in q whatever it still expects. The parts wait
-in a queue of four, whose room is reserved in stage 0.
+completion part on ``prt`` with ``ABORTED``, no ``IN_PARITY`` and the count
+that q waits for (one per codeword of a read's ``CWMASK``, one for any other
+command), so the part ends the tag's record. The parts wait in a queue of
+four, whose room is reserved in stage 0.
 
 For example, with a program running on LUN 48 and a read of its page, a
 second program, an erase and a read of the second page queued behind it,

@@ -253,6 +253,7 @@ module mnf_sched (
   wire [1:0] abort_flight;
   wire abort_push;
   wire [`MNF_TAG_W-1:0] abort_tag;
+  wire [2:0] abort_parts;
   reg [NCH-1:0] epoch_reg;
 
   mnf_sched_pipe u_pipe (
@@ -326,6 +327,7 @@ module mnf_sched (
       .abort_flight     (abort_flight),
       .abort_push       (abort_push),
       .abort_tag        (abort_tag),
+      .abort_parts      (abort_parts),
       .fin_valid        (fin_valid),
       .fin_write        (fin_write),
       .fin_lun          (fin_lun),
@@ -854,8 +856,7 @@ module mnf_sched (
     abort_part = {`MNF_PRT_W{1'b0}};
     abort_part[`MNF_PRT_TAG] = abort_tag;
     abort_part[`MNF_PRT_STATUS] = `MNF_ST_ABORTED;
-    // the largest count ends the record whatever it still expects
-    abort_part[`MNF_PRT_COUNT] = 3'd7;
+    abort_part[`MNF_PRT_COUNT] = abort_parts;
   end
 
   /* verilator lint_off PINCONNECTEMPTY */

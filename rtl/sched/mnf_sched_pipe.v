@@ -106,6 +106,7 @@ module mnf_sched_pipe (
     output wire [            1:0] abort_flight,
     output wire                   abort_push,
     output wire [ `MNF_TAG_W-1:0] abort_tag,
+    output wire [            2:0] abort_parts,
 
     // suspend bookkeeping
     output wire fin_valid,
@@ -1191,6 +1192,10 @@ module mnf_sched_pipe (
   // Dropped at a channel reset
   assign abort_push = ev_disp && s2_abort_reg;
   assign abort_tag = s2_tag_reg;
+  // q waits for one part per codeword of a read and one for anything else
+  wire [3:0] abort_mask = opd[OP_CWMASK+:4];
+  assign abort_parts = (s2_cls_reg != CLS_READ) ? 3'd1 :
+                       {2'b00, abort_mask[0]} + {2'b00, abort_mask[1]} + {2'b00, abort_mask[2]} + {2'b00, abort_mask[3]};
   assign abort_flight = {1'b0, s1_valid_reg && s1_abort_reg} + {1'b0, s2_valid_reg && s2_abort_reg};
 
   reg [NCH-1:0] old_flight;

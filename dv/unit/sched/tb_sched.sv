@@ -798,7 +798,8 @@ module tb_sched;
     int c = cmd[tag].lun / 16;
     if (verbose) $display("[%0d] dropped tag %0d LUN %0d", now, tag, cmd[tag].lun);
     last_activity = now;
-    if (w[`MNF_PRT_STATUS] != `MNF_ST_ABORTED || w[`MNF_PRT_COUNT] != 3'd7 || w[`MNF_PRT_INPAR])
+    if (w[`MNF_PRT_STATUS] != `MNF_ST_ABORTED || w[`MNF_PRT_INPAR] ||
+        int'(w[`MNF_PRT_COUNT]) != (cmd[tag].cls == CLS_READ ? $countones(cmd[tag].cwmask) : 1))
       fail($sformatf("part of tag %0d has status %0h count %0d", tag, w[`MNF_PRT_STATUS], w[`MNF_PRT_COUNT]));
     if (cmd[tag].state != ST_QUEUED) begin
       fail($sformatf("part for tag %0d in state %0d", tag, cmd[tag].state));
