@@ -443,11 +443,151 @@
     fw.wait_idle(2_000_000);
   endtask
 
+  // A channel reset with reads, programs and an erase queued in sched on four
+  // LUNs of channel 3 behind their running programs. Each queued command
+  // must end ABORTED exactly once through sched's own part, the other
+  // channels must finish as usual, and the channel must carry traffic on the
+  // freed tags once it is back in NV-DDR3.
+  int reset_drops[int];
+  int reset_drop_count;
+  int reset_programs;
+  bit reset_watching;
+
+  // Programs that seq takes on the channel, and the parts that sched sends
+  // for the commands it drops
+  task automatic watch_drops(int ch);
+    while (reset_watching) begin
+      logic [`MNF_LOP_W-1:0] lop;
+      @(posedge clk);
+      lop = u_dut.u_sched.lop_data[ch*`MNF_LOP_W+:`MNF_LOP_W];
+      if (u_dut.u_sched.lop_valid[ch] && u_dut.u_sched.lop_ready[ch] && lop[`MNF_LOP_OP] == `MNF_LOPC_PROGRAM)
+        reset_programs++;
+      if (u_dut.u_sched.prt_valid && u_dut.u_sched.prt_ready) begin
+        int tag;
+        tag = int'(u_dut.u_sched.prt_data[`MNF_PRT_TAG]);
+        if (reset_drops.exists(tag)) reset_drops[tag] = reset_drops[tag] + 1;
+        else reset_drops[tag] = 1;
+        reset_drop_count++;
+      end
+    end
+  endtask
+
+  task automatic test_reset_queued();
+    localparam int CH = 3;
+    nfc_cmd running[$];
+    nfc_cmd queued[$];
+    nfc_cmd others[$];
+    nfc_cmd after[$];
+    int waited;
+    bit [31:0] value;
+    mnf_nand_pkg::mnf_nand_cfg cfg;
+    bring_up();
+
+    // A long tPROG keeps every first program on its die until the reset
+    cfg = mnf_nand_pkg::nand_cfg();
+    cfg.t_prog = 100_000;
+    reset_drop_count = 0;
+    reset_programs = 0;
+    reset_watching = 1;
+    fork
+      watch_drops(CH);
+    join_none
+
+    // Per LUN: P1 goes to the die, R1 waits for P1's page, P2 and the erase
+    // queue behind P1, and R2 waits for P2's page
+    for (int t = 0; t < 4; t++) begin
+      int row = 20'h05000 + (t << 8);
+      nfc_cmd cmd;
+      cmd = make_program(CH, t, 0, row);
+      running.push_back(cmd);
+      fw.post(cmd);
+      queued.push_back(make_read(CH, t, 0, row, 4'hf));
+      fw.post(queued[$]);
+      queued.push_back(make_program(CH, t, 0, row + 1));
+      fw.post(queued[$]);
+      queued.push_back(fw.new_cmd(OP_ERASE, CH, t, 0, 20'h07000 + (t << 8), 4'h0));
+      fw.post(queued[$]);
+      queued.push_back(make_read(CH, t, 0, row + 1, 4'hf));
+      fw.post(queued[$]);
+    end
+    foreach (running[i]) begin
+      running[i].status_set[ST_ABORTED] = 1;
+      for (int k = 0; k < 4; k++) running[i].lenient[k] = 1;
+    end
+    foreach (queued[i]) begin
+      queued[i].status_set[ST_ABORTED] = 1;
+      for (int k = 0; k < 4; k++) queued[i].lenient[k] = 1;
+    end
+
+    // Traffic on two other channels
+    for (int c = 0; c < 8; c += 6)
+      for (int t = 0; t < 4; t++) begin
+        void'(model.preload(c, t, 0, 20'h05200 + t));
+        others.push_back(make_read(c, t, 0, 20'h05200 + t, 4'hf));
+        fw.post(others[$]);
+        others.push_back(make_program(c, t, 1, 20'h05300 + t));
+        fw.post(others[$]);
+      end
+    ring_all();
+
+    // Every P1 is with seq
+    waited = 0;
+    while (reset_programs < 4 && waited < 200_000) begin
+      @(posedge clk);
+      waited++;
+    end
+    sb.check(reset_programs == 4, $sformatf("%0d first programs reached seq", reset_programs));
+    fw.wait_cycles(200);
+
+    $display("[%0d] reset of channel %0d with %0d commands queued in sched", cycle, CH, queued.size());
+    fw.write_reg(R_CH0 + 16'(16 * CH), 32'h1);
+    seq_wait_reset_done(CH);
+    cfg.t_prog = 6000;
+    fw.wait_idle(1_000_000);
+    reset_watching = 0;
+
+    foreach (queued[i])
+      sb.check(queued[i].got_status == ST_ABORTED,
+               $sformatf("%s: queued at the reset, ended %02h", queued[i].describe(), queued[i].got_status));
+    sb.check(reset_drop_count == queued.size(),
+             $sformatf("sched dropped %0d commands, %0d were queued", reset_drop_count, queued.size()));
+    foreach (reset_drops[tag]) begin
+      bit known;
+      known = 0;
+      foreach (queued[i]) if (queued[i].got_tag == tag) known = 1;
+      sb.check(known && reset_drops[tag] == 1, $sformatf("tag %0d dropped %0d times", tag, reset_drops[tag]));
+    end
+    foreach (others[i])
+      sb.check(others[i].got_status == ST_OK,
+               $sformatf("%s on another channel ended %02h", others[i].describe(), others[i].got_status));
+
+    // Back to NV-DDR3, then new work on the same LUNs
+    fw.submit(fw.new_cmd(OP_MODE_SWITCH, CH, 0, 0, 0, 4'h0));
+    fw.wait_idle(400_000);
+    fw.read_reg(R_CH0 + 16'(16 * CH), value);
+    sb.check(value[1], "channel not in NV-DDR3 after the mode switch");
+    fw.submit(fw.new_cmd(OP_TRAIN, CH, 0, 0, 0, 4'h0));
+    fw.wait_idle(400_000);
+    fw.read_reg(R_CH0 + 16'(16 * CH + 12), value);
+    sb.check(value[7:0] == 8'hff, $sformatf("trained bits %02h", value[7:0]));
+    for (int t = 0; t < 4; t++) begin
+      after.push_back(make_program(CH, t, 0, 20'h06000 + (t << 8)));
+      fw.post(after[$]);
+      after.push_back(make_read(CH, t, 0, 20'h06000 + (t << 8), 4'hf));
+      fw.post(after[$]);
+    end
+    ring_all();
+    fw.wait_idle(1_000_000);
+    foreach (after[i])
+      sb.check(after[i].got_status == ST_OK,
+               $sformatf("%s after the reset ended %02h", after[i].describe(), after[i].got_status));
+  endtask
+
   function automatic bit move_defaults(string name);
     case (name)
       "move_channels", "move_within_channel", "move_crossed_luns", "move_crossed_channels",
       "move_host_writes", "move_uncorrectable", "move_copyback", "move_rcv_ladder", "move_rcv_soft",
-      "move_src_timeout", "move_src_after_program": begin
+      "move_src_timeout", "move_src_after_program", "reset_queued": begin
         use_ddr = 1;
         max_cycles = 1_500_000;
       end
@@ -470,6 +610,7 @@
       "move_rcv_soft": test_move_rcv_soft();
       "move_src_timeout": test_move_src_timeout();
       "move_src_after_program": test_move_src_after_program();
+      "reset_queued": test_reset_queued();
       default: found = 1'b0;
     endcase
   endtask
