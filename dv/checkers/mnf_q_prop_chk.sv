@@ -61,6 +61,9 @@ module mnf_q_parts_prop_chk (
     input logic                           prt_rr_valid,
     input logic                           prt_rr_ready,
     input logic [         `MNF_PRT_W-1:0] prt_rr_data,
+    input logic                           prt_sched_valid,
+    input logic                           prt_sched_ready,
+    input logic [         `MNF_PRT_W-1:0] prt_sched_data,
     input logic                           init_valid,
     input logic                           init_ready,
     input logic [         `MNF_TAG_W-1:0] init_tag,
@@ -75,20 +78,20 @@ module mnf_q_parts_prop_chk (
 );
 
   localparam NTAG = `MNF_NTAG;
-  localparam NPART = `MNF_NCH + 2;
+  localparam NPART = `MNF_NCH + 3;
   localparam PRT_W = `MNF_PRT_W;
   localparam TAG_W = `MNF_TAG_W;
 
   typedef logic [TAG_W+8+16-1:0] done_t;
 
-  // Part sources side by side: seq 0 to 7, buf, rr
+  // Part sources side by side: seq 0 to 7, buf, rr, sched
   logic [NPART-1:0] part_valid;
   logic [NPART-1:0] part_ready;
   logic [NPART*PRT_W-1:0] part_data;
 
-  assign part_valid = {prt_rr_valid, prt_buf_valid, prt_seq_valid};
-  assign part_ready = {prt_rr_ready, prt_buf_ready, prt_seq_ready};
-  assign part_data  = {prt_rr_data, prt_buf_data, prt_seq_data};
+  assign part_valid = {prt_sched_valid, prt_rr_valid, prt_buf_valid, prt_seq_valid};
+  assign part_ready = {prt_sched_ready, prt_rr_ready, prt_buf_ready, prt_seq_ready};
+  assign part_data  = {prt_sched_data, prt_rr_data, prt_buf_data, prt_seq_data};
 
   function automatic logic [TAG_W-1:0] tag_of(int s);
     logic [PRT_W-1:0] part = part_data[s*PRT_W+:PRT_W];

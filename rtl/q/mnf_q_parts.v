@@ -20,6 +20,9 @@ module mnf_q_parts (
     input  wire                           prt_rr_valid,
     output wire                           prt_rr_ready,
     input  wire [         `MNF_PRT_W-1:0] prt_rr_data,
+    input  wire                           prt_sched_valid,
+    output wire                           prt_sched_ready,
+    input  wire [         `MNF_PRT_W-1:0] prt_sched_data,
     input  wire                           init_valid,
     output wire                           init_ready,
     input  wire [         `MNF_TAG_W-1:0] init_tag,
@@ -42,10 +45,11 @@ module mnf_q_parts (
     output wire                           cq_parity
 );
 
-  localparam NSRC = `MNF_NCH + 3;
+  localparam NSRC = `MNF_NCH + 4;
   localparam SRC_BUF = `MNF_NCH;
   localparam SRC_RR = `MNF_NCH + 1;
   localparam SRC_INIT = `MNF_NCH + 2;
+  localparam SRC_SCHED = `MNF_NCH + 3;
   localparam TAG_W = `MNF_TAG_W;
 
   // Per-tag record
@@ -63,7 +67,8 @@ module mnf_q_parts (
 
   // Source selection
   reg active_reg;
-  wire [NSRC-1:0] req = active_reg ? {init_valid, prt_rr_valid, prt_buf_valid, prt_seq_valid} : {NSRC{1'b0}};
+  wire [NSRC-1:0] req = active_reg ? {prt_sched_valid, init_valid, prt_rr_valid, prt_buf_valid, prt_seq_valid} :
+                                     {NSRC{1'b0}};
   wire [NSRC-1:0] grant;
 
   mnf_rr_arb #(
@@ -80,6 +85,7 @@ module mnf_q_parts (
   assign prt_buf_ready = grant[SRC_BUF];
   assign prt_rr_ready  = grant[SRC_RR];
   assign init_ready    = grant[SRC_INIT];
+  assign prt_sched_ready = grant[SRC_SCHED];
 
   reg     [`MNF_PRT_W-1:0] part_sel;
   integer                  s;
@@ -91,6 +97,7 @@ module mnf_q_parts (
     end
     if (grant[SRC_BUF]) part_sel = part_sel | prt_buf_data;
     if (grant[SRC_RR]) part_sel = part_sel | prt_rr_data;
+    if (grant[SRC_SCHED]) part_sel = part_sel | prt_sched_data;
     if (grant[SRC_INIT]) begin
       part_sel[`MNF_PRT_TAG]    = part_sel[`MNF_PRT_TAG] | init_tag;
       part_sel[`MNF_PRT_STATUS] = part_sel[`MNF_PRT_STATUS] | init_status;

@@ -177,6 +177,9 @@ module mnf_top (
   wire                      prt_rr_valid;
   wire                      prt_rr_ready;
   wire [    `MNF_PRT_W-1:0] prt_rr_data;
+  wire                      prt_sched_valid;
+  wire                      prt_sched_ready;
+  wire [    `MNF_PRT_W-1:0] prt_sched_data;
 
   // Descriptor fetch, completion write and lookup
   wire                      fch_valid;
@@ -344,6 +347,9 @@ module mnf_top (
       .prt_rr_valid       (prt_rr_valid),
       .prt_rr_ready       (prt_rr_ready),
       .prt_rr_data        (prt_rr_data),
+      .prt_sched_valid    (prt_sched_valid),
+      .prt_sched_ready    (prt_sched_ready),
+      .prt_sched_data     (prt_sched_data),
       .fch_valid          (fch_valid),
       .fch_ready          (fch_ready),
       .fch_addr           (fch_addr),
@@ -465,7 +471,10 @@ module mnf_top (
       .cfg_ctrl     (cfg_ctrl),
       .cfg_sched    (cfg_sched),
       .ch_reset_req (ch_reset_req),
-      .ch_reset_done(ch_reset_done_sched)
+      .ch_reset_done(ch_reset_done_sched),
+      .prt_valid    (prt_sched_valid),
+      .prt_ready    (prt_sched_ready),
+      .prt_data     (prt_sched_data)
   );
 
   // Channels
