@@ -10,6 +10,8 @@ module mnf_q_parts_fv (
     input wire [         `MNF_PRT_W-1:0] prt_buf_data,
     input wire                           prt_rr_valid,
     input wire [         `MNF_PRT_W-1:0] prt_rr_data,
+    input wire                           prt_sched_valid,
+    input wire [         `MNF_PRT_W-1:0] prt_sched_data,
     input wire                           init_valid,
     input wire [         `MNF_TAG_W-1:0] init_tag,
     input wire [                    2:0] init_count,
@@ -23,11 +25,12 @@ module mnf_q_parts_fv (
   localparam NTAG = `MNF_NTAG;
   localparam TAG_W = `MNF_TAG_W;
   localparam PRT_W = `MNF_PRT_W;
-  localparam NPART = NCH + 2;
+  localparam NPART = NCH + 3;
 
   wire [  NCH-1:0] prt_seq_ready;
   wire             prt_buf_ready;
   wire             prt_rr_ready;
+  wire             prt_sched_ready;
   wire             init_ready;
   wire             cq_valid;
   wire [TAG_W-1:0] cq_tag;
@@ -46,6 +49,9 @@ module mnf_q_parts_fv (
       .prt_rr_valid (prt_rr_valid),
       .prt_rr_ready (prt_rr_ready),
       .prt_rr_data  (prt_rr_data),
+      .prt_sched_valid(prt_sched_valid),
+      .prt_sched_ready(prt_sched_ready),
+      .prt_sched_data (prt_sched_data),
       .init_valid   (init_valid),
       .init_ready   (init_ready),
       .init_tag     (init_tag),
@@ -78,10 +84,10 @@ module mnf_q_parts_fv (
 
   wire checking = rst_n && !first_reg;
 
-  // All part sources side by side: seq 0 to 7, buf, rr
-  wire [NPART-1:0] part_valid = {prt_rr_valid, prt_buf_valid, prt_seq_valid};
-  wire [NPART-1:0] part_ready = {prt_rr_ready, prt_buf_ready, prt_seq_ready};
-  wire [NPART*PRT_W-1:0] part_data = {prt_rr_data, prt_buf_data, prt_seq_data};
+  // All part sources side by side: seq 0 to 7, buf, rr, sched
+  wire [NPART-1:0] part_valid = {prt_sched_valid, prt_rr_valid, prt_buf_valid, prt_seq_valid};
+  wire [NPART-1:0] part_ready = {prt_sched_ready, prt_rr_ready, prt_buf_ready, prt_seq_ready};
+  wire [NPART*PRT_W-1:0] part_data = {prt_sched_data, prt_rr_data, prt_buf_data, prt_seq_data};
 
   // Sources hold a part until it is taken
   reg [NPART-1:0] part_wait_reg;

@@ -1,6 +1,6 @@
 [tasks]
 ports4
-ports11
+ports12
 
 [options]
 mode prove
@@ -11,7 +11,7 @@ smtbmc yices
 
 [script]
 ports4: read_slang -G N=4 --top mnf_rr_arb_fv rr_arb.sv mnf_rr_arb.v
-ports11: read_slang -G N=11 --top mnf_rr_arb_fv rr_arb.sv mnf_rr_arb.v
+ports12: read_slang -G N=12 --top mnf_rr_arb_fv rr_arb.sv mnf_rr_arb.v
 prep -top mnf_rr_arb_fv
 
 [files]

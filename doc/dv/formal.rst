@@ -70,9 +70,9 @@ fifo_depth3      ``mnf_fifo``                     4 bits wide, 3 deep        k-i
 fifo_depth4      ``mnf_fifo``                     4 bits wide, 4 deep        k-induction, depth 10  PASS
 skid             ``mnf_skid``                     4 bits wide                k-induction, depth 8   PASS
 rr_arb_ports4    ``mnf_rr_arb``                   4 requesters               k-induction, depth 8   PASS
-rr_arb_ports11   ``mnf_rr_arb``                   11 requesters              k-induction, depth 8   PASS
+rr_arb_ports12   ``mnf_rr_arb``                   12 requesters              k-induction, depth 8   PASS
 q_tags_prove     ``mnf_q_tags``, ``mnf_q_rfifo``  4 tags                     PDR                    PASS
-q_parts_prove    ``mnf_q_parts``                  4 tags, all 11 sources     k-induction, depth 3   PASS
+q_parts_prove    ``mnf_q_parts``                  4 tags, all 12 sources     k-induction, depth 3   PASS
 buf_alloc_prove  ``mnf_buf_alloc``                full, 8 channels x 8 units k-induction, depth 4   PASS
 sched_hz_prove   ``mnf_sched_hz``,                2 entries, 3 writes in     k-induction, depth 4   PASS
                  ``mnf_sched_look``               flight
