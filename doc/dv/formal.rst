@@ -127,7 +127,7 @@ p_bound          while a request is held, at most N - 1 grants are taken      ``
                  (``advance`` high) by other requesters
 ================ ============================================================ ==============
 
-With ``advance`` tied high, as in ``mnf_q_parts`` with its 11 sources, every
+With ``advance`` tied high, as in ``mnf_q_parts`` with its 12 sources, every
 input is therefore taken within 11 cycles.
 
 Tag list
