@@ -1,5 +1,11 @@
 // Hazard row lookup: read hold and room for a write of one row, and the
 // compares of a read's marks against the LUN's write counts
+//
+// The lookup answers for the row as it will be after this event's own
+// update (op, erase, op_row, as given to mnf_sched_hz), but it works from
+// the row before that update. Each entry is looked up both unchanged and as
+// the update would leave it, and the targeted entry picks the second, so
+// the hazard row update is not in series with the compares.
 module mnf_sched_look #(
     parameter ENTRIES = 8,
     parameter ENTRY_W = 48,
@@ -7,6 +13,9 @@ module mnf_sched_look #(
     parameter MARK_W  = 11
 ) (
     input  wire [ENTRIES*ENTRY_W-1:0] hz,
+    input  wire [                1:0] op,
+    input  wire                       erase,
+    input  wire [          ROW_W-1:0] op_row,
     input  wire [          ROW_W-1:0] row,
     output reg                        held,
     output reg                        room,
@@ -32,29 +41,105 @@ module mnf_sched_look #(
   localparam HZ_PCNT_LO = 30;
   localparam HZ_ECNT_LO = 39;
   localparam HZ_CNT_W = 9;
+  localparam [1:0] HZ_OP_ENTER = 2'd1;
+  localparam [1:0] HZ_OP_LEAVE = 2'd2;
+  localparam [HZ_CNT_W-1:0] CNT_ONE = 1;
+  localparam [HZ_CNT_W-1:0] CNT_FULL = {HZ_CNT_W{1'b1}};
+  localparam [HZ_PAGE_W-1:0] PAGE_LAST = {HZ_PAGE_W{1'b1}};
 
   wire    [ HZ_BLK_W-1:0] block = row[ROW_W-1:HZ_PAGE_W];
   wire    [HZ_PAGE_W-1:0] page = row[HZ_PAGE_W-1:0];
+  wire    [ HZ_BLK_W-1:0] op_block = op_row[ROW_W-1:HZ_PAGE_W];
+  wire    [HZ_PAGE_W-1:0] op_page = op_row[HZ_PAGE_W-1:0];
+  wire                    same_block = (op_block == block);
+  wire                    enter = (op == HZ_OP_ENTER);
+  wire                    leave = (op == HZ_OP_LEAVE);
 
+  reg     [  ENTRY_W-1:0] scan;
   reg     [  ENTRY_W-1:0] entry;
+  reg     [ENTRIES-1:0]   valid;
+  reg     [ENTRIES-1:0]   op_match;
+  reg     [ENTRIES-1:0]   first_free;
+  reg     [ENTRIES-1:0]   target;
+  reg     [ENTRIES-1:0]   held_old;
+  reg     [ENTRIES-1:0]   room_old;
+  reg     [ENTRIES-1:0]   held_new;
+  reg     [ENTRIES-1:0]   room_new;
   reg                     match;
+  reg                     new_entry;
+  reg                     lo_below;
+  reg                     lo_under;
+  reg                     hi_above;
+  reg                     erases;
+  reg                     programs;
   reg                     in_range;
   integer                 i;
 
+  // Entry the update lands on, as in mnf_sched_hz
   always @* begin
-    held = 1'b0;
-    room = 1'b0;
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      scan = hz[i*ENTRY_W+:ENTRY_W];
+      valid[i] = scan[HZ_VALID];
+      op_match[i] = scan[HZ_VALID] && (scan[HZ_BLK_LO+:HZ_BLK_W] == op_block);
+    end
+    first_free = ~valid & ~(~valid - 1'b1);
+    if (enter) target = (|op_match) ? op_match : first_free;
+    else if (leave) target = op_match;
+    else target = {ENTRIES{1'b0}};
+  end
+
+  // Each entry as it is and as the update leaves it
+  always @* begin
     for (i = 0; i < ENTRIES; i = i + 1) begin
       entry = hz[i*ENTRY_W+:ENTRY_W];
+      new_entry = !entry[HZ_VALID];
+      lo_below = (entry[HZ_LO_LO+:HZ_PAGE_W] <= page);
+      lo_under = (entry[HZ_LO_LO+:HZ_PAGE_W] < page);
+      hi_above = (page <= entry[HZ_HI_LO+:HZ_PAGE_W]);
+
       match = entry[HZ_VALID] && (entry[HZ_BLK_LO+:HZ_BLK_W] == block);
-      in_range = (entry[HZ_LO_LO+:HZ_PAGE_W] <= page) && (page <= entry[HZ_HI_LO+:HZ_PAGE_W]);
-      if (match && ((entry[HZ_ECNT_LO+:HZ_CNT_W] != {HZ_CNT_W{1'b0}}) ||
-                    ((entry[HZ_PCNT_LO+:HZ_CNT_W] != {HZ_CNT_W{1'b0}}) &&
-                     (entry[HZ_ALL] || in_range)))) begin
-        held = 1'b1;
+      held_old[i] = match && ((entry[HZ_ECNT_LO+:HZ_CNT_W] != {HZ_CNT_W{1'b0}}) ||
+                              ((entry[HZ_PCNT_LO+:HZ_CNT_W] != {HZ_CNT_W{1'b0}}) &&
+                               (entry[HZ_ALL] || (lo_below && hi_above))));
+      room_old[i] = match || !entry[HZ_VALID];
+
+      // A targeted entry always holds op_block afterwards, unless a leave
+      // empties it.
+      erases = 1'b0;
+      programs = 1'b0;
+      in_range = 1'b0;
+      if (enter && erase) begin
+        erases = new_entry || (entry[HZ_ECNT_LO+:HZ_CNT_W] != CNT_FULL);
+        programs = !new_entry && (entry[HZ_PCNT_LO+:HZ_CNT_W] != {HZ_CNT_W{1'b0}});
+        in_range = !new_entry && (entry[HZ_ALL] || (lo_below && hi_above));
+      end else if (enter) begin
+        erases = !new_entry && (entry[HZ_ECNT_LO+:HZ_CNT_W] != {HZ_CNT_W{1'b0}});
+        programs = new_entry || (entry[HZ_PCNT_LO+:HZ_CNT_W] != CNT_FULL);
+        if (new_entry) in_range = (page == op_page);
+        else if (entry[HZ_PCNT_LO+:HZ_CNT_W] == {HZ_CNT_W{1'b0}})
+          in_range = entry[HZ_ALL] || (page == op_page);
+        else
+          in_range = entry[HZ_ALL] ||
+                     ((lo_below || (op_page <= page)) && (hi_above || (page <= op_page)));
+      end else if (erase) begin
+        erases = (entry[HZ_ECNT_LO+:HZ_CNT_W] != CNT_ONE);
+        programs = (entry[HZ_PCNT_LO+:HZ_CNT_W] != {HZ_CNT_W{1'b0}});
+        in_range = entry[HZ_ALL] || (lo_below && hi_above);
+      end else begin
+        erases = (entry[HZ_ECNT_LO+:HZ_CNT_W] != {HZ_CNT_W{1'b0}});
+        programs = (entry[HZ_PCNT_LO+:HZ_CNT_W] != CNT_ONE);
+        if ((op_page == entry[HZ_LO_LO+:HZ_PAGE_W]) && (op_page != PAGE_LAST))
+          in_range = entry[HZ_ALL] || (lo_under && hi_above);
+        else in_range = entry[HZ_ALL] || (lo_below && hi_above);
       end
-      if (match || !entry[HZ_VALID]) room = 1'b1;
+      held_new[i] = same_block && (erases || (programs && in_range));
+      room_new[i] = same_block || (leave && !erases && !programs);
     end
+  end
+
+  always @* begin
+    held = |((target & held_new) | (~target & held_old));
+    room = |((target & room_new) | (~target & room_old));
   end
 
   // Marks
