@@ -964,7 +964,10 @@ module mnf_sched_pipe (
       .ROW_W  (ROW_W),
       .MARK_W (MARK_W)
   ) u_look_read (
-      .hz           (mid[LS_HZ+:HZ_W]),
+      .hz           (cur[LS_HZ+:HZ_W]),
+      .op           (hz_op),
+      .erase        (hz_erase),
+      .op_row       (hz_row),
       .row          (mid[LS_RROW+:ROW_W]),
       .held         (look_held),
       .room         (look_room_unused),
@@ -985,7 +988,10 @@ module mnf_sched_pipe (
       .ROW_W  (ROW_W),
       .MARK_W (MARK_W)
   ) u_look_write (
-      .hz           (mid[LS_HZ+:HZ_W]),
+      .hz           (cur[LS_HZ+:HZ_W]),
+      .op           (hz_op),
+      .erase        (hz_erase),
+      .op_row       (hz_row),
       .row          (mid[LS_WROW+:ROW_W]),
       .held         (look_held_unused),
       .room         (look_room),
@@ -1021,7 +1027,10 @@ module mnf_sched_pipe (
       .ROW_W  (ROW_W),
       .MARK_W (MARK_W)
   ) u_look_rcv (
-      .hz           (mid[LS_HZ+:HZ_W]),
+      .hz           (cur[LS_HZ+:HZ_W]),
+      .op           (hz_op),
+      .erase        (hz_erase),
+      .op_row       (hz_row),
       .row          (rcv_row),
       .held         (rcv_look_held),
       .room         (rcv_room_unused),
