@@ -91,6 +91,9 @@ module mnf_sched_susp (
   reg take_valid_reg;
   reg [LUN_W-1:0] take_lun_reg;
   reg take_aged_reg;
+  reg cache_load_reg;
+  reg [LUN_W-1:0] cache_lun_reg;
+  reg cache_value_reg;
 
   wire push_write = (push_op == `MNF_LOPC_PROGRAM) || (push_op == `MNF_LOPC_ERASE);
   wire push_read = (push_op == `MNF_LOPC_READ);
@@ -138,6 +141,7 @@ module mnf_sched_susp (
       time_reg <= {TIME_W{1'b0}};
       arm_valid_reg <= 1'b0;
       take_valid_reg <= 1'b0;
+      cache_load_reg <= 1'b0;
       run_reg <= {NLUN{1'b0}};
       armed_reg <= {NLUN{1'b0}};
       ripe_reg <= {NLUN{1'b0}};
@@ -176,7 +180,6 @@ module mnf_sched_susp (
       // page may already sit in the die's cache register.
       if (push && push_write && push_last) begin
         run_reg[push_lun] <= 1'b1;
-        cache_run_reg[push_lun] <= push_cache;
         behind_reg[push_lun] <= run_reg[push_lun];
         ripe_reg[push_lun] <= 1'b0;
         count_reg[push_lun] <= 4'd0;
@@ -193,6 +196,13 @@ module mnf_sched_susp (
         reads_reg[push_lun] <= 4'd0;
       end
       if (push && push_resume) state_reg[push_lun] <= ST_RES_SENT;
+
+      // The cache page flag is written one cycle after the push, because the
+      // cache bit is the latest signal of stage 2. The same push clears
+      // ripe_reg, which cannot be set again before that write lands, so no
+      // SUSPEND sees the old flag.
+      cache_load_reg <= push && push_write && push_last;
+      if (cache_load_reg) cache_run_reg[cache_lun_reg] <= cache_value_reg;
 
       // an aged write is not suspended
       //
@@ -237,6 +247,8 @@ module mnf_sched_susp (
     arm_lun_reg   <= confirm_lun;
     take_lun_reg  <= take_lun;
     take_aged_reg <= take_aged;
+    cache_lun_reg <= push_lun;
+    cache_value_reg <= push_cache;
     arm_time_reg  <= time_reg;
     if (push && push_write && push_last) tag_reg[push_lun] <= push_tag;
     if (arm_valid_reg) deadline_reg[arm_lun_reg] <= arm_deadline;
