@@ -21,6 +21,7 @@ module mnf_sched_look #(
     output reg                        room,
 
     input  wire [MARK_W-1:0] overflow_out,
+    input  wire              overflow_step,
     input  wire [MARK_W-1:0] overflow_mark,
     input  wire [MARK_W-1:0] oldest_write,
     input  wire [MARK_W-1:0] head_write,
@@ -151,11 +152,15 @@ module mnf_sched_look #(
   // count. Only the later members of a group and one claim of a write
   // fetched after a read go before it, so the read is at most four behind.
   // Two bits more than the tag width keep the sign exact.
+  //
+  // A claim in this event moves the overflow count on by one. Both leads
+  // are formed from the count before it, so the claim only picks one.
   wire [MARK_W-1:0] claim_lead = overflow_out - overflow_mark;
+  wire [MARK_W-1:0] claim_lead_step = overflow_out - overflow_mark + 1'b1;
   wire [MARK_W-1:0] write_lead = oldest_write - write_mark;
   wire [MARK_W-1:0] head_lead = head_write - write_mark;
 
-  assign claim_wait = claim_lead[MARK_W-1];
+  assign claim_wait = overflow_step ? claim_lead_step[MARK_W-1] : claim_lead[MARK_W-1];
   assign earlier_write = write_lead[MARK_W-1];
   assign head_before = head_lead[MARK_W-1];
 
