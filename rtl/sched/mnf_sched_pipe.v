@@ -714,7 +714,7 @@ module mnf_sched_pipe (
   // ---------------------------------------------------------------------
   // Stage 2: list and hazard update
 
-  wire [LS_W-1:0] cur = (wb_valid_reg && (wb_lun_reg == s2_lun_reg)) ? wb_row_reg : s2_row_reg;
+  wire [LS_W-1:0] cur = s2_row_reg;
   wire [LK_W-1:0] link2 = (lw_valid_reg && (lw_addr_reg == s2_tag_reg)) ? lw_data_reg : link_rdata;
   wire [OP_W-1:0] opd = op_rdata;
   wire [ROW_W-1:0] op_row = opd[OP_ROW+:ROW_W];
@@ -971,7 +971,8 @@ module mnf_sched_pipe (
       .row          (mid[LS_RROW+:ROW_W]),
       .held         (look_held),
       .room         (look_room_unused),
-      .overflow_out (mid[LS_OVF_OUT+:MARK_W]),
+      .overflow_out (cur_ovf_out),
+      .overflow_step(claim_go && hz_ok),
       .overflow_mark(mid[LS_RMARK+:MARK_W]),
       .oldest_write (oldest_write),
       .head_write   (mid[LS_WDISP+:MARK_W]),
@@ -996,6 +997,7 @@ module mnf_sched_pipe (
       .held         (look_held_unused),
       .room         (look_room),
       .overflow_out ({MARK_W{1'b0}}),
+      .overflow_step(1'b0),
       .overflow_mark({MARK_W{1'b0}}),
       .oldest_write ({MARK_W{1'b0}}),
       .head_write   ({MARK_W{1'b0}}),
@@ -1007,6 +1009,45 @@ module mnf_sched_pipe (
   /* verilator lint_on PINCONNECTEMPTY */
 
   wire read_held = (look_held && earlier_write) || claim_wait;
+
+  // Hold of the next read, for a read group
+  //
+  // A read dispatch changes neither the hazard row nor the write counts, so
+  // the read behind the head is looked up on the row as read and on its
+  // link word, off the paths through the list and hazard updates.
+  wire next_look_held;
+  wire next_claim_wait;
+  wire next_earlier_write;
+  wire next_room_unused;
+  wire next_head_unused;
+  wire [MARK_W-1:0] cur_oldest_write = (cur_wflight != {FLIGHT_W{1'b0}}) ?
+      cur[LS_WBASE+:MARK_W] : cur_wdisp;
+
+  mnf_sched_look #(
+      .ENTRIES(HZ_ENTRIES),
+      .ENTRY_W(HZ_ENTRY_W),
+      .ROW_W  (ROW_W),
+      .MARK_W (MARK_W)
+  ) u_look_next (
+      .hz           (cur[LS_HZ+:HZ_W]),
+      .op           (HZ_OP_NONE),
+      .erase        (1'b0),
+      .op_row       ({ROW_W{1'b0}}),
+      .row          (link2[LK_NROW+:ROW_W]),
+      .held         (next_look_held),
+      .room         (next_room_unused),
+      .overflow_out (cur_ovf_out),
+      .overflow_step(1'b0),
+      .overflow_mark(link2[LK_NMARK+:MARK_W]),
+      .oldest_write (cur_oldest_write),
+      .head_write   (cur_wdisp),
+      .write_mark   (link2[LK_NSEQ+:MARK_W]),
+      .claim_wait   (next_claim_wait),
+      .earlier_write(next_earlier_write),
+      .head_before  (next_head_unused)
+  );
+
+  wire next_read_held = (next_look_held && next_earlier_write) || next_claim_wait;
 
   // A recovery read takes its marks in the first event of its LUN after it
   // arrives, a claim event that the pick asks for, and is then held like a
@@ -1034,7 +1075,8 @@ module mnf_sched_pipe (
       .row          (rcv_row),
       .held         (rcv_look_held),
       .room         (rcv_room_unused),
-      .overflow_out (mid[LS_OVF_OUT+:MARK_W]),
+      .overflow_out (cur_ovf_out),
+      .overflow_step(claim_go && hz_ok),
       .overflow_mark(rcv_overflow),
       .oldest_write (oldest_write),
       .head_write   (mid[LS_WDISP+:MARK_W]),
@@ -1096,7 +1138,7 @@ module mnf_sched_pipe (
       // behind a running read goes as a cache read. Members of an open group
       // go while the first ones are still in seq.
       if (s2_cls_reg == CLS_READ)
-        group_more = same_page && !read_held && (grp_reg[s2_lun_reg] || (ops_reg[s2_lun_reg] == 3'd0));
+        group_more = same_page && !next_read_held && (grp_reg[s2_lun_reg] || (ops_reg[s2_lun_reg] == 3'd0));
       else if (s2_cls_reg == CLS_WRITE && opd[OP_ERASE])
         group_more = link2[LK_NERASE] && !link2[LK_NNOENT];
       // A program behind a cache page in seq goes alone, because seq and the
@@ -1325,7 +1367,10 @@ module mnf_sched_pipe (
     s2_held_reg <= s1_held_reg;
     s2_held_slot_reg <= s1_held_slot_reg;
     s2_std_cw_reg <= s1_std_cw_reg;
-    s2_row_reg <= row1;
+    // The stage 2 forward is chosen here, a cycle ahead, to keep the wide
+    // row mux and its select off the stage 2 paths.
+    s2_row_reg <= (s2_valid_reg && (s2_ev_reg != EV_NONE) && (s2_lun_reg == s1_lun_reg)) ?
+        nxt : row1;
 
     wb_lun_reg <= s2_lun_reg;
     wb_row_reg <= nxt;
