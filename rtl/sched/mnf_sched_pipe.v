@@ -958,7 +958,7 @@ module mnf_sched_pipe (
   wire [MARK_W-1:0] oldest_write = (mid[LS_WFLIGHT+:FLIGHT_W] != {FLIGHT_W{1'b0}}) ?
       mid[LS_WBASE+:MARK_W] : mid[LS_WDISP+:MARK_W];
 
-  mnf_sched_look #(
+  mnf_sched_look_ahead #(
       .ENTRIES(HZ_ENTRIES),
       .ENTRY_W(HZ_ENTRY_W),
       .ROW_W  (ROW_W),
@@ -983,7 +983,7 @@ module mnf_sched_pipe (
   );
 
   /* verilator lint_off PINCONNECTEMPTY */
-  mnf_sched_look #(
+  mnf_sched_look_ahead #(
       .ENTRIES(HZ_ENTRIES),
       .ENTRY_W(HZ_ENTRY_W),
       .ROW_W  (ROW_W),
@@ -1030,14 +1030,10 @@ module mnf_sched_pipe (
       .MARK_W (MARK_W)
   ) u_look_next (
       .hz           (cur[LS_HZ+:HZ_W]),
-      .op           (HZ_OP_NONE),
-      .erase        (1'b0),
-      .op_row       ({ROW_W{1'b0}}),
       .row          (link2[LK_NROW+:ROW_W]),
       .held         (next_look_held),
       .room         (next_room_unused),
       .overflow_out (cur_ovf_out),
-      .overflow_step(1'b0),
       .overflow_mark(link2[LK_NMARK+:MARK_W]),
       .oldest_write (cur_oldest_write),
       .head_write   (cur_wdisp),
@@ -1062,7 +1058,7 @@ module mnf_sched_pipe (
   wire rcv_head_unused;
   wire rcv_held = rcv_found && ((rcv_look_held && rcv_earlier_write) || rcv_claim_wait);
 
-  mnf_sched_look #(
+  mnf_sched_look_ahead #(
       .ENTRIES(HZ_ENTRIES),
       .ENTRY_W(HZ_ENTRY_W),
       .ROW_W  (ROW_W),
