@@ -592,6 +592,53 @@ the table until the program's final event (test ``move_src_after_program``).
 A copy-back move is decided when its read enters the table. The LUN then
 takes nothing else, but that read is still picked.
 
+Timing
+======
+
+The unit is timed alone at 400 MHz, at the slow corner and before placement,
+by ``make syn-mnf_sched``. Stage 2 is the long stage, because the hazard row
+update, the lookups and the group decision all start from the LUN's row and
+end in per-LUN flags and the output queues. We keep them apart as follows.
+
+* The stage 2 forward is chosen in stage 1 and registered with the row, so
+  the row of stage 2 comes straight from ``s2_row_reg``. A 589-bit mux select
+  after a LUN compare cost about 750 ps of buffering at the start of stage 2.
+* ``mnf_sched_look_ahead`` gives the hold and room of the row as the event's
+  own update will leave it, but works from the row before the update. Every
+  entry is looked up both unchanged and as updated, and the entry that the
+  update lands on picks the second answer. A claim in the same event is
+  passed as a one-step offset of the overflow count, so both leads are
+  formed before the claim is known. ``mnf_sched_look`` is kept for the
+  lookups on a row as read and for the formal proofs.
+* A read dispatch changes neither the hazard row nor the write counts, so the
+  hold of the next read of a group is looked up on the row as read and the
+  popped head's link word (``u_look_next``).
+* The suspend table writes its cache page flag one cycle after the push. The
+  same push clears the LUN's ripe flag, which cannot be set again before
+  that write lands, so no SUSPEND is decided on the old flag.
+
+None of these changes when a rule acts, so the pipeline model is unchanged.
+The lookup on the updated row was checked against ``mnf_sched_hz`` followed
+by ``mnf_sched_look`` with a Yosys SAT miter at two and three entries, and
+with a temporary simulation compare at eight entries in the unit bench.
+
+=================================== ======= ============= ==============
+Revision                            Worst   Register path Total negative
+=================================== ======= ============= ==============
+before these changes                -315 ps -315 ps       -62.5 ns
+lookup ahead, late cache page flag  -276 ps -276 ps       -103.5 ns
+all of the above                    -82 ps  -7 ps         -5.3 ns
+=================================== ======= ============= ==============
+
+The total negative slack of the first row is that of the linked top from
+``make synth``, and the others are of the block alone. The worst path of the
+last row starts at the ``ch_reset_req[0]`` input and ends at the write enable of the operation table macros, so it depends on the
+assumed input delay of 30 % of the period. The only failing register path
+group runs from ``fin_lun`` (``s2_lun_reg``) through the 128-way select of
+the recovery and move flags, the hazard row's entry search, the overflow
+count of a write token without an entry and the claim compare of
+``u_look_rcv`` into ``lun_rcv_held`` (120 endpoints, -741 ps in total).
+
 Not built yet
 =============
 
