@@ -746,7 +746,7 @@ module mnf_sched_pipe (
   // ---------------------------------------------------------------------
   // Stage 2: list and hazard update
 
-  wire [LS_W-1:0] cur = (wb_valid_reg && (wb_lun_reg == s2_lun_reg)) ? wb_row_reg : s2_row_reg;
+  wire [LS_W-1:0] cur = s2_row_reg;
   wire [LK_W-1:0] link2 = (lw_valid_reg && (lw_addr_reg == s2_tag_reg)) ? lw_data_reg : link_rdata;
   wire [OP_W-1:0] opd = op_rdata;
   wire [ROW_W-1:0] op_row = opd[OP_ROW+:ROW_W];
@@ -1007,17 +1007,21 @@ module mnf_sched_pipe (
   wire [MARK_W-1:0] oldest_write = (mid[LS_WFLIGHT+:FLIGHT_W] != {FLIGHT_W{1'b0}}) ?
       mid[LS_WBASE+:MARK_W] : mid[LS_WDISP+:MARK_W];
 
-  mnf_sched_look #(
+  mnf_sched_look_ahead #(
       .ENTRIES(HZ_ENTRIES),
       .ENTRY_W(HZ_ENTRY_W),
       .ROW_W  (ROW_W),
       .MARK_W (MARK_W)
   ) u_look_read (
-      .hz           (mid[LS_HZ+:HZ_W]),
+      .hz           (cur[LS_HZ+:HZ_W]),
+      .op           (hz_op),
+      .erase        (hz_erase),
+      .op_row       (hz_row),
       .row          (mid[LS_RROW+:ROW_W]),
       .held         (look_held),
       .room         (look_room_unused),
-      .overflow_out (mid[LS_OVF_OUT+:MARK_W]),
+      .overflow_out (cur_ovf_out),
+      .overflow_step(claim_go && hz_ok),
       .overflow_mark(mid[LS_RMARK+:MARK_W]),
       .oldest_write (oldest_write),
       .head_write   (mid[LS_WDISP+:MARK_W]),
@@ -1028,17 +1032,21 @@ module mnf_sched_pipe (
   );
 
   /* verilator lint_off PINCONNECTEMPTY */
-  mnf_sched_look #(
+  mnf_sched_look_ahead #(
       .ENTRIES(HZ_ENTRIES),
       .ENTRY_W(HZ_ENTRY_W),
       .ROW_W  (ROW_W),
       .MARK_W (MARK_W)
   ) u_look_write (
-      .hz           (mid[LS_HZ+:HZ_W]),
+      .hz           (cur[LS_HZ+:HZ_W]),
+      .op           (hz_op),
+      .erase        (hz_erase),
+      .op_row       (hz_row),
       .row          (mid[LS_WROW+:ROW_W]),
       .held         (look_held_unused),
       .room         (look_room),
       .overflow_out ({MARK_W{1'b0}}),
+      .overflow_step(1'b0),
       .overflow_mark({MARK_W{1'b0}}),
       .oldest_write ({MARK_W{1'b0}}),
       .head_write   ({MARK_W{1'b0}}),
@@ -1050,6 +1058,41 @@ module mnf_sched_pipe (
   /* verilator lint_on PINCONNECTEMPTY */
 
   wire read_held = (look_held && earlier_write) || claim_wait;
+
+  // Hold of the next read, for a read group
+  //
+  // A read dispatch changes neither the hazard row nor the write counts, so
+  // the read behind the head is looked up on the row as read and on its
+  // link word, off the paths through the list and hazard updates.
+  wire next_look_held;
+  wire next_claim_wait;
+  wire next_earlier_write;
+  wire next_room_unused;
+  wire next_head_unused;
+  wire [MARK_W-1:0] cur_oldest_write = (cur_wflight != {FLIGHT_W{1'b0}}) ?
+      cur[LS_WBASE+:MARK_W] : cur_wdisp;
+
+  mnf_sched_look #(
+      .ENTRIES(HZ_ENTRIES),
+      .ENTRY_W(HZ_ENTRY_W),
+      .ROW_W  (ROW_W),
+      .MARK_W (MARK_W)
+  ) u_look_next (
+      .hz           (cur[LS_HZ+:HZ_W]),
+      .row          (link2[LK_NROW+:ROW_W]),
+      .held         (next_look_held),
+      .room         (next_room_unused),
+      .overflow_out (cur_ovf_out),
+      .overflow_mark(link2[LK_NMARK+:MARK_W]),
+      .oldest_write (cur_oldest_write),
+      .head_write   (cur_wdisp),
+      .write_mark   (link2[LK_NSEQ+:MARK_W]),
+      .claim_wait   (next_claim_wait),
+      .earlier_write(next_earlier_write),
+      .head_before  (next_head_unused)
+  );
+
+  wire next_read_held = (next_look_held && next_earlier_write) || next_claim_wait;
 
   // A recovery read takes its marks in the first event of its LUN after it
   // arrives, a claim event that the pick asks for, and is then held like a
@@ -1064,17 +1107,21 @@ module mnf_sched_pipe (
   wire rcv_head_unused;
   wire rcv_held = rcv_found && ((rcv_look_held && rcv_earlier_write) || rcv_claim_wait);
 
-  mnf_sched_look #(
+  mnf_sched_look_ahead #(
       .ENTRIES(HZ_ENTRIES),
       .ENTRY_W(HZ_ENTRY_W),
       .ROW_W  (ROW_W),
       .MARK_W (MARK_W)
   ) u_look_rcv (
-      .hz           (mid[LS_HZ+:HZ_W]),
+      .hz           (cur[LS_HZ+:HZ_W]),
+      .op           (hz_op),
+      .erase        (hz_erase),
+      .op_row       (hz_row),
       .row          (rcv_row),
       .held         (rcv_look_held),
       .room         (rcv_room_unused),
-      .overflow_out (mid[LS_OVF_OUT+:MARK_W]),
+      .overflow_out (cur_ovf_out),
+      .overflow_step(claim_go && hz_ok),
       .overflow_mark(rcv_overflow),
       .oldest_write (oldest_write),
       .head_write   (mid[LS_WDISP+:MARK_W]),
@@ -1136,7 +1183,7 @@ module mnf_sched_pipe (
       // behind a running read goes as a cache read. Members of an open group
       // go while the first ones are still in seq.
       if (s2_cls_reg == CLS_READ)
-        group_more = same_page && !read_held && (grp_reg[s2_lun_reg] || (ops_reg[s2_lun_reg] == 3'd0));
+        group_more = same_page && !next_read_held && (grp_reg[s2_lun_reg] || (ops_reg[s2_lun_reg] == 3'd0));
       else if (s2_cls_reg == CLS_WRITE && opd[OP_ERASE])
         group_more = link2[LK_NERASE] && !link2[LK_NNOENT];
       // A program behind a cache page in seq goes alone, because seq and the
@@ -1391,7 +1438,10 @@ module mnf_sched_pipe (
     s2_held_reg <= s1_held_reg;
     s2_held_slot_reg <= s1_held_slot_reg;
     s2_std_cw_reg <= s1_std_cw_reg;
-    s2_row_reg <= row1;
+    // The stage 2 forward is chosen here, a cycle ahead, to keep the wide
+    // row mux and its select off the stage 2 paths.
+    s2_row_reg <= (s2_valid_reg && (s2_ev_reg != EV_NONE) && (s2_lun_reg == s1_lun_reg)) ?
+        nxt : row1;
 
     wb_lun_reg <= s2_lun_reg;
     wb_row_reg <= nxt;
