@@ -240,7 +240,8 @@
       cmd.submit_cycle = sb.cycle;
       write_descriptor(sq_base[cmd.ring] + 64 * sq_tail[cmd.ring], cmd);
       if (sb.trace)
-        $display("[%0d] post %s at %h", sb.cycle, cmd.describe(), sq_base[cmd.ring] + 64 * sq_tail[cmd.ring]);
+        $display("[%0d] post %s flags %02h context %0d at %h", sb.cycle, cmd.describe(), cmd.flags, cmd.xctx,
+                 sq_base[cmd.ring] + 64 * sq_tail[cmd.ring]);
       sq_tail[cmd.ring] = (sq_tail[cmd.ring] + 1) % (1 << sq_log2[cmd.ring]);
     endtask
 

@@ -289,6 +289,7 @@ package mnf_tb_pkg;
     bit got_inpar;
     int got_tag;
     bit lost;
+    int xor_generation;
 
     function int lun();
       return ch * 16 + tgt * 2 + lunsel;

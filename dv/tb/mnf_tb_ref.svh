@@ -244,6 +244,14 @@
     cw_image xor_acc[8][4];
     bit xor_open[8];
     bit xor_closing[8];
+    // Each opening of a context starts a new generation. With follow_inpar
+    // set, a member that completes without IN_PARITY is taken back out of
+    // its context, and out of the parity page already predicted for it.
+    int xor_generation[8];
+    nfc_cmd xor_parity[8];
+    nfc_cmd xor_members[8][$];
+    int xor_in[8];
+    bit follow_inpar;
     int decoded_codewords;
     int failed_codewords;
     int inexact_reads;
@@ -271,6 +279,11 @@
     endfunction
 
     function void accumulate(int x, cw_image cw[4]);
+      if (!xor_open[x]) begin
+        xor_generation[x]++;
+        xor_in[x] = 0;
+      end
+      xor_in[x]++;
       for (int k = 0; k < 4; k++) begin
         if (!xor_open[x]) begin
           xor_acc[x][k] = new();
@@ -280,6 +293,74 @@
         end
       end
       xor_open[x] = 1;
+    endfunction
+
+    // The page of a member that the design left out of its context
+    function void member_left_out(nfc_cmd cmd);
+      int x;
+      x = cmd.xctx & 7;
+      if (!follow_inpar || !cmd.exp_inpar || cmd.got_inpar) return;
+      if (!xor_open[x] || cmd.xor_generation != xor_generation[x]) return;
+      for (int k = 0; k < 4; k++)
+        for (int i = 0; i < INFO_BYTES; i++) xor_acc[x][k].bytes[i] ^= cmd.expect_cw[k].bytes[i];
+      xor_in[x]--;
+      if (xor_closing[x] && xor_parity[x] != null && xor_parity[x].expect_cw[0] != null)
+        for (int k = 0; k < 4; k++)
+          for (int i = 0; i < INFO_BYTES; i++) xor_parity[x].expect_cw[k].bytes[i] ^= cmd.expect_cw[k].bytes[i];
+      if (xor_in[x] != 0) return;
+
+      // With no member left in it the context is empty again, and a parity
+      // page already predicted from it has no defined contents
+      if (!xor_closing[x]) begin
+        xor_open[x] = 0;
+      end else if (xor_parity[x] != null) begin
+        for (int k = 0; k < 4; k++) xor_parity[x].expect_cw[k] = null;
+        forget_page(xor_parity[x].lun(), xor_parity[x].row);
+      end
+    endfunction
+
+    // A parity page that differs on the die: for each member of its
+    // context, the codewords in which the difference is exactly that
+    // member's page
+    function void explain_parity(nfc_cmd cmd);
+      byte unsigned page[];
+      byte unsigned raw[CW_BYTES];
+      byte unsigned plain[CW_BYTES];
+      byte unsigned diff[4][INFO_BYTES];
+      bit [3:0] differs;
+      int x;
+      x = cmd.xctx & 7;
+      if (cmd.expect_cw[0] == null) return;
+      if (!mnf_nand_pkg::peek_page(cmd.ch, cmd.tgt, cmd.lunsel, 20'(cmd.row), page)) return;
+      differs = 0;
+      for (int k = 0; k < 4; k++) begin
+        for (int i = 0; i < CW_BYTES; i++) raw[i] = page[CW_BYTES*k+i];
+        if (cmd.scramble) mnf_dv_scramble(cmd.row, k, raw, plain);
+        else plain = raw;
+        for (int i = 0; i < INFO_BYTES; i++) begin
+          diff[k][i] = plain[i] ^ cmd.expect_cw[k].bytes[i];
+          if (diff[k][i] != 0) differs[k] = 1;
+        end
+      end
+      if (differs == 0) return;
+      $display("[%0t] parity page of context %0d differs from the model in codewords %b, %0d members in the model",
+               $time, x, differs, xor_members[x].size());
+      foreach (xor_members[x][m]) begin
+        nfc_cmd member;
+        bit [3:0] same;
+        member = xor_members[x][m];
+        if (member.xor_generation != cmd.xor_generation) continue;
+        same = 4'hf;
+        for (int k = 0; k < 4; k++)
+          for (int i = 0; i < INFO_BYTES; i++)
+            if (diff[k][i] != member.expect_cw[k].bytes[i]) begin
+              same[k] = 0;
+              break;
+            end
+        $display("[%0t]   member %s status %02h IN_PARITY %0d tag %0d posted %0d done %0d%s", $time,
+                 member.describe(), member.got_status, member.got_inpar, member.got_tag, member.submit_cycle,
+                 member.done_cycle, same != 0 ? $sformatf(", the difference is this page in codewords %b", same) : "");
+      end
     endfunction
 
     function page_state lookup(int lun, int row);
@@ -583,7 +664,15 @@
           end else begin
             cmd.status_set[ST_OK] = 1;
             cmd.exp_inpar = cmd.flags[FLAG_XOR];
-            if (cmd.flags[FLAG_XOR]) accumulate(cmd.xctx & 7, cmd.expect_cw);
+            if (cmd.flags[FLAG_XOR]) begin
+              int x;
+              x = cmd.xctx & 7;
+              accumulate(x, cmd.expect_cw);
+              cmd.xor_generation = xor_generation[x];
+              if (xor_members[x].size() != 0 && xor_members[x][0].xor_generation != xor_generation[x])
+                xor_members[x].delete();
+              xor_members[x].push_back(cmd);
+            end
             page = new();
             page.kind = PAGE_DATA;
             page.scrambled = scramble;
@@ -617,6 +706,8 @@
           end
           set_page(cmd.lun(), cmd.row, page);
           xor_closing[x] = 1;
+          xor_parity[x] = cmd;
+          cmd.xor_generation = xor_generation[x];
         end
 
         // The destination takes the decoded source page, settled at completion
@@ -863,8 +954,8 @@
                         seen_cid.exists(cid) ? "arrived twice" : "was never posted"));
         return;
       end
-      if (trace) $display("[%0d] completion cid %0d status %02h ring %0d unc %h tag %0d", cycle, cid,
-                          status, ring, unc, tag);
+      if (trace) $display("[%0d] completion cid %0d status %02h ring %0d unc %h tag %0d in parity %0d", cycle, cid,
+                          status, ring, unc, tag, inpar);
       cmd = pending[cid];
       pending.delete(cid);
       seen_cid[cid] = 1;
@@ -912,12 +1003,14 @@
           if (status == ST_HOST_BUS)
             check(inpar == 1'b0, $sformatf("%s: IN_PARITY set after a host bus error", cmd.describe()));
           if (status == ST_OK || status == ST_HOST_BUS) check_nand_program(cmd);
+          if (cmd.flags[FLAG_XOR]) ref_model::current.member_left_out(cmd);
         end
         OP_PROG_PARITY: begin
           check(unc == 0, $sformatf("%s: program reports uncorrectable mask %h", cmd.describe(), unc));
           if (status == ST_OK) begin
             check(inpar == 1'b0, $sformatf("%s: IN_PARITY set on a parity page", cmd.describe()));
             if (cmd.expect_cw[0] != null) check_nand_program(cmd);
+            ref_model::current.explain_parity(cmd);
           end
         end
         OP_ERASE: begin
