@@ -1,4 +1,4 @@
-// Lost soft reads, deadlines, use case 3 reductions, channel resets and parity reads, included into tb_top
+// Lost soft reads, deadlines, use case 3 reductions, channel resets, parity reads and random groups, included into tb_top
 
   localparam bit [31:0] VER_RR_SOFT_ONLY = 32'h2;
   localparam int VER_SOFT_ROW = (41 << 8) | 9;
@@ -685,6 +685,753 @@
     rec_check_restored();
   endtask
 
+  // Random traffic for the channel reset and grouping tests. Group 8 of every
+  // LUN holds preloaded pages that are only read or moved, and groups 16 to
+  // 18 take the programs, move destinations and erases.
+  localparam int VER_READ_GROUP = 8;
+  localparam int VER_READ_PAGES = 3;
+  localparam int VER_WRITE_GROUP = 16;
+  localparam int VER_WRITE_GROUPS = 3;
+  localparam int VER_PARITY_GROUP = 19;
+
+  localparam int VER_KIND_READ = 0;
+  localparam int VER_KIND_GROUP_READ = 1;
+  localparam int VER_KIND_PROGRAM = 2;
+  localparam int VER_KIND_PLANES = 3;
+  localparam int VER_KIND_CACHE = 4;
+  localparam int VER_KIND_ERASE = 5;
+  localparam int VER_KIND_MOVE = 6;
+  localparam int VER_KIND_COPYBACK = 7;
+  localparam int VER_KINDS = 8;
+
+  typedef struct {
+    longint unsigned cycle;
+    bit [`MNF_TOK_W-1:0] data;
+  } ver_token_t;
+
+  nfc_cmd ver_live[$];
+  nfc_cmd ver_writes[$];
+  nfc_cmd ver_reads[$];
+  nfc_cmd ver_members[$];
+  int ver_next_page[int];
+  bit ver_block_lost[int];
+  bit ver_collected[int];
+  int ver_known[int][$];
+  int ver_weight[VER_KINDS];
+  int ver_posted[VER_KINDS];
+  int ver_context_base;
+  int ver_member_pct;
+  bit ver_channel_closed[8];
+
+  // Stream events by tag, for the reset checks
+  ver_token_t ver_tokens[int][$];
+  longint unsigned ver_lop_taken[int][$];
+  longint unsigned ver_lop_offered[int][$];
+  longint unsigned ver_staged[int][$];
+  longint unsigned ver_staged_done[int][$];
+  longint unsigned ver_xor_done[int][$];
+  longint unsigned ver_nand_done[int][$];
+  longint unsigned ver_reset_start[8][$];
+
+  task automatic ver_watch_streams();
+    bit [7:0] reset_before;
+    reset_before = '0;
+    forever begin
+      @(posedge clk);
+      if (u_dut.tok_valid && u_dut.tok_ready) begin
+        ver_token_t token;
+        token.cycle = cycle;
+        token.data = u_dut.tok_data;
+        ver_tokens[int'(u_dut.tok_data[`MNF_TOK_TAG])].push_back(token);
+      end
+      for (int ch = 0; ch < 8; ch++) begin
+        logic [`MNF_LOP_W-1:0] lop;
+        logic [`MNF_LEV_W-1:0] lev;
+        lop = u_dut.lop_data[`MNF_LOP_W*ch+:`MNF_LOP_W];
+        lev = u_dut.lev_data[`MNF_LEV_W*ch+:`MNF_LEV_W];
+        if (u_dut.lop_valid[ch] && u_dut.lop_ready[ch]) ver_lop_taken[int'(lop[`MNF_LOP_TAG])].push_back(cycle);
+        if (u_dut.lev_valid[ch] && u_dut.lev_ready[ch] && lev[`MNF_LEV_EVT] inside {`MNF_EVT_DONE, `MNF_EVT_FAIL})
+          ver_nand_done[int'(lev[`MNF_LEV_TAG])].push_back(cycle);
+        if (u_dut.ch_reset_req[ch] && !reset_before[ch]) begin
+          ver_reset_start[ch].push_back(cycle);
+          if (u_dut.lop_valid[ch]) ver_lop_offered[int'(lop[`MNF_LOP_TAG])].push_back(cycle);
+        end
+        reset_before[ch] = u_dut.ch_reset_req[ch];
+      end
+      if (u_dut.stg_valid && u_dut.stg_ready) ver_staged[int'(u_dut.stg_data[`MNF_STG_TAG])].push_back(cycle);
+      if (u_dut.std_valid && u_dut.std_ready && !u_dut.std_data[`MNF_STD_ERR])
+        ver_staged_done[int'(u_dut.std_data[`MNF_STD_TAG])].push_back(cycle);
+      if (u_dut.xjd_valid && u_dut.xjd_ready && !u_dut.xjd_data[`MNF_JD_ERR])
+        ver_xor_done[int'(u_dut.xjd_data[`MNF_JD_TAG])].push_back(cycle);
+    end
+  endtask
+
+  localparam int VER_EVENT_LOP = 0;
+  localparam int VER_EVENT_OFFERED = 1;
+  localparam int VER_EVENT_STAGED = 2;
+  localparam int VER_EVENT_STAGED_DONE = 3;
+  localparam int VER_EVENT_XOR_DONE = 4;
+  localparam int VER_EVENT_NAND_DONE = 5;
+
+  // An event of the tag in cycles from to to, both included
+  function automatic bit ver_event_in(int kind, int tag, longint unsigned from, longint unsigned to);
+    longint unsigned events[$];
+    case (kind)
+      VER_EVENT_LOP: if (ver_lop_taken.exists(tag)) events = ver_lop_taken[tag];
+      VER_EVENT_OFFERED: if (ver_lop_offered.exists(tag)) events = ver_lop_offered[tag];
+      VER_EVENT_STAGED: if (ver_staged.exists(tag)) events = ver_staged[tag];
+      VER_EVENT_STAGED_DONE: if (ver_staged_done.exists(tag)) events = ver_staged_done[tag];
+      VER_EVENT_XOR_DONE: if (ver_xor_done.exists(tag)) events = ver_xor_done[tag];
+      default: if (ver_nand_done.exists(tag)) events = ver_nand_done[tag];
+    endcase
+    foreach (events[i]) if (events[i] >= from && events[i] <= to) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit ver_token_matches(nfc_cmd cmd, bit [`MNF_TOK_W-1:0] token);
+    return token[`MNF_TOK_OPCODE] == cmd.opcode && int'(token[`MNF_TOK_CH]) == cmd.ch &&
+           int'(token[`MNF_TOK_TGT]) == cmd.tgt && int'(token[`MNF_TOK_LUNSEL]) == cmd.lunsel &&
+           int'(token[`MNF_TOK_ROW]) == cmd.row && token[`MNF_TOK_CWMASK] == cmd.mask;
+  endfunction
+
+  // Cycle of the command's token on the tag its completion names, 0 if none
+  function automatic longint unsigned ver_token_cycle(nfc_cmd cmd);
+    longint unsigned found;
+    found = 0;
+    if (!ver_tokens.exists(cmd.got_tag)) return 0;
+    foreach (ver_tokens[cmd.got_tag][i]) begin
+      ver_token_t token;
+      token = ver_tokens[cmd.got_tag][i];
+      if (token.cycle < cmd.submit_cycle || token.cycle > cmd.done_cycle) continue;
+      if (ver_token_matches(cmd, token.data)) found = token.cycle;
+    end
+    return found;
+  endfunction
+
+  function automatic int ver_block(int row);
+    return row >> 8;
+  endfunction
+
+  function automatic int ver_lun_of(int ch, int tgt, int lunsel);
+    return ch * 16 + tgt * 2 + lunsel;
+  endfunction
+
+  function automatic int ver_dest_lun(nfc_cmd cmd);
+    return ver_lun_of(cmd.dch, cmd.dtgt, cmd.dlunsel);
+  endfunction
+
+  function automatic void ver_prune();
+    nfc_cmd kept[$];
+    foreach (ver_live[i]) if (sb.pending.exists(ver_live[i].cid)) kept.push_back(ver_live[i]);
+    ver_live = kept;
+  endfunction
+
+  // Commands whose outcome would depend on the fetch order across rings are
+  // never posted. A write waits for every read of its block, and a read or
+  // write for the writes of its block in other rings. A move reads its source
+  // block and writes its destination block.
+  function automatic bit ver_conflict(int lun, int block, bit write, int ring);
+    foreach (ver_live[i]) begin
+      nfc_cmd other;
+      bit other_write;
+      other = ver_live[i];
+      if (!sb.pending.exists(other.cid)) continue;
+      if (other.lun() == lun && ver_block(other.row) == block) begin
+        other_write = other.opcode == OP_PROGRAM || other.opcode == OP_ERASE;
+        if (write && !other_write) return 1;
+        if ((write || other_write) && other.ring != ring) return 1;
+      end
+      if (other.opcode == OP_MOVE && ver_dest_lun(other) == lun && ver_block(other.drow) == block)
+        if (!write || other.ring != ring) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Any pending command on the block, for erases
+  function automatic bit ver_block_busy(int lun, int block);
+    foreach (ver_live[i]) begin
+      nfc_cmd other;
+      other = ver_live[i];
+      if (!sb.pending.exists(other.cid)) continue;
+      if (other.lun() == lun && ver_block(other.row) == block) return 1;
+      if (other.opcode == OP_MOVE && ver_dest_lun(other) == lun && ver_block(other.drow) == block) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic bit ver_lun_open(int lun);
+    return !ver_channel_closed[lun / 16];
+  endfunction
+
+  // Writes that completed OK become readable while the model still holds
+  // their page
+  function automatic void ver_collect();
+    foreach (ver_writes[i]) begin
+      nfc_cmd cmd;
+      int lun;
+      int row;
+      cmd = ver_writes[i];
+      if (ver_collected.exists(cmd.cid) || sb.pending.exists(cmd.cid)) continue;
+      ver_collected[cmd.cid] = 1;
+      if (cmd.got_status != ST_OK) continue;
+      lun = (cmd.opcode == OP_MOVE) ? ver_dest_lun(cmd) : cmd.lun();
+      row = (cmd.opcode == OP_MOVE) ? cmd.drow : cmd.row;
+      if (model.lookup(lun, row) == null || model.lookup(lun, row).kind != PAGE_DATA) continue;
+      ver_known[lun].push_back(row);
+    end
+  endfunction
+
+  task automatic ver_post(nfc_cmd cmd, int ring, int kind);
+    cmd.ring = ring;
+    fw.post(cmd);
+    ver_live.push_back(cmd);
+    if (cmd.opcode == OP_PROGRAM || cmd.opcode == OP_MOVE) ver_writes.push_back(cmd);
+    if (cmd.opcode == OP_READ) ver_reads.push_back(cmd);
+    if (cmd.opcode == OP_PROGRAM && cmd.flags[FLAG_XOR]) ver_members.push_back(cmd);
+    ver_posted[kind]++;
+  endtask
+
+  function automatic int ver_read_row(int lun);
+    if ($urandom % 2 && ver_known.exists(lun) && ver_known[lun].size() != 0)
+      return ver_known[lun][$urandom % ver_known[lun].size()];
+    return ((4 * VER_READ_GROUP + $urandom % 4) << 8) | ($urandom % VER_READ_PAGES);
+  endfunction
+
+  function automatic int ver_write_block(int lun, int plane);
+    return 4 * (VER_WRITE_GROUP + $urandom % VER_WRITE_GROUPS) + plane;
+  endfunction
+
+  function automatic int ver_page_of(int lun, int block);
+    int key;
+    key = random_block_key(lun, block);
+    return ver_next_page.exists(key) ? ver_next_page[key] : 0;
+  endfunction
+
+  function automatic bit ver_block_usable(int lun, int block);
+    return !ver_block_lost.exists(random_block_key(lun, block));
+  endfunction
+
+  task automatic ver_read(int lun);
+    int ch;
+    int tgt;
+    int lunsel;
+    int row;
+    int ring;
+    random_lun_address(lun, ch, tgt, lunsel);
+    row = ver_read_row(lun);
+    ring = ($urandom % 5 == 0) ? 2 : 0;
+    if (ver_conflict(lun, ver_block(row), 0, ring)) return;
+    ver_post(make_read(ch, tgt, lunsel, row, random_mask()), ring, VER_KIND_READ);
+    fw.doorbell(ring);
+  endtask
+
+  // One preloaded page on two to four planes, back to back
+  task automatic ver_group_read(int lun);
+    int ch;
+    int tgt;
+    int lunsel;
+    int page;
+    int count;
+    int first_plane;
+    random_lun_address(lun, ch, tgt, lunsel);
+    page = $urandom % VER_READ_PAGES;
+    count = 2 + $urandom % 3;
+    first_plane = $urandom % 4;
+    for (int p = 0; p < count; p++)
+      if (ver_conflict(lun, 4 * VER_READ_GROUP + (first_plane + p) % 4, 0, 0)) return;
+    for (int p = 0; p < count; p++)
+      ver_post(make_read(ch, tgt, lunsel, ((4 * VER_READ_GROUP + (first_plane + p) % 4) << 8) | page,
+                         random_mask()), 0, VER_KIND_GROUP_READ);
+    fw.doorbell(0);
+  endtask
+
+  function automatic void ver_maybe_member(nfc_cmd cmd);
+    if ($urandom % 100 >= ver_member_pct) return;
+    cmd.flags[FLAG_XOR] = 1'b1;
+    cmd.xctx = ver_context_base + $urandom % 4;
+  endfunction
+
+  // Programs of one page on one to four planes of a group
+  task automatic ver_program(int lun, int planes, int kind);
+    int ch;
+    int tgt;
+    int lunsel;
+    int group;
+    int ring;
+    int page;
+    int first_plane;
+    int blocks[$];
+    random_lun_address(lun, ch, tgt, lunsel);
+    group = VER_WRITE_GROUP + $urandom % VER_WRITE_GROUPS;
+    ring = ($urandom % 4 == 0) ? 3 : 1;
+    first_plane = $urandom % 4;
+    for (int p = 0; p < planes; p++) blocks.push_back(4 * group + (first_plane + p) % 4);
+    page = 0;
+    foreach (blocks[i]) begin
+      if (!ver_block_usable(lun, blocks[i]) || ver_conflict(lun, blocks[i], 1, ring)) return;
+      if (ver_page_of(lun, blocks[i]) > page) page = ver_page_of(lun, blocks[i]);
+    end
+    if (page >= 250) return;
+    foreach (blocks[i]) begin
+      nfc_cmd cmd;
+      cmd = fw.new_cmd(OP_PROGRAM, ch, tgt, lunsel, (blocks[i] << 8) | page, 4'hf);
+      ver_maybe_member(cmd);
+      fw.attach_buffers(cmd);
+      fw.fill_program_buffers(cmd);
+      ver_post(cmd, ring, kind);
+      ver_next_page[random_block_key(lun, blocks[i])] = page + 1;
+    end
+    fw.doorbell(ring);
+  endtask
+
+  // Three to five consecutive pages of one block, for a cache program chain
+  task automatic ver_cache_chain(int lun);
+    int ch;
+    int tgt;
+    int lunsel;
+    int block;
+    int ring;
+    int page;
+    int count;
+    random_lun_address(lun, ch, tgt, lunsel);
+    block = ver_write_block(lun, $urandom % 4);
+    ring = ($urandom % 4 == 0) ? 3 : 1;
+    count = 3 + $urandom % 3;
+    page = ver_page_of(lun, block);
+    if (!ver_block_usable(lun, block) || ver_conflict(lun, block, 1, ring) || page + count > 250) return;
+    for (int i = 0; i < count; i++) begin
+      nfc_cmd cmd;
+      cmd = fw.new_cmd(OP_PROGRAM, ch, tgt, lunsel, (block << 8) | (page + i), 4'hf);
+      ver_maybe_member(cmd);
+      fw.attach_buffers(cmd);
+      fw.fill_program_buffers(cmd);
+      ver_post(cmd, ring, VER_KIND_CACHE);
+    end
+    ver_next_page[random_block_key(lun, block)] = page + count;
+    fw.doorbell(ring);
+  endtask
+
+  // One block, or the four planes of a group as one group
+  task automatic ver_erase(int lun);
+    int ch;
+    int tgt;
+    int lunsel;
+    int group;
+    int ring;
+    int blocks[$];
+    random_lun_address(lun, ch, tgt, lunsel);
+    group = VER_WRITE_GROUP + $urandom % VER_WRITE_GROUPS;
+    ring = ($urandom % 4 == 0) ? 3 : 1;
+    if ($urandom % 2) blocks = '{4 * group, 4 * group + 1, 4 * group + 2, 4 * group + 3};
+    else blocks.push_back(4 * group + $urandom % 4);
+    foreach (blocks[i]) if (!ver_block_usable(lun, blocks[i]) || ver_block_busy(lun, blocks[i])) return;
+    foreach (blocks[i]) begin
+      int kept[$];
+      kept.delete();
+      ver_post(fw.new_cmd(OP_ERASE, ch, tgt, lunsel, (blocks[i] << 8) | ($urandom % 256), 4'h0), ring,
+               VER_KIND_ERASE);
+      ver_next_page[random_block_key(lun, blocks[i])] = 0;
+      if (ver_known.exists(lun)) begin
+        foreach (ver_known[lun][k]) if (ver_block(ver_known[lun][k]) != blocks[i]) kept.push_back(ver_known[lun][k]);
+        ver_known[lun] = kept;
+      end
+    end
+    fw.doorbell(ring);
+  endtask
+
+  // A preloaded page moved to the next page of a write block. With
+  // copy-back the destination is on the same LUN and plane.
+  task automatic ver_move(int lun, bit copyback);
+    move_lun_t source;
+    move_lun_t dest;
+    int dest_lun;
+    int row;
+    int block;
+    int page;
+    random_lun_address(lun, source.ch, source.tgt, source.lunsel);
+    row = ((4 * VER_READ_GROUP + $urandom % 4) << 8) | ($urandom % VER_READ_PAGES);
+    if (copyback) begin
+      dest_lun = lun;
+      block = ver_write_block(dest_lun, (row >> 8) & 3);
+    end else begin
+      do dest_lun = $urandom % 128; while (dest_lun == lun || !ver_lun_open(dest_lun));
+      block = ver_write_block(dest_lun, $urandom % 4);
+    end
+    random_lun_address(dest_lun, dest.ch, dest.tgt, dest.lunsel);
+    page = ver_page_of(dest_lun, block);
+    if (page >= 250 || !ver_block_usable(dest_lun, block)) return;
+    if (ver_conflict(lun, ver_block(row), 0, 2) || ver_conflict(dest_lun, block, 1, 2)) return;
+    ver_post(make_move(source, row, dest, (block << 8) | page), 2, copyback ? VER_KIND_COPYBACK : VER_KIND_MOVE);
+    ver_next_page[random_block_key(dest_lun, block)] = page + 1;
+    fw.doorbell(2);
+  endtask
+
+  function automatic int ver_pick_kind();
+    int total;
+    int pick;
+    total = 0;
+    foreach (ver_weight[k]) total += ver_weight[k];
+    pick = $urandom % total;
+    foreach (ver_weight[k]) begin
+      if (pick < ver_weight[k]) return k;
+      pick -= ver_weight[k];
+    end
+    return VER_KIND_READ;
+  endfunction
+
+  task automatic ver_step(int window);
+    int lun;
+    do lun = $urandom % 128; while (!ver_lun_open(lun));
+    ver_collect();
+    case (ver_pick_kind())
+      VER_KIND_READ: ver_read(lun);
+      VER_KIND_GROUP_READ: ver_group_read(lun);
+      VER_KIND_PROGRAM: ver_program(lun, 1, VER_KIND_PROGRAM);
+      VER_KIND_PLANES: ver_program(lun, 2 + $urandom % 3, VER_KIND_PLANES);
+      VER_KIND_CACHE: ver_cache_chain(lun);
+      VER_KIND_ERASE: ver_erase(lun);
+      VER_KIND_MOVE: ver_move(lun, 0);
+      default: ver_move(lun, 1);
+    endcase
+    ver_prune();
+    while (ver_live.size() >= window) begin
+      fw.wait_cycles(100);
+      ver_prune();
+    end
+    if ($urandom % 4 == 0) fw.wait_cycles($urandom % 400);
+  endtask
+
+  task automatic ver_preload();
+    for (int lun = 0; lun < 128; lun++) begin
+      int ch;
+      int tgt;
+      int lunsel;
+      random_lun_address(lun, ch, tgt, lunsel);
+      for (int plane = 0; plane < 4; plane++)
+        for (int page = 0; page < VER_READ_PAGES; page++)
+          void'(model.preload(ch, tgt, lunsel, ((4 * VER_READ_GROUP + plane) << 8) | page));
+    end
+  endtask
+
+  // Every write that completed OK, read back through the model
+  task automatic ver_read_back();
+    int count;
+    ver_collect();
+    count = 0;
+    foreach (ver_known[lun]) begin
+      int ch;
+      int tgt;
+      int lunsel;
+      random_lun_address(lun, ch, tgt, lunsel);
+      foreach (ver_known[lun][i]) begin
+        ver_reads.push_back(make_read(ch, tgt, lunsel, ver_known[lun][i], 4'hf));
+        fw.post(ver_reads[$]);
+        count++;
+        if (count % 32 == 0) begin
+          fw.doorbell(0);
+          fw.wait_idle(400_000);
+        end
+      end
+    end
+    fw.doorbell(0);
+    fw.wait_idle(1_000_000);
+    $display("[%0d] %0d written pages read back", cycle, count);
+  endtask
+
+  // Host buffers of completed reads must not change afterwards
+  task automatic ver_check_late_writes();
+    foreach (ver_reads[i]) begin
+      nfc_cmd cmd;
+      cmd = ver_reads[i];
+      if (sb.pending.exists(cmd.cid)) continue;
+      for (int k = 0; k < 4; k++) begin
+        if (!cmd.mask[k] || cmd.got_unc[k]) begin
+          sb.check(sb.untouched_errors(cmd.sg[k], DATA_BYTES) == 0,
+                   $sformatf("%s: codeword %0d buffer written although not delivered", cmd.describe(), k));
+        end else if (cmd.data_known[k]) begin
+          sb.check(sb.data_errors(cmd.sg[k], DATA_BYTES, cmd.expect_cw[k], 0, cmd.got_status == ST_ABORTED) == 0,
+                   $sformatf("%s: codeword %0d buffer changed after the completion", cmd.describe(), k));
+        end
+      end
+    end
+  endtask
+
+  // Parity pages of the contexts that hold a member, each read back
+  task automatic ver_close_contexts(int first, int count);
+    nfc_cmd parities[$];
+    bit [7:0] closed;
+    bit [31:0] free_mask;
+    closed = '0;
+    for (int x = first; x < first + count; x++) begin
+      nfc_cmd cmd;
+      bit member_in;
+      member_in = 0;
+      foreach (ver_members[m])
+        if (ver_members[m].xctx == x && ver_members[m].got_inpar &&
+            ver_members[m].xor_generation == model.xor_generation[x]) member_in = 1;
+      if (!member_in) continue;
+      cmd = fw.new_cmd(OP_PROG_PARITY, x % 8, 7 - x % 8, x % 2, ((4 * VER_PARITY_GROUP + x % 4) << 8) | x, 4'hf);
+      cmd.ring = 1;
+      cmd.xctx = x;
+      fw.post(cmd);
+      parities.push_back(cmd);
+      closed[x] = 1;
+    end
+    fw.doorbell(1);
+    fw.wait_idle(1_000_000);
+    foreach (parities[i]) model.release_ctx(parities[i].xctx);
+    fw.read_reg(R_XOR_CTX_FREE, free_mask);
+    sb.check((free_mask[7:0] & closed) == closed,
+             $sformatf("XOR_CTX_FREE %02h after the parity pages of contexts %02h", free_mask[7:0], closed));
+    foreach (parities[i]) begin
+      nfc_cmd cmd;
+      if (parities[i].got_status != ST_OK) continue;
+      cmd = make_read(parities[i].ch, parities[i].tgt, parities[i].lunsel, parities[i].row, 4'hf);
+      cmd.flags[FLAG_NO_CRC] = 1'b1;
+      cmd.flags[FLAG_NO_RCV] = 1'b1;
+      fw.post(cmd);
+    end
+    fw.doorbell(0);
+    fw.wait_idle(1_000_000);
+    $display("[%0d] parity pages of contexts %02h written and read", cycle, closed);
+  endtask
+
+  // A command of a reset channel against the rule of the channel soft reset.
+  // Fetched before the reset, it ends ABORTED unless it had reached seq, was
+  // offered to seq at the reset, or is a program whose staging had started.
+  // A program whose staging was done keeps its units and completes OK, and
+  // a command whose NAND phase had ended is not aborted. Fetched during the
+  // reset, it waits and runs after it.
+  function automatic void ver_judge_reset(nfc_cmd cmd, longint unsigned reset_at, ref int queued,
+                                          ref int aborted);
+    longint unsigned token_at;
+    bit taken;
+    bit staged;
+    bit staged_done;
+    bit nand_done;
+    bit accumulated;
+    if (cmd.got_status == ST_ABORTED) aborted++;
+    token_at = ver_token_cycle(cmd);
+    sb.check(token_at != 0, $sformatf("%s: completion names tag %0d, which never carried its token", cmd.describe(),
+                                      cmd.got_tag));
+    if (token_at == 0) return;
+    if (token_at > reset_at) begin
+      sb.check(cmd.got_status != ST_ABORTED,
+               $sformatf("%s: fetched at %0d during the reset of %0d, completed ABORTED", cmd.describe(), token_at,
+                         reset_at));
+      return;
+    end
+    taken = ver_event_in(VER_EVENT_LOP, cmd.got_tag, token_at, reset_at - 1) ||
+            ver_event_in(VER_EVENT_OFFERED, cmd.got_tag, reset_at, reset_at);
+    staged = ver_event_in(VER_EVENT_STAGED, cmd.got_tag, token_at, reset_at - 1);
+    staged_done = ver_event_in(VER_EVENT_STAGED_DONE, cmd.got_tag, token_at, reset_at - 1);
+    nand_done = ver_event_in(VER_EVENT_NAND_DONE, cmd.got_tag, token_at, reset_at - 1);
+    accumulated = ver_event_in(VER_EVENT_XOR_DONE, cmd.got_tag, token_at, cmd.done_cycle);
+    if (cmd.opcode == OP_MOVE) return;
+    if (!taken && !staged) begin
+      queued++;
+      sb.check(cmd.got_status == ST_ABORTED,
+               $sformatf("%s: queued in sched at the reset (cycle %0d), completed %02h, not ABORTED",
+                         cmd.describe(), reset_at, cmd.got_status));
+    end
+    if (cmd.opcode == OP_PROGRAM && staged_done && !taken)
+      sb.check(cmd.got_status == ST_OK, $sformatf("%s: staged before the reset, completed %02h", cmd.describe(),
+                                                  cmd.got_status));
+    if (nand_done)
+      sb.check(cmd.got_status != ST_ABORTED, $sformatf("%s: ABORTED after its NAND phase ended", cmd.describe()));
+    if (cmd.opcode == OP_PROGRAM && cmd.got_status == ST_ABORTED)
+      sb.check(cmd.got_inpar == (cmd.flags[FLAG_XOR] && accumulated),
+               $sformatf("%s: aborted with IN_PARITY %0d, its page was %saccumulated", cmd.describe(),
+                         cmd.got_inpar, accumulated ? "" : "not "));
+  endfunction
+
+  // Steps on one channel only, so that the reset finds work queued there
+  task automatic ver_burst(int ch, int steps);
+    bit closed[8];
+    closed = ver_channel_closed;
+    for (int c = 0; c < 8; c++) ver_channel_closed[c] = c != ch;
+    for (int step = 0; step < steps; step++) ver_step(64);
+    ver_channel_closed = closed;
+  endtask
+
+  // Random traffic on every channel, a soft reset of one or two channels at
+  // random moments, back to NV-DDR3 and trained, then more traffic
+  task automatic test_ver_reset_random();
+    int channels[$];
+    longint unsigned written_at[8];
+    nfc_cmd at_reset[8][$];
+    nfc_cmd during[$];
+    nfc_cmd trains[$];
+    int steps;
+    int events_before;
+    int queued;
+    int aborted;
+    bit [31:0] value;
+    mnf_nand_pkg::set_rber(1.0e-3);
+    model.follow_inpar = 1;
+    bring_up();
+    fork
+      ver_watch_streams();
+    join_none
+    ver_preload();
+    random_mask_next = $urandom % 15;
+    ver_weight = '{30, 12, 18, 10, 8, 6, 8, 8};
+    ver_member_pct = 30;
+    ver_context_base = 0;
+
+    channels.push_back($urandom % 8);
+    if ($urandom % 2) channels.push_back((channels[0] + 1 + $urandom % 7) % 8);
+    steps = 40 + $urandom % 60;
+    for (int step = 0; step < steps; step++) ver_step(48);
+    fw.wait_cycles($urandom % 4_000);
+
+    // The resets, the second one up to 20,000 cycles after the first
+    events_before = fw.ch_reset_events;
+    foreach (channels[c]) begin
+      int ch;
+      ch = channels[c];
+      if (c != 0) begin
+        int delay;
+        delay = $urandom % 20_000;
+        for (int waited = 0; waited < delay; waited += 500) begin
+          if (waited % 2_000 == 0) ver_step(48);
+          fw.wait_cycles(500);
+        end
+      end
+      ver_burst(ch, 12);
+      fw.wait_cycles($urandom % 6_000);
+      foreach (sb.pending[cid]) begin
+        nfc_cmd cmd;
+        cmd = sb.pending[cid];
+        if (cmd.ch != ch && !(cmd.opcode == OP_MOVE && cmd.dch == ch)) continue;
+        cmd.status_set[ST_ABORTED] = 1;
+        at_reset[ch].push_back(cmd);
+
+        // A block with a write that may be aborted takes no further write
+        if (cmd.opcode == OP_PROGRAM || cmd.opcode == OP_ERASE)
+          ver_block_lost[random_block_key(cmd.lun(), ver_block(cmd.row))] = 1;
+        if (cmd.opcode == OP_MOVE) ver_block_lost[random_block_key(ver_dest_lun(cmd), ver_block(cmd.drow))] = 1;
+      end
+      written_at[ch] = cycle;
+      $display("[%0d] soft reset of channel %0d with %0d of its commands in flight", cycle, ch, at_reset[ch].size());
+      fw.write_reg(R_CH0 + 16'(16 * ch), 32'h1);
+      ver_channel_closed[ch] = 1;
+
+      // Fetched during the reset, run after it
+      for (int i = 0; i < 3; i++) begin
+        int lun;
+        int tgt;
+        int row;
+        tgt = $urandom % 8;
+        lun = ver_lun_of(ch, tgt, 0);
+        row = ((4 * VER_READ_GROUP + $urandom % 4) << 8) | ($urandom % VER_READ_PAGES);
+        if (ver_conflict(lun, ver_block(row), 0, 0)) continue;
+        during.push_back(make_read(ch, tgt, 0, row, 4'hf));
+        fw.post(during[$]);
+        ver_live.push_back(during[$]);
+        ver_reads.push_back(during[$]);
+      end
+      fw.doorbell(0);
+    end
+    foreach (channels[c]) begin
+      holes_wait_channel_reset(channels[c]);
+      fw.read_reg(R_CH0 + 16'(16 * channels[c]), value);
+      sb.check(value[1:0] == 2'b00, $sformatf("CH_CTRL of channel %0d reads %h after its reset", channels[c], value));
+    end
+    fw.wait_cycles(2_000);
+    sb.check(fw.ch_reset_events > events_before, "IRQ_STATUS.CH_RESET never set after the resets");
+
+    // Back to NV-DDR3 at once, with the channel's commands still queued
+    foreach (channels[c]) begin
+      fw.submit(fw.new_cmd(OP_MODE_SWITCH, channels[c], 0, 0, 0, 4'h0));
+      trains.push_back(fw.new_cmd(OP_TRAIN, channels[c], 0, 0, 0, 4'h0));
+      fw.submit(trains[$]);
+    end
+
+    // More traffic on the other channels, and on the reset ones once trained
+    ver_context_base = 4;
+    steps = 60;
+    for (int step = 0; step < steps; step++) begin
+      foreach (trains[c])
+        if (ver_channel_closed[channels[c]] && !sb.pending.exists(trains[c].cid)) begin
+          ver_channel_closed[channels[c]] = 0;
+          fw.read_reg(R_CH0 + 16'(16 * channels[c]), value);
+          sb.check(value[1], $sformatf("channel %0d not in NV-DDR3 after its mode switch", channels[c]));
+          fw.read_reg(R_CH0 + 16'(16 * channels[c] + 12), value);
+          sb.check(value[7:0] == 8'hff, $sformatf("channel %0d trained bits %02h", channels[c], value[7:0]));
+        end
+      ver_step(48);
+    end
+    fw.wait_idle(2_000_000);
+    foreach (channels[c]) ver_channel_closed[channels[c]] = 0;
+
+    // The reset rule, command by command
+    queued = 0;
+    aborted = 0;
+    foreach (channels[c]) begin
+      int ch;
+      longint unsigned reset_at;
+      ch = channels[c];
+      reset_at = 0;
+      foreach (ver_reset_start[ch][i]) if (reset_at == 0 && ver_reset_start[ch][i] >= written_at[ch])
+        reset_at = ver_reset_start[ch][i];
+      sb.check(reset_at != 0, $sformatf("no reset request of channel %0d seen", ch));
+      if (reset_at == 0) continue;
+      foreach (at_reset[ch][i]) begin
+        nfc_cmd cmd;
+        cmd = at_reset[ch][i];
+        if (sb.pending.exists(cmd.cid)) continue;
+        ver_judge_reset(cmd, reset_at, queued, aborted);
+        if (cmd.got_status != ST_OK && cmd.opcode == OP_PROGRAM) model.forget_page(cmd.lun(), cmd.row);
+      end
+      foreach (during[i]) if (during[i].ch == ch && !sb.pending.exists(during[i].cid))
+        ver_judge_reset(during[i], reset_at, queued, aborted);
+    end
+    $display("ver_reset_random: channels %p reset, %0d commands queued in sched at the reset, %0d aborted",
+             channels, queued, aborted);
+    sb.check(aborted > 0, "the resets aborted no command");
+
+    ver_read_back();
+    ver_close_contexts(0, 8);
+    ver_check_late_writes();
+    $display("ver_reset_random: posted reads %0d, group reads %0d, programs %0d, plane programs %0d, cache pages %0d, erases %0d, moves %0d, copy-back moves %0d, XOR members %0d",
+             ver_posted[0], ver_posted[1], ver_posted[2], ver_posted[3], ver_posted[4], ver_posted[5],
+             ver_posted[6], ver_posted[7], ver_members.size());
+  endtask
+
+  // Plane groups, cache program chains and copy-back moves under random
+  // traffic, each page read back through the model
+  task automatic test_ver_group_random();
+    int die_kinds[string];
+    mnf_nand_pkg::set_rber(1.0e-3);
+    sb.keep_trace = 1;
+    bring_up();
+    ver_preload();
+    random_mask_next = $urandom % 15;
+    ver_weight = '{14, 22, 8, 18, 18, 4, 4, 12};
+    ver_member_pct = 0;
+    for (int step = 0; step < 120 * scale; step++) ver_step(40);
+    fw.wait_idle(2_000_000);
+    ver_read_back();
+    ver_check_late_writes();
+
+    sb.check_trace();
+    foreach (sb.kept_trace[i]) begin
+      string name;
+      name = sb.kept_trace[i].kind.name();
+      die_kinds[name] = die_kinds.exists(name) ? die_kinds[name] + 1 : 1;
+    end
+    $display("ver_group_random: posted reads %0d, group reads %0d, programs %0d, plane programs %0d, cache pages %0d, erases %0d, moves %0d, copy-back moves %0d",
+             ver_posted[0], ver_posted[1], ver_posted[2], ver_posted[3], ver_posted[4], ver_posted[5],
+             ver_posted[6], ver_posted[7]);
+    foreach (die_kinds[name]) $display("ver_group_random: die saw %0d %s", die_kinds[name], name);
+    sb.check(die_kinds.exists("TR_READ_MP"), "no multi-plane read reached the dies");
+    sb.check(die_kinds.exists("TR_PROGRAM_MP"), "no multi-plane program reached the dies");
+    sb.check(die_kinds.exists("TR_CACHE_PROGRAM"), "no cache program reached the dies");
+    sb.check(die_kinds.exists("TR_COPYBACK_READ") && die_kinds.exists("TR_COPYBACK_PROGRAM"),
+             "no copy-back move reached the dies");
+  endtask
+
   function automatic bit ver_defaults(string name);
     case (name)
       "ver_rcv_soft_timeout", "ver_rcv_soft_fail": max_cycles = 1_000_000;
@@ -694,6 +1441,8 @@
       "ver_reset_copyback", "ver_parity_nocrc": max_cycles = 1_500_000;
       "ver_reset_busy": max_cycles = 2_500_000;
       "ver_parity_reset_regen": max_cycles = 5_000_000;
+      "ver_reset_random": max_cycles = 6_000_000;
+      "ver_group_random": max_cycles = 4_000_000;
       default: return 1'b0;
     endcase
     use_ddr = 1;
@@ -712,6 +1461,8 @@
       "ver_reset_busy": test_ver_reset_busy();
       "ver_parity_reset_regen": test_ver_parity_reset_regen();
       "ver_parity_nocrc": test_ver_parity_nocrc();
+      "ver_reset_random": test_ver_reset_random();
+      "ver_group_random": test_ver_group_random();
       default: found = 1'b0;
     endcase
   endtask
