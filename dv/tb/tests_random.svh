@@ -378,7 +378,10 @@
   function automatic bit random_defaults(string name);
     case (name)
       "random_mix": begin
-        max_cycles = 1_500_000;
+        // Every erased page read takes the single soft region for three
+        // reads and a min-sum decode, about 14,000 cycles each, so the
+        // recoveries alone can outlast 1.5 M cycles
+        max_cycles = 3_000_000;
         use_ddr = 1;
       end
       "read_latency": begin
