@@ -27,7 +27,8 @@ Port                     Width Direction Meaning
                                          mode, base word address of codewords
                                          0 to 3
 ``xjd_valid/ready``      1     out/in    XOR done
-``xjd_data``             16    out       ``MNF_JD_`` fields: tag, ``ERR``
+``xjd_data``             16    out       ``MNF_JD_`` fields: tag (``ERR`` is
+                                         always 0)
 ``xor_rd_req_valid``     1     out       buffer read request, context words
                                          (and page words of a first member)
 ``xor_rd_req_ready``     1     in        read request granted
@@ -83,7 +84,8 @@ ACC, empty    the page's 528 words are copied into the context (first
 ACC, open     each context word becomes the XOR of itself and the page word;
               the member count drops by one
 COPY          the context's 528 words are copied to the job's four codewords
-              (the parity page's units), and the context is armed for release
+              (the parity page's units), or zeros when the context is
+              empty, and the context is armed for release
 DROP          the context becomes empty, nothing is read or written
 CANCEL        the member count drops by one, nothing is read or written
 ============= ================================================================
@@ -96,9 +98,15 @@ with NOCRC. The stager sends CANCEL for a member whose staging ended with an
 AXI error or was aborted by a channel reset before its units were taken.
 
 ``xjd`` answers come back in job order. A job's answer goes out when its last
-write has been granted, so the words are visible to any later read. COPY of
-an empty context answers with ``ERR`` set and writes nothing. DROP, CANCEL
-and the error answer wait until every earlier job has finished.
+write has been granted, so the words are visible to any later read. DROP and
+CANCEL wait until every earlier job has finished.
+
+A COPY of an empty context writes zeros, the parity of a stripe with no page
+in it. This happens when a channel reset cancels every member of a stripe
+before its accumulation, and firmware still posts the PROG_PARITY. An empty
+context keeps the words of its last stripe, and the parity page's units keep
+whatever they held before, so neither may reach the NAND. The context is
+still read, only to keep the pipeline the same for every mode.
 
 The unit has no channel reset input. A job that has started always runs to
 its end, so a page is accumulated completely or not at all even when its
@@ -260,20 +268,23 @@ run in NV-DDR3 and read their parity pages with ``NO_CRC``.
 The tests of cancelled members and of regeneration are in
 ``dv/tb/tests_data.svh``.
 
-===================== ==========================================================
-Test                  What it shows
-===================== ==========================================================
-``xor_member_failed`` a member of a LUN marked failed is staged, accumulated
-                      and completes LUN_FAILED with IN_PARITY, and the
-                      context's PROG_PARITY goes
-``xor_member_reset``  a member whose staging waits for units at a channel
-                      reset is cancelled and completes ABORTED without
-                      IN_PARITY, and the context's PROG_PARITY goes
-                      (passes on seed 1)
-``xor_parity_fail``   a parity page whose program fails completes
-                      PARITY_FAIL (passes on seed 1)
-``xor_regen``         see the recovery unit
-===================== ==========================================================
+============================= ==================================================
+Test                          What it shows
+============================= ==================================================
+``xor_member_failed``         a member of a LUN marked failed is staged,
+                              accumulated and completes LUN_FAILED with
+                              IN_PARITY, and the context's PROG_PARITY goes
+``xor_member_reset``          a member whose staging waits for units at a
+                              channel reset is cancelled and completes ABORTED
+                              without IN_PARITY, and the context's PROG_PARITY
+                              goes (passes on seed 1)
+``chan_reset_empty_parity``   the same for the only member of a stripe, after
+                              which the PROG_PARITY must write a page of zeros
+                              (in ``dv/tb/tests_chan.svh``)
+``xor_parity_fail``           a parity page whose program fails completes
+                              PARITY_FAIL (passes on seed 1)
+``xor_regen``                 see the recovery unit
+============================= ==================================================
 
 The tests of a parity page ended by a channel reset are in
 ``dv/tb/tests_xor.svh``. ``xor_parity_wait_reset`` resets the channel while

@@ -7,8 +7,8 @@
 // the named context (or copies them in when it is empty), reading the page on
 // the source port and the context on the read port in the same cycle, so every
 // mode runs at one word per cycle. A COPY job writes the context out to the
-// parity page's units, and the context is released once the channel has freed
-// those units. Each context also counts the members q has fetched for it and
+// parity page's units (zeros for a context that no member ever reached), and
+// the context is released once the channel has freed those units. Each context also counts the members q has fetched for it and
 // that are not yet accumulated or cancelled. REGEN_PARITY fills a context
 // from rr's port, and the context then opens as if its members had been
 // accumulated.
@@ -69,12 +69,14 @@ module mnf_xor (
   localparam [1:0] OP_FILL = 2'd0;
   localparam [1:0] OP_ACC = 2'd1;
   localparam [1:0] OP_COPY = 2'd2;
+  localparam [1:0] OP_ZERO = 2'd3;
 
   // Read attributes
   localparam ATTR_TAG_LSB = 0;
   localparam ATTR_LAST = TAG_W;
   localparam ATTR_XOR = TAG_W + 1;
-  localparam ATTR_ADDR_LSB = TAG_W + 2;
+  localparam ATTR_ZERO = TAG_W + 2;
+  localparam ATTR_ADDR_LSB = TAG_W + 3;
   localparam ATTR_W = ATTR_ADDR_LSB + ADDR_W;
   localparam ATTR_DEPTH = 8;
   localparam ATTR_CNT_W = 4;
@@ -134,7 +136,7 @@ module mnf_xor (
   wire job_copy = (job_mode == `MNF_XMODE_COPY);
   wire job_drop = (job_mode == `MNF_XMODE_DROP);
   wire job_cancel = (job_mode == `MNF_XMODE_CANCEL);
-  wire job_stream = job_acc || (job_copy && job_open);
+  wire job_stream = job_acc || job_copy;
   wire [       ADDR_W-1:0] job_ctx_base = `MNF_REG_XOR_BASE + {2'b00, job_ctx, 9'd0} + {7'd0, job_ctx, 4'd0};
 
   // A stream job may start behind the previous one's writes. Any other job
@@ -326,8 +328,10 @@ module mnf_xor (
   wire issue_job_end = issue_last_word && (issue_cw_reg == 2'd3);
   wire read_context = (issue_op_reg != OP_FILL);
   wire [ADDR_W-1:0] read_addr = read_context ? issue_ctx_addr_reg : issue_cw_addr_reg;
-  wire [ADDR_W-1:0] write_addr = (issue_op_reg == OP_COPY) ? issue_cw_addr_reg : issue_ctx_addr_reg;
-  wire [ATTR_W-1:0] read_attr = {write_addr, issue_src, issue_job_end, issue_tag_reg};
+  wire issue_copy = (issue_op_reg == OP_COPY) || (issue_op_reg == OP_ZERO);
+  wire issue_zero = (issue_op_reg == OP_ZERO);
+  wire [ADDR_W-1:0] write_addr = issue_copy ? issue_cw_addr_reg : issue_ctx_addr_reg;
+  wire [ATTR_W-1:0] read_attr = {write_addr, issue_zero, issue_src, issue_job_end, issue_tag_reg};
   wire [1:0] next_cw = issue_cw_reg + 1'b1;
 
   always @(posedge clk) begin
@@ -342,7 +346,7 @@ module mnf_xor (
       issue_cw_addr_reg  <= {ADDR_W{1'b0}};
     end else if (stream_take) begin
       issue_busy_reg <= 1'b1;
-      issue_op_reg <= job_copy ? OP_COPY : job_open ? OP_ACC : OP_FILL;
+      issue_op_reg <= job_copy ? (job_open ? OP_COPY : OP_ZERO) : job_open ? OP_ACC : OP_FILL;
       issue_tag_reg <= xj_data[`MNF_XJ_TAG];
       issue_base_reg <= {
         xj_data[`MNF_XJ_CW3], xj_data[`MNF_XJ_CW2], xj_data[`MNF_XJ_CW1], xj_data[`MNF_XJ_CW0]
@@ -425,9 +429,11 @@ module mnf_xor (
     end
   end
 
+  // An empty context still holds the words of its last stripe, so a COPY of
+  // it writes zeros, the parity of no page at all.
   always @(posedge clk) begin
     if (xor_rd_rsp_valid) begin
-      cap_data_reg <= xor_rd_rsp_data;
+      cap_data_reg <= attr_data[ATTR_ZERO] ? {WORD_W{1'b0}} : xor_rd_rsp_data;
       cap_attr_reg <= attr_data;
     end
   end
@@ -534,14 +540,10 @@ module mnf_xor (
   assign xor_wr_req_addr  = wr_addr_reg;
   assign xor_wr_req_wdata = wr_data_reg;
 
-  // Job done. A COPY of an empty context and a DROP answer at once, the COPY
-  // with ERR set.
+  // Job done, DROP and CANCEL at once
   wire job_end_grant = wr_valid_reg && xor_wr_req_ready && wr_last_reg;
-  wire direct_error = job_copy;
   wire xjd_push = job_end_grant || direct_take;
-  wire [`MNF_JD_W-1:0] xjd_in = job_end_grant ?
-      {{(`MNF_JD_W - TAG_W) {1'b0}}, wr_tag_reg} :
-      {{(`MNF_JD_W - TAG_W - 1) {1'b0}}, direct_error, xj_data[`MNF_XJ_TAG]};
+  wire [`MNF_JD_W-1:0] xjd_in = {{(`MNF_JD_W - TAG_W) {1'b0}}, job_end_grant ? wr_tag_reg : xj_data[`MNF_XJ_TAG]};
   wire xjd_pop = xjd_valid && xjd_ready;
   wire xjd_fifo_valid;
   /* verilator lint_off UNUSEDSIGNAL */
