@@ -55,6 +55,7 @@
   int stage_held[STAGES];
   bit stage_snapshot_taken;
   bit unit_trace = $test$plusargs("unit_trace");
+  bit xor_trace = $test$plusargs("xor_trace");
   string tag_history[512][$];
   longint unsigned xor_done_cycles[int][$];
 
@@ -224,6 +225,16 @@
         if (!u_dut.xjd_data[9]) xor_done_cycles[int'(u_dut.xjd_data[8:0])].push_back(cycle);
       end
 
+      if (xor_trace) begin
+        if (u_dut.xj_valid && u_dut.xj_ready)
+          $display("[%0d] xj tag %0d ctx %0d mode %0d cw %h %h %h %h", cycle, u_dut.xj_data[8:0],
+                   u_dut.xj_data[11:9], u_dut.xj_data[13:12], u_dut.xj_data[27:14], u_dut.xj_data[41:28],
+                   u_dut.xj_data[55:42], u_dut.xj_data[69:56]);
+        if (u_dut.xjd_valid && u_dut.xjd_ready)
+          $display("[%0d] xjd tag %0d err %0d", cycle, u_dut.xjd_data[8:0], u_dut.xjd_data[9]);
+        if (u_dut.xmb_valid) $display("[%0d] xmb ctx %0d", cycle, u_dut.xmb_ctx);
+      end
+
       if (!stage_snapshot_taken && u_dut.ch_reset_req[stage_channel]) begin
         stage_count(stage_held);
         stage_snapshot_taken = 1;
@@ -266,6 +277,39 @@
       if (at >= cmd.submit_cycle && at <= cmd.done_cycle) return 1;
     end
     return 0;
+  endfunction
+
+  // A parity page that differs on the die is compared with each member of
+  // its context, so that a member left out or added twice is named
+  function automatic void explain_parity(nfc_cmd parity, nfc_cmd members[$]);
+    byte unsigned page[];
+    byte unsigned raw[CW_BYTES];
+    byte unsigned plain[CW_BYTES];
+    if (parity.got_status != ST_OK || parity.expect_cw[0] == null) return;
+    if (!mnf_nand_pkg::peek_page(parity.ch, parity.tgt, parity.lunsel, 20'(parity.row), page)) return;
+    for (int k = 0; k < 4; k++) begin
+      int differ;
+      byte unsigned delta[INFO_BYTES];
+      for (int i = 0; i < CW_BYTES; i++) raw[i] = page[CW_BYTES*k+i];
+      if (parity.scramble) mnf_dv_scramble(parity.row, k, raw, plain);
+      else plain = raw;
+      differ = 0;
+      for (int i = 0; i < INFO_BYTES; i++) begin
+        delta[i] = plain[i] ^ parity.expect_cw[k].bytes[i];
+        if (delta[i] != 0) differ++;
+      end
+      if (differ == 0) continue;
+      $display("channel reset: parity of context %0d codeword %0d differs in %0d bytes", parity.xctx, k, differ);
+      foreach (members[m]) begin
+        int left;
+        if (members[m].xctx != parity.xctx) continue;
+        left = 0;
+        for (int i = 0; i < INFO_BYTES; i++) if (delta[i] != members[m].expect_cw[k].bytes[i]) left++;
+        if (left == 0)
+          $display("channel reset: the difference is exactly member cid %0d tag %0d", members[m].cid,
+                   members[m].got_tag);
+      end
+    end
   endfunction
 
   // Reset (FFh) of a target in NV-DDR3 keeps the die and the channel in
@@ -766,7 +810,14 @@
     // member cancelled that way must not hold its PROG_PARITY back.
     foreach (members[i]) begin
       nfc_cmd cmd;
+      string done_at;
       cmd = members[i];
+      done_at = "";
+      if (xor_done_cycles.exists(cmd.got_tag))
+        foreach (xor_done_cycles[cmd.got_tag][j]) done_at = {done_at, $sformatf(" %0d", xor_done_cycles[cmd.got_tag][j])};
+      $display("channel reset: member cid %0d tag %0d ctx %0d tgt %0d row %05h status %02h IN_PARITY %0d, submitted %0d, done %0d, XOR done at%s",
+               cmd.cid, cmd.got_tag, cmd.xctx, cmd.tgt, cmd.row, cmd.got_status, cmd.got_inpar, cmd.submit_cycle,
+               cmd.done_cycle, done_at);
       if (cmd.got_status != ST_OK && !cmd.got_inpar) model.accumulate(cmd.xctx, cmd.expect_cw);
     end
     for (int x = 0; x < 4; x++) begin
@@ -779,6 +830,7 @@
     end
     fw.doorbell(1);
     fw.wait_idle(1_000_000);
+    foreach (parities[i]) explain_parity(parities[i], members);
     for (int x = 0; x < 4; x++) model.release_ctx(x);
     fw.read_reg(R_XOR_CTX_FREE, free_mask);
     sb.check(free_mask[7:0] == model.xor_free_mask(),
@@ -809,6 +861,98 @@
         end
       end
     end
+  endtask
+
+  // The only member of a stripe is still waiting for units when its channel
+  // is reset, so it is cancelled and its context never opens. The stripe's
+  // PROG_PARITY must then write a page of zeros and not the old contents of
+  // its units, which were filled by programs of the parity channel first.
+  // The units of the reset channel are held by reads whose W beats stall.
+  task automatic test_chan_reset_empty_parity();
+    localparam int CH = 2;
+    localparam int PARITY_CH = 6;
+    localparam int CTX = 4;
+    int waited;
+    nfc_cmd cmd;
+    nfc_cmd member;
+    nfc_cmd parity;
+    bit seen_stage;
+    bit [31:0] value;
+    bring_up();
+
+    // Old data in the parity channel's units
+    for (int t = 0; t < 4; t++) fw.post(make_program(PARITY_CH, t, 0, 20'h05400 + t));
+    fw.doorbell(1);
+    fw.wait_idle(400_000);
+
+    // Every unit of the reset channel held
+    for (int t = 0; t < 8; t++) void'(model.preload(CH, t, 0, 20'h03000 | t));
+    axi_config::w_ready_pct = 0;
+    for (int t = 0; t < 8; t++) begin
+      if (t == 5) continue;
+      cmd = make_read(CH, t, 0, 20'h03000 | t, 4'hf);
+      fw.post(cmd);
+      cmd.status_set[ST_ABORTED] = 1;
+      for (int k = 0; k < 4; k++) cmd.lenient[k] = 1;
+    end
+    fw.doorbell(0);
+    waited = 0;
+    while (!(u_dut.u_buf.u_alloc.g_chan[CH].free_reg == 0 && u_dut.ualloc_valid[CH]) && waited < 200_000) begin
+      @(posedge clk);
+      waited++;
+    end
+    sb.check(u_dut.u_buf.u_alloc.g_chan[CH].free_reg == 0, "the reads never held every unit of the channel");
+
+    // The lone member, caught waiting for units
+    member = make_member(CH, 5, 1, CTX);
+    fw.post(member);
+    member.status_set = 0;
+    member.status_set[ST_ABORTED] = 1;
+    fw.doorbell(1);
+    waited = 0;
+    seen_stage = 0;
+    while (!seen_stage && waited < 50_000) begin
+      @(posedge clk);
+      waited++;
+      seen_stage = u_dut.stg_valid && u_dut.stg_ready && int'(u_dut.stg_data[11:9]) == CH;
+    end
+    sb.check(seen_stage, "the member's staging job never reached the buffer");
+    fw.wait_cycles(2_000);
+    sb.check(u_dut.u_buf.u_alloc.stage_req[CH], "the member's staging is not waiting for units at the reset");
+
+    fw.write_reg(R_CH0 + 16'(16 * CH), 32'h1);
+    fw.wait_cycles(2_000);
+    axi_config::w_ready_pct = 100;
+    waited = 0;
+    value = 32'h1;
+    while (value[0] && waited < 100) begin
+      fw.wait_cycles(1_000);
+      fw.read_reg(R_CH0 + 16'(16 * CH), value);
+      waited++;
+    end
+    sb.check(!value[0], "the channel reset did not finish");
+    fw.submit(fw.new_cmd(OP_MODE_SWITCH, CH, 0, 0, 0, 4'h0));
+    fw.submit(fw.new_cmd(OP_TRAIN, CH, 0, 0, 0, 4'h0));
+    fw.wait_idle(1_000_000);
+    fw.read_reg(R_CH0 + 16'(16 * CH), value);
+    sb.check(value[1], "reset channel not in NV-DDR3 after the mode switch");
+    sb.check(member.got_status == ST_ABORTED && !member.got_inpar,
+             $sformatf("%s: status %02h IN_PARITY %0d, its staging was waiting for units", member.describe(),
+                       member.got_status, member.got_inpar));
+
+    // The model takes the member back out and holds a context of zeros
+    model.accumulate(CTX, member.expect_cw);
+    model.forget_page(member.lun(), member.row);
+
+    parity = make_parity(PARITY_CH, 2, 0, CTX);
+    fw.post(parity);
+    fw.doorbell(1);
+    fw.wait_idle(400_000);
+    sb.check(parity.got_status == ST_OK, $sformatf("%s: status %02h", parity.describe(), parity.got_status));
+    model.release_ctx(CTX);
+    expect_ctx_free("after the parity page");
+    fw.submit(make_parity_check(parity));
+    fw.wait_idle(400_000);
   endtask
 
   // Skew windows of the PHY models, set by the test
@@ -996,6 +1140,7 @@
       "chan_feat_reselect": max_cycles = 1_500_000;
       "chan_global_reset_ddr": max_cycles = 2_000_000;
       "channel_reset": max_cycles = 2_000_000;
+      "chan_reset_empty_parity": max_cycles = 2_000_000;
       default: return 1'b0;
     endcase
     use_ddr = 1;
@@ -1011,6 +1156,7 @@
       "chan_global_reset_ddr": test_chan_global_reset_ddr();
       "chan_phase_unknown": test_chan_phase_unknown();
       "channel_reset": test_channel_reset();
+      "chan_reset_empty_parity": test_chan_reset_empty_parity();
       "chan_train_skew": test_chan_train_skew();
       default: found = 1'b0;
     endcase
