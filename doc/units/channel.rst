@@ -25,7 +25,12 @@ Module                Job
 ``mnf_seq``           LUN queues, unit requests, event and part merging,
                       ready/busy synchronizers, channel soft reset
 ``mnf_seq_opq``       two-entry operation queue of one LUN (16 instances)
-``mnf_seq_lun``       one LUN context (16 instances), its steps and timers
+``mnf_seq_lun``       one LUN context (16 instances), its read, program and
+                      erase steps, timers and units
+``mnf_seq_lun_op``    decode of the context's operation, its array time and
+                      its dispatch at the head
+``mnf_seq_lun_cache`` cache read chain and the cache program page in the array
+``mnf_seq_lun_susp``  suspend and resume state of a context
 ``mnf_seq_request``   the phase request of a context from its state
 ``mnf_seq_report``    final events, BUSY events and parts of a context
 ``mnf_seq_group``     the stored members of a context's multi-plane group

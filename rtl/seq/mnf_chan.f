@@ -13,6 +13,9 @@ rtl/seq/mnf_seq_land.v
 rtl/seq/mnf_seq_request.v
 rtl/seq/mnf_seq_report.v
 rtl/seq/mnf_seq_group.v
+rtl/seq/mnf_seq_lun_op.v
+rtl/seq/mnf_seq_lun_cache.v
+rtl/seq/mnf_seq_lun_susp.v
 rtl/seq/mnf_seq_lun.v
 rtl/seq/mnf_seq_train.v
 rtl/seq/mnf_seq.v

@@ -1,19 +1,16 @@
+`include "mnf_defs.vh"
+`include "mnf_seq_phase.vh"
+`include "mnf_seq_lun.vh"
+
 // LUN context of the channel sequencer
 //
 // One context runs the ONFI sequence of the operation at the head of its
 // LUN's queue as a chain of short bus phases, asking the phase arbiter for
 // each one and waiting on its own timers between them (tWB, the array time,
 // poll intervals, tWHR, tRR and tCCS), so the bus is free for the other LUNs
-// meanwhile. It also collects the units of read data, holds the tags of an
-// open multi-plane group and reports the final events and completion parts.
-// A read with a cache read queued behind it starts that read's array time
-// with 31h before its own data goes out, and the chain ends with 3Fh. The
-// planes of a read group come out one by one after the last plane's tR, and
-// a cache program page is reported once the page behind it finds RDY.
-`include "mnf_defs.vh"
-`include "mnf_seq_phase.vh"
-`include "mnf_seq_lun.vh"
-
+// meanwhile. Here we keep the read, program and erase steps, the units of
+// read data and the reports, and the cache and suspend state sit in their own
+// modules beside the decode of the operation.
 module mnf_seq_lun #(
     parameter LUN = 0
 ) (
@@ -121,21 +118,7 @@ module mnf_seq_lun #(
   localparam [5:0] L_CPUSH = `MNF_LS_CPUSH;
   localparam [5:0] L_CPROG_WAIT = `MNF_LS_CPROG_WAIT;
 
-  localparam [1:0] CACHE_SEQUENTIAL = 2'd0;
-  localparam [1:0] CACHE_RANDOM = 2'd1;
-  localparam [1:0] CACHE_CLOSE = 2'd2;
-
   localparam [3:0] TRAIN_LAST_TAP = 4'd15;
-
-  localparam [1:0] SUSP_NONE = 2'd0;
-  localparam [1:0] SUSP_ENTER = 2'd1;
-  localparam [1:0] SUSP_LEAVE = 2'd2;
-  localparam [1:0] SUSP_RESUMED = 2'd3;
-
-  localparam [1:0] OFFSET_NONE = 2'd0;
-  localparam [1:0] OFFSET_SET = 2'd1;
-  localparam [1:0] OFFSET_READ = 2'd2;
-  localparam [1:0] OFFSET_RESTORE = 2'd3;
 
   reg [5:0] state_reg;
   reg [31:0] timer_reg;
@@ -163,129 +146,162 @@ module mnf_seq_lun #(
   reg data_got_reg;
   reg [1:0] phases_out_reg;
   reg prt_sent_reg;
-  reg suspended_reg;
-  reg [1:0] susp_step_reg;
-  reg [31:0] saved_elapsed_reg;
-  reg rep_next_reg;
   reg [3:0] tap_reg;
   reg reselect_reg;
   reg out_change_reg;
   reg [1:0] offset_step_reg;
   reg conf_pend_reg;
   reg rep_close_reg;
-  reg cache_head_reg;
-  reg chain_next_reg;
-  reg cache_step_reg;
-  reg close_poll_reg;
-  reg [1:0] cache_cmd_reg;
   reg group_read_reg;
-  reg cprog_pend_reg;
-  reg [8:0] cprog_tag_reg;
-  reg [19:0] cprog_row_reg;
-  reg [31:0] cprog_left_reg;
-  reg cprog_finish_reg;
-  reg [3:0] cprog_event_reg;
-  reg [7:0] cprog_code_reg;
   reg [5:0] crep_next_reg;
 
+  // Cache read and cache program state
+  wire cache_head;
+  wire cache_step;
+  wire close_poll;
+  wire [1:0] cache_cmd;
+  wire cprog_pend;
+  wire [8:0] cprog_tag;
+  wire [19:0] cprog_row;
+  wire [31:0] cprog_left;
+  wire cprog_finish;
+  wire [3:0] cprog_event;
+  wire [7:0] cprog_code;
+
+  // Suspend state
+  wire suspend_start;
+  wire suspended;
+  wire [1:0] susp_step;
+  wire [31:0] saved_elapsed;
+  wire rep_next;
+  wire susp_enter = (susp_step == `MNF_SUSP_ENTER);
+  wire susp_leave = (susp_step == `MNF_SUSP_LEAVE);
+
   // While the head is suspended, the context runs the second entry
-  wire op_valid = suspended_reg ? next_valid : head_valid;
-  wire [147:0] op_data = suspended_reg ? next_data : head_data;
-  wire [3:0] next_code = next_data[`MNF_LOP_OP];
+  wire op_valid = suspended ? next_valid : head_valid;
+  wire [147:0] op_data = suspended ? next_data : head_data;
 
-  // Head operation. An offset read of recovery runs as LUN Set Features,
-  // the read, and LUN Set Features again.
-  wire [8:0] op_tag = op_data[`MNF_LOP_TAG];
-  wire offset_op = (op_data[`MNF_LOP_OP] == `MNF_LOPC_READ) && (op_data[`MNF_LOP_LEVEL] != 4'd0);
-  // The source read of a move lands in its relocation slot and sends no part
-  wire move_op = (op_data[`MNF_LOP_OP] == `MNF_LOPC_READ) && (op_data[`MNF_LOP_LEVEL] == 4'd0) &&
-                 (op_data[`MNF_LOP_PURPOSE] == `MNF_PURP_MOVE);
-  wire no_part_op = offset_op || move_op;
-  wire copyback_read = move_op && op_data[`MNF_LOP_COPYBACK];
-  wire copyback_prog = (op_data[`MNF_LOP_OP] == `MNF_LOPC_PROGRAM) && op_data[`MNF_LOP_COPYBACK];
-  wire offset_feat = (offset_step_reg == OFFSET_SET) || (offset_step_reg == OFFSET_RESTORE);
-  wire [3:0] op_code = internal_reg ? (to_sdr_reg ? `MNF_LOPC_MODE_SW : `MNF_LOPC_RESET) :
-                       offset_feat ? `MNF_LOPC_LSET_FEAT : op_data[`MNF_LOP_OP];
-  wire [19:0] op_row = op_data[`MNF_LOP_ROW];
-  wire [3:0] op_mask = op_data[`MNF_LOP_CWMASK];
-  wire op_last = op_data[`MNF_LOP_LAST];
-  wire op_cache = op_data[`MNF_LOP_CACHE];
+  // Operation in hand
+  wire [3:0] op_code;
+  wire [8:0] op_tag;
+  wire [19:0] op_row;
+  wire [3:0] op_mask;
+  wire op_last;
+  wire [55:0] op_units;
+  wire [1:0] first_cw;
+  wire [2:0] mask_count;
+  wire offset_op;
+  wire move_op;
+  wire no_part_op;
+  wire copyback_read;
+  wire copyback_prog;
+  wire is_read;
+  wire is_prog;
+  wire is_erase;
+  wire is_param;
+  wire is_id;
+  wire is_mode;
+  wire is_train;
+  wire is_getf;
+  wire is_lun_level;
+  wire read_like;
+  wire plane_step;
+  wire cache_page;
+  wire overlay_op;
+  wire [3:0] next_code;
+  wire [19:0] next_row;
+  wire [1:0] next_first_cw;
+  wire next_cache_read;
+  wire chain_ok;
+  wire next_sequential;
+  wire [7:0] t_whr;
+  wire [7:0] t_ccs;
+  wire [7:0] t_wb;
+  wire [7:0] t_out;
+  wire [7:0] t_out_change;
+  wire [31:0] array_time;
+  wire start_ok;
+  wire start_report;
+  wire [3:0] start_event;
+  wire [7:0] start_code;
+  wire start_part;
+  wire [2:0] start_count;
+  wire staged_drop;
 
-  wire is_read = (op_code == `MNF_LOPC_READ);
-  wire is_prog = (op_code == `MNF_LOPC_PROGRAM);
-  wire is_erase = (op_code == `MNF_LOPC_ERASE);
-  wire is_param = (op_code == `MNF_LOPC_PARAM);
-  wire is_id = (op_code == `MNF_LOPC_READ_ID);
-  wire is_mode = (op_code == `MNF_LOPC_MODE_SW);
-  wire is_train = (op_code == `MNF_LOPC_TRAIN);
-  wire is_getf = (op_code == `MNF_LOPC_GET_FEAT) || (op_code == `MNF_LOPC_LGET_FEAT);
-  wire is_lun_level = is_read || is_prog || is_erase ||
-                      (op_code == `MNF_LOPC_LSET_FEAT) || (op_code == `MNF_LOPC_LGET_FEAT);
-  wire read_like = is_read || is_param || is_getf;
-  wire plane_step = (is_read || is_prog || is_erase) && !op_last;
-  // A cache page is confirmed with 15h and done at the die once RDY is back
-  // A copy-back program is always confirmed with 10h, whatever its CACHE flag
-  wire cache_page = is_prog && op_cache && op_last && !internal_reg && !copyback_prog;
+  mnf_seq_lun_op u_op (
+      .op_data        (op_data),
+      .next_valid     (next_valid),
+      .next_data      (next_data),
+      .internal       (internal_reg),
+      .to_sdr         (to_sdr_reg),
+      .offset_step    (offset_step_reg),
+      .suspended      (suspended),
+      .susp_step      (susp_step),
+      .group_read     (group_read_reg),
+      .cache_step     (cache_step),
+      .cprog_pend     (cprog_pend),
+      .cprog_left     (cprog_left),
+      .abort          (abort),
+      .failed         (failed),
+      .tim            (tim),
+      .ltim           (ltim),
+      .op_code        (op_code),
+      .op_tag         (op_tag),
+      .op_row         (op_row),
+      .op_mask        (op_mask),
+      .op_last        (op_last),
+      .op_units       (op_units),
+      .first_cw       (first_cw),
+      .mask_count     (mask_count),
+      .offset_op      (offset_op),
+      .move_op        (move_op),
+      .no_part_op     (no_part_op),
+      .copyback_read  (copyback_read),
+      .copyback_prog  (copyback_prog),
+      .is_read        (is_read),
+      .is_prog        (is_prog),
+      .is_erase       (is_erase),
+      .is_param       (is_param),
+      .is_id          (is_id),
+      .is_mode        (is_mode),
+      .is_train       (is_train),
+      .is_getf        (is_getf),
+      .is_lun_level   (is_lun_level),
+      .read_like      (read_like),
+      .plane_step     (plane_step),
+      .cache_page     (cache_page),
+      .overlay_op     (overlay_op),
+      .next_code      (next_code),
+      .next_row       (next_row),
+      .next_first_cw  (next_first_cw),
+      .next_cache_read(next_cache_read),
+      .chain_ok       (chain_ok),
+      .next_sequential(next_sequential),
+      .t_whr          (t_whr),
+      .t_ccs          (t_ccs),
+      .t_wb           (t_wb),
+      .t_out          (t_out),
+      .t_out_change   (t_out_change),
+      .array_time     (array_time),
+      .start_ok       (start_ok),
+      .start_report   (start_report),
+      .start_event    (start_event),
+      .start_code     (start_code),
+      .start_part     (start_part),
+      .start_count    (start_count),
+      .staged_drop    (staged_drop)
+  );
 
-  // Cache read behind the head. The sequential form (31h alone) takes the
-  // next row on the LUN the die selected last, so it is only used while no
-  // other LUN of the target has had a phase since our own.
-  wire [19:0] next_row = next_data[`MNF_LOP_ROW];
-  wire [3:0] next_mask = next_data[`MNF_LOP_CWMASK];
-  wire [1:0] next_first_cw = next_mask[0] ? 2'd0 : next_mask[1] ? 2'd1 : next_mask[2] ? 2'd2 : 2'd3;
-  wire next_cache_read = next_valid && (next_code == `MNF_LOPC_READ) && next_data[`MNF_LOP_CACHE] &&
-                         (next_data[`MNF_LOP_LEVEL] == 4'd0);
-  wire chain_ok = is_read && op_last && !offset_op && !copyback_read && !suspended_reg && !internal_reg &&
-                  !group_read_reg &&
-                  (susp_step_reg == SUSP_NONE) && next_cache_read;
-  wire next_sequential = (next_row == op_row + 20'd1) && (op_row[7:0] != 8'hff) && next_mask[0];
-  wire cache_sequential = (cache_cmd_reg == CACHE_SEQUENTIAL) && !reselect_reg;
-
-  // Timing fields
-  wire [7:0] t_whr = tim[`MNF_TIM_TWHR];
-  wire [7:0] t_rr = tim[`MNF_TIM_TRR];
-  wire [7:0] t_ccs = tim[`MNF_TIM_TCCS];
-  wire [7:0] t_wb = tim[`MNF_TIM_TWB];
-  wire [7:0] t_out = (t_whr > t_rr) ? t_whr : t_rr;
-  wire [7:0] t_out_change = (t_out > t_ccs) ? t_out : t_ccs;
-
-  reg [31:0] array_time;
-  always @* begin
-    case (op_code)
-      `MNF_LOPC_READ: array_time = op_last ? ltim[`MNF_LTIM_TR] : 32'd0;
-      `MNF_LOPC_PARAM: array_time = ltim[`MNF_LTIM_TR];
-      `MNF_LOPC_PROGRAM: begin
-        array_time = op_last ? ltim[`MNF_LTIM_TPROG] : 32'd0;
-        // Behind a cache page in the array, RDY waits for that page to end
-        if (cache_page) array_time = cprog_pend_reg ? cprog_left_reg : ltim[`MNF_LTIM_POLL];
-        else if (op_last && cprog_pend_reg) array_time = cprog_left_reg + ltim[`MNF_LTIM_TPROG];
-      end
-      `MNF_LOPC_ERASE: array_time = op_last ? ltim[`MNF_LTIM_TBERS] : 32'd0;
-      `MNF_LOPC_RESET: array_time = ltim[`MNF_LTIM_TRST];
-      `MNF_LOPC_MODE_SW: array_time = ltim[`MNF_LTIM_TITC];
-      default: array_time = ltim[`MNF_LTIM_TFEAT];
-    endcase
-    // Entering a suspend is polled at once, a resumed operation at the poll interval
-    if (susp_step_reg == SUSP_ENTER) array_time = 32'd0;
-    if (susp_step_reg == SUSP_RESUMED) array_time = ltim[`MNF_LTIM_POLL];
-    // the die is busy only for the cache register move, and its R/B_n rise cuts this short
-    if (cache_step_reg) array_time = ltim[`MNF_LTIM_POLL];
-  end
+  wire cache_sequential = (cache_cmd == `MNF_CACHE_SEQUENTIAL) && !reselect_reg;
+  wire cache_close = (cache_cmd == `MNF_CACHE_CLOSE);
 
   // Codeword bookkeeping
   wire [3:0] need_units = left_reg & ~unit_valid_reg;
   wire [3:0] have = left_reg & unit_valid_reg;
   wire [1:0] next_cw = left_reg[0] ? 2'd0 : left_reg[1] ? 2'd1 : left_reg[2] ? 2'd2 : 2'd3;
   wire [1:0] alloc_cw = need_units[0] ? 2'd0 : need_units[1] ? 2'd1 : need_units[2] ? 2'd2 : 2'd3;
-  wire [1:0] first_cw = op_mask[0] ? 2'd0 : op_mask[1] ? 2'd1 : op_mask[2] ? 2'd2 : 2'd3;
-  wire [2:0] mask_count = {2'd0, op_mask[0]} + {2'd0, op_mask[1]} + {2'd0, op_mask[2]} +
-                          {2'd0, op_mask[3]};
   wire [2:0] left_count = {2'd0, left_reg[0]} + {2'd0, left_reg[1]} + {2'd0, left_reg[2]} +
                           {2'd0, left_reg[3]};
-
-  wire [55:0] op_units = {
-    op_data[`MNF_LOP_CW3], op_data[`MNF_LOP_CW2], op_data[`MNF_LOP_CW1], op_data[`MNF_LOP_CW0]
-  };
 
   // Multi-plane read output
   wire [1:0] out_member;
@@ -331,7 +347,7 @@ module mnf_seq_lun #(
   wire timer_zero = (timer_reg == 32'd0);
   wire [7:0] sr_byte = land_data[7:0];
   wire sr_ready = sr_byte[`MNF_SR_RDY] &&
-                  (cprog_finish_reg ? sr_byte[`MNF_SR_ARDY] :
+                  (cprog_finish ? sr_byte[`MNF_SR_ARDY] :
                    (read_like || plane_step || cache_page || sr_byte[`MNF_SR_ARDY]));
   wire timed_out = (elapsed_reg >= ltim[`MNF_LTIM_TIMEOUT]);
 
@@ -342,7 +358,7 @@ module mnf_seq_lun #(
   wire out_plain = first_out_reg && !(is_read && (reselect_reg || group_read_reg || copyback_read));
 
   // Phase requests
-  wire close_blocked = (cache_cmd_reg == CACHE_CLOSE) && reselect_reg;
+  wire close_blocked = cache_close && reselect_reg;
   assign req = (state_reg == L_CMD_REQ) || (state_reg == L_POLL_REQ) || (state_reg == L_SUSP_REQ) ||
                (state_reg == L_STAT_REQ) || (state_reg == L_OCMD_REQ) ||
                (state_reg == L_OUT_REQ) || (state_reg == L_MODE_REQ) ||
@@ -356,7 +372,7 @@ module mnf_seq_lun #(
   // 3Fh has no address, so after the poll that selects us the other LUN is
   // kept off the die until the 3Fh is granted. The lock starts with our own
   // poll grant, so the other LUN cannot be holding one.
-  wire close_lock = close_poll_reg && ((state_reg == L_STAT_WAIT) || (state_reg == L_CACHE_REQ));
+  wire close_lock = close_poll && ((state_reg == L_STAT_WAIT) || (state_reg == L_CACHE_REQ));
   assign lock = group_lock_reg || (state_reg == L_POLL_INFL) || (state_reg == L_POLL_GAP) ||
                 (state_reg == L_STAT_REQ) || (state_reg == L_OCMD_INFL) ||
                 (state_reg == L_OUT_GAP) || (state_reg == L_OUT_REQ) || target_bytes ||
@@ -376,7 +392,7 @@ module mnf_seq_lun #(
       .cache_page      (cache_page),
       .copyback_read   (copyback_read),
       .copyback_prog   (copyback_prog),
-      .offset_restore  (offset_step_reg == OFFSET_RESTORE),
+      .offset_restore  (offset_step_reg == `MNF_OFFSET_RESTORE),
       .out_plain       (out_plain),
       .out_stored      (out_stored),
       .out_row         (out_row),
@@ -392,13 +408,13 @@ module mnf_seq_lun #(
       .to_sdr          (to_sdr_reg),
       .mode_faddr      (mode_faddr),
       .mode_fdata      (mode_fdata),
-      .cache_close     (cache_cmd_reg == CACHE_CLOSE),
+      .cache_close     (cache_close),
       .cache_sequential(cache_sequential),
       .next_row        (next_row),
       .next_first_cw   (next_first_cw),
-      .cprog_finish    (cprog_finish_reg),
-      .cprog_row       (cprog_row_reg),
-      .susp_enter      (susp_step_reg == SUSP_ENTER),
+      .cprog_finish    (cprog_finish),
+      .cprog_row       (cprog_row),
+      .susp_enter      (susp_enter),
       .head_row        (head_data[`MNF_LOP_ROW]),
       .suspend_opcode  (suspend_opcode),
       .resume_opcode   (resume_opcode),
@@ -420,11 +436,11 @@ module mnf_seq_lun #(
   ) u_report (
       .reporting   (state_reg == L_REPORT),
       .cache_report(state_reg == L_CREP),
-      .group_hidden(suspended_reg || (susp_step_reg == SUSP_ENTER)),
+      .group_hidden(suspended || susp_enter),
       .group_count (group_count_reg),
       .group_read  (group_read_reg),
       .rep_index   (rep_index_reg),
-      .head_tag    (rep_next_reg ? next_data[`MNF_LOP_TAG] : op_tag),
+      .head_tag    (rep_next ? next_data[`MNF_LOP_TAG] : op_tag),
       .member_tag  (member_tag),
       .member_mask (member_mask),
       .out_member  (out_member),
@@ -438,9 +454,9 @@ module mnf_seq_lun #(
       .close       (rep_close_reg),
       .status      (status_reg),
       .data        (data_reg),
-      .cprog_tag   (cprog_tag_reg),
-      .cprog_event (cprog_event_reg),
-      .cprog_code  (cprog_code_reg),
+      .cprog_tag   (cprog_tag),
+      .cprog_event (cprog_event),
+      .cprog_code  (cprog_code),
       .conf_pend   (conf_pend_reg),
       .conf_tag    (op_tag),
       .lev_sent    (lev_sent_reg),
@@ -459,82 +475,146 @@ module mnf_seq_lun #(
       .crep_done   (crep_done)
   );
 
-  // Dispatch of the head operation
-  wire       overlay_op = (op_code == `MNF_LOPC_SUSPEND) || (op_code == `MNF_LOPC_RESUME);
-
-  reg        start_ok;
-  reg        start_report;
-  reg  [3:0] start_event;
-  reg  [7:0] start_code;
-  reg        start_part;
-  reg  [2:0] start_count;
-
-  // A SUSPEND or RESUME that reaches the head has nothing running to act on
-  // (its operation ended, failed or is being aborted). It still gets its own
-  // answer, never a final event, because sched counts no operation for it.
-  always @* begin
-    start_ok     = 1'b0;
-    start_report = 1'b0;
-    start_event  = `MNF_EVT_FAIL;
-    start_code   = `MNF_ST_OK;
-    start_part   = !no_part_op;
-    start_count  = is_read ? mask_count : 3'd1;
-    if (overlay_op) begin
-      start_report = 1'b1;
-      start_event  = (op_code == `MNF_LOPC_SUSPEND) ? `MNF_EVT_SUSPENDED : `MNF_EVT_RESUMED;
-      start_part   = 1'b0;
-    end else if (abort) begin
-      start_report = 1'b1;
-      start_event  = `MNF_EVT_ABORTED;
-      start_code   = `MNF_ST_ABORTED;
-    end else if (failed && (op_code != `MNF_LOPC_RESET)) begin
-      start_report = 1'b1;
-      start_code   = `MNF_ST_LUN_FAILED;
-    end else begin
-      case (op_code)
-        `MNF_LOPC_CACHE_END: begin
-          start_report = 1'b1;
-          start_event  = `MNF_EVT_DONE;
-          start_part   = 1'b0;
-        end
-        default: start_ok = 1'b1;
-      endcase
-    end
-    if (overlay_op || (op_code == `MNF_LOPC_CACHE_END) || no_part_op) start_part = 1'b0;
-  end
-
-  wire staged_drop = !abort && failed && (op_code == `MNF_LOPC_PROGRAM) && op_data[`MNF_LOP_STAGED];
-
   assign drop_req   = drop_pend_reg;
   assign drop_units = unit_addr_reg;
 
-  wire report_end = (state_reg == L_REPORT) && !rep_active && !drop_pend_reg;
+  // Steps at the head
+  wire waiting = (state_reg == L_IDLE) || (state_reg == L_GROUP);
+  wire take_internal = (state_reg == L_IDLE) && (internal_reset || internal_sdr);
+  wire group_abort = (state_reg == L_GROUP) && abort;
+  wire head_free = waiting && !take_internal && !group_abort;
+  wire release_suspended = head_free && suspended && abort && !next_valid;
+  wire take_resume = head_free && !release_suspended && op_valid && suspended && !abort &&
+                     (op_code == `MNF_LOPC_RESUME);
+  wire take_op = head_free && !release_suspended && !take_resume && op_valid;
+  wire answer_now = take_op && start_report;
+
+  // Status verdicts, in order of precedence
+  wire read_end = is_read && op_last;
+  wire stat_seen = (state_reg == L_STAT_WAIT) && mine_stat;
+  wire stat_timeout = stat_seen && !sr_ready && timed_out;
+  wire stat_repoll = stat_seen && !sr_ready && !timed_out;
+  wire stat_ready = stat_seen && sr_ready;
+  wire stat_cprog_end = stat_ready && cprog_finish;
+  wire stat_suspended = stat_ready && !cprog_finish && susp_enter;
+  wire stat_close = stat_ready && !cprog_finish && !susp_enter && close_poll;
+  wire stat_chain = stat_ready && !cprog_finish && !susp_enter && !close_poll && chain_ok && !cache_step;
+  wire stat_done = stat_ready && !cprog_finish && !susp_enter && !close_poll && !(chain_ok && !cache_step);
+  wire stat_group_out = stat_done && read_end && group_read_reg;
+  wire stat_read_out = stat_done && ((read_end && !group_read_reg) || is_param);
+  wire stat_no_data = stat_done && !read_end && !is_param && !is_getf;
+  wire stat_offset = stat_no_data && (offset_step_reg == `MNF_OFFSET_SET);
+  wire stat_array = stat_no_data && (offset_step_reg != `MNF_OFFSET_SET);
+  wire stat_plane = stat_array && plane_step;
+  wire stat_cache_page = stat_array && !plane_step && cache_page;
+  wire stat_final = stat_array && !plane_step && !cache_page;
+
+  // Cache steps
+  wire wait_chain = (state_reg == L_CACHE_WAIT) && next_cache_read;
+  wire wait_close = (state_reg == L_CACHE_WAIT) && !next_cache_read && next_valid;
+  wire close_repoll = (state_reg == L_CACHE_REQ) && close_blocked;
+  wire close_granted = (state_reg == L_CACHE_REQ) && !close_blocked && grant;
+  wire cache_confirmed = (state_reg == L_CACHE_INFL) && mine_done;
+  wire cprog_reported = (state_reg == L_CREP) && crep_done;
+  // Only a program may follow a cache page at once. Anything else waits
+  // until the page has left the array.
+  wire next_program = head_valid && (head_data[`MNF_LOP_OP] == `MNF_LOPC_PROGRAM) && !failed;
+  wire cprog_poll = (state_reg == L_CPROG_WAIT) && !next_program && (timer_zero || rb_rise);
+
+  // Report steps
+  wire report_idle = (state_reg == L_REPORT) && !rep_active;
+  wire report_suspend = report_idle && rep_next;
+  wire report_resume = report_idle && !rep_next && susp_leave;
+  wire report_final = report_idle && !rep_next && !susp_leave && !drop_pend_reg;
+  wire report_end = report_idle && !drop_pend_reg;
+
   // L_CPUSH pops the head, so the abort waits a cycle for L_CPROG_WAIT
   wire abort_now = abort && (state_reg != L_IDLE) && (state_reg != L_REPORT) && (state_reg != L_CREP) &&
                    (state_reg != L_CPUSH) && !internal_reg;
 
-  wire from_next = suspended_reg || rep_next_reg;
+  mnf_seq_lun_cache u_cache (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .answer_now      (answer_now),
+      .report_final    (report_final && !suspended),
+      .abort_now       (abort_now),
+      .group_abort     (group_abort),
+      .stat_timeout    (stat_timeout),
+      .stat_chain      (stat_chain),
+      .stat_read_out   (stat_read_out),
+      .stat_cprog_end  (stat_cprog_end),
+      .stat_failc      (stat_cache_page || stat_final),
+      .wait_chain      (wait_chain),
+      .wait_close      (wait_close),
+      .close_repoll    (close_repoll),
+      .close_granted   (close_granted),
+      .cache_confirmed (cache_confirmed),
+      .cprog_push      (state_reg == L_CPUSH),
+      .cprog_reported  (cprog_reported),
+      .cprog_poll      (cprog_poll),
+      .next_sequential (next_sequential),
+      .status_fail     (sr_byte[`MNF_SR_FAIL]),
+      .status_failc    (sr_byte[`MNF_SR_FAILC]),
+      .op_tag          (op_tag),
+      .op_row          (op_row),
+      .t_prog          (ltim[`MNF_LTIM_TPROG]),
+      .cache_head_reg  (cache_head),
+      .cache_step_reg  (cache_step),
+      .close_poll_reg  (close_poll),
+      .cache_cmd_reg   (cache_cmd),
+      .cprog_pend_reg  (cprog_pend),
+      .cprog_tag_reg   (cprog_tag),
+      .cprog_row_reg   (cprog_row),
+      .cprog_left_reg  (cprog_left),
+      .cprog_finish_reg(cprog_finish),
+      .cprog_event_reg (cprog_event),
+      .cprog_code_reg  (cprog_code)
+  );
+
+  mnf_seq_lun_susp u_susp (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .busy_wait        (state_reg == L_BUSY),
+      .next_valid       (next_valid),
+      .next_code        (next_code),
+      .is_prog          (is_prog),
+      .is_erase         (is_erase),
+      .op_last          (op_last),
+      .cache_page       (cache_page),
+      .cprog_pend       (cprog_pend),
+      .take_resume      (take_resume),
+      .release_suspended(release_suspended),
+      .stat_timeout     (stat_timeout),
+      .stat_suspended   (stat_suspended),
+      .report_suspend   (report_suspend),
+      .report_resume    (report_resume),
+      .report_final     (report_final),
+      .abort            (abort),
+      .abort_now        (abort_now),
+      .elapsed          (elapsed_reg),
+      .suspend_start    (suspend_start),
+      .suspended_reg    (suspended),
+      .susp_step_reg    (susp_step),
+      .saved_elapsed_reg(saved_elapsed),
+      .rep_next_reg     (rep_next)
+  );
+
+  wire from_next = suspended || rep_next;
 
   assign head_pop = (report_end && rep_head_reg && !internal_reg && !from_next) ||
                     (state_reg == L_CPUSH) ||
-                    ((state_reg == L_STAT_WAIT) && mine_stat && sr_ready && plane_step &&
-                     (susp_step_reg != SUSP_ENTER));
+                    ((state_reg == L_STAT_WAIT) && mine_stat && sr_ready && plane_step && !susp_enter);
   assign next_pop = report_end && rep_head_reg && from_next;
 
   // Group members, with the strobes of the steps that store and walk them
-  wire stat_done = (state_reg == L_STAT_WAIT) && mine_stat && sr_ready && !cprog_finish_reg &&
-                   (susp_step_reg != SUSP_ENTER) && !close_poll_reg && !(chain_ok && !cache_step_reg);
-  wire group_out_start = stat_done && is_read && op_last && group_read_reg;
-  wire group_store = stat_done && !(is_read && op_last) && !is_param && !is_getf &&
-                     (offset_step_reg != OFFSET_SET) && plane_step;
   wire group_out_next = (state_reg == L_OUT_INFL) && mine_done && is_read && (left_reg == 4'd0) &&
                         out_stored;
-  wire group_out_clear = report_end && !rep_next_reg && (susp_step_reg != SUSP_LEAVE) && !suspended_reg;
+  wire group_out_clear = report_end && !rep_next && !susp_leave && !suspended;
 
   mnf_seq_group u_group (
       .clk          (clk),
       .rst_n        (rst_n),
-      .store        (group_store),
+      .store        (stat_plane),
       .store_read   (is_read),
       .store_tag    (op_tag),
       .store_row    (op_row),
@@ -547,7 +627,7 @@ module mnf_seq_lun #(
       .count        (group_count_reg),
       .group_read   (group_read_reg),
       .alloc_on     (alloc_on_reg),
-      .out_start    (group_out_start),
+      .out_start    (stat_group_out),
       .out_next     (group_out_next),
       .out_clear    (group_out_clear),
       .out_member   (out_member),
@@ -575,58 +655,41 @@ module mnf_seq_lun #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg         <= L_IDLE;
-      timer_reg         <= 32'd0;
-      elapsed_reg       <= 32'd0;
-      group_count_reg   <= 2'd0;
-      group_lock_reg    <= 1'b0;
-      left_reg          <= 4'd0;
-      first_out_reg     <= 1'b0;
-      alloc_on_reg      <= 1'b0;
-      unit_valid_reg    <= 4'd0;
-      unit_addr_reg     <= 56'd0;
-      drop_pend_reg     <= 1'b0;
-      target_count_reg  <= 3'd0;
-      status_reg        <= 8'd0;
-      data_reg          <= 64'd0;
-      internal_reg      <= 1'b0;
-      to_sdr_reg        <= 1'b0;
-      rep_event_reg     <= 4'd0;
-      rep_code_reg      <= 8'd0;
-      rep_count_reg     <= 3'd0;
-      rep_part_reg      <= 1'b0;
-      rep_head_reg      <= 1'b0;
-      rep_index_reg     <= 3'd0;
-      lev_sent_reg      <= 1'b0;
-      prt_sent_reg      <= 1'b0;
-      data_got_reg      <= 1'b0;
-      phases_out_reg    <= 2'd0;
-      suspended_reg     <= 1'b0;
-      susp_step_reg     <= SUSP_NONE;
-      saved_elapsed_reg <= 32'd0;
-      rep_next_reg      <= 1'b0;
-      tap_reg           <= 4'd0;
-      reselect_reg      <= 1'b0;
-      out_change_reg    <= 1'b0;
-      offset_step_reg   <= OFFSET_NONE;
-      conf_pend_reg     <= 1'b0;
-      rep_close_reg     <= 1'b0;
-      cache_head_reg    <= 1'b0;
-      chain_next_reg    <= 1'b0;
-      cache_step_reg    <= 1'b0;
-      close_poll_reg    <= 1'b0;
-      cache_cmd_reg     <= CACHE_SEQUENTIAL;
-      group_read_reg    <= 1'b0;
-      cprog_pend_reg    <= 1'b0;
-      cprog_tag_reg     <= 9'd0;
-      cprog_row_reg     <= 20'd0;
-      cprog_left_reg    <= 32'd0;
-      cprog_finish_reg  <= 1'b0;
-      cprog_event_reg   <= 4'd0;
-      cprog_code_reg    <= 8'd0;
-      crep_next_reg     <= L_IDLE;
+      state_reg        <= L_IDLE;
+      timer_reg        <= 32'd0;
+      elapsed_reg      <= 32'd0;
+      group_count_reg  <= 2'd0;
+      group_lock_reg   <= 1'b0;
+      left_reg         <= 4'd0;
+      first_out_reg    <= 1'b0;
+      alloc_on_reg     <= 1'b0;
+      unit_valid_reg   <= 4'd0;
+      unit_addr_reg    <= 56'd0;
+      drop_pend_reg    <= 1'b0;
+      target_count_reg <= 3'd0;
+      status_reg       <= 8'd0;
+      data_reg         <= 64'd0;
+      internal_reg     <= 1'b0;
+      to_sdr_reg       <= 1'b0;
+      rep_event_reg    <= 4'd0;
+      rep_code_reg     <= 8'd0;
+      rep_count_reg    <= 3'd0;
+      rep_part_reg     <= 1'b0;
+      rep_head_reg     <= 1'b0;
+      rep_index_reg    <= 3'd0;
+      lev_sent_reg     <= 1'b0;
+      prt_sent_reg     <= 1'b0;
+      data_got_reg     <= 1'b0;
+      phases_out_reg   <= 2'd0;
+      tap_reg          <= 4'd0;
+      reselect_reg     <= 1'b0;
+      out_change_reg   <= 1'b0;
+      offset_step_reg  <= `MNF_OFFSET_NONE;
+      conf_pend_reg    <= 1'b0;
+      rep_close_reg    <= 1'b0;
+      group_read_reg   <= 1'b0;
+      crep_next_reg    <= L_IDLE;
     end else begin
-      if (cprog_left_reg != 32'd0) cprog_left_reg <= cprog_left_reg - 32'd1;
       if (conf_ack) conf_pend_reg <= 1'b0;
 
       if (sibling_grant) reselect_reg <= 1'b1;
@@ -652,46 +715,33 @@ module mnf_seq_lun #(
           rep_index_reg <= 3'd0;
           lev_sent_reg  <= 1'b0;
           prt_sent_reg  <= 1'b0;
-          if ((state_reg == L_IDLE) && (internal_reset || internal_sdr)) begin
+          if (take_internal) begin
             internal_reg     <= 1'b1;
             to_sdr_reg       <= internal_sdr;
             target_count_reg <= 3'd0;
             rep_head_reg     <= 1'b0;
             state_reg        <= L_CMD_REQ;
-          end else if ((state_reg == L_GROUP) && abort) begin
-            rep_close_reg   <= 1'b0;
-            rep_event_reg   <= `MNF_EVT_ABORTED;
-            rep_code_reg    <= `MNF_ST_ABORTED;
-            rep_head_reg    <= 1'b0;
-            cprog_event_reg <= `MNF_EVT_ABORTED;
-            cprog_code_reg  <= `MNF_ST_ABORTED;
-            crep_next_reg   <= L_REPORT;
-            state_reg       <= cprog_pend_reg ? L_CREP : L_REPORT;
-          end else if (suspended_reg && abort && !next_valid) begin
-            // the suspended head is reported once its overlays are gone
-            suspended_reg <= 1'b0;
-          end else if (op_valid && suspended_reg && !abort && (op_code == `MNF_LOPC_RESUME)) begin
+          end else if (group_abort) begin
+            rep_close_reg <= 1'b0;
+            rep_event_reg <= `MNF_EVT_ABORTED;
+            rep_code_reg  <= `MNF_ST_ABORTED;
+            rep_head_reg  <= 1'b0;
+            crep_next_reg <= L_REPORT;
+            state_reg     <= cprog_pend ? L_CREP : L_REPORT;
+          end else if (take_resume) begin
             rep_event_reg <= `MNF_EVT_RESUMED;
             rep_code_reg  <= `MNF_ST_OK;
             rep_close_reg <= 1'b0;
             rep_part_reg  <= 1'b0;
             rep_head_reg  <= 1'b1;
-            susp_step_reg <= SUSP_LEAVE;
             state_reg     <= L_SUSP_REQ;
-          end else if (op_valid) begin
+          end else if (take_op) begin
             left_reg       <= is_param ? 4'b0001 : op_mask;
             // an offset read lands in the buffer at CW0 and takes no unit
             unit_valid_reg <= no_part_op ? op_mask : 4'd0;
             if (offset_op) unit_addr_reg <= {4{op_data[`MNF_LOP_CW0]}};
-            if (move_op) begin
-              unit_addr_reg <= {
-                op_data[`MNF_LOP_CW3],
-                op_data[`MNF_LOP_CW2],
-                op_data[`MNF_LOP_CW1],
-                op_data[`MNF_LOP_CW0]
-              };
-            end
-            if (start_ok && offset_op) offset_step_reg <= OFFSET_SET;
+            if (move_op) unit_addr_reg <= op_units;
+            if (start_ok && offset_op) offset_step_reg <= `MNF_OFFSET_SET;
             first_out_reg    <= 1'b1;
             alloc_on_reg     <= 1'b0;
             target_count_reg <= 3'd0;
@@ -706,22 +756,15 @@ module mnf_seq_lun #(
             // SUSP clear tells sched that nothing was suspended
             if (overlay_op) status_reg[`MNF_SR_SUSP] <= 1'b0;
             if (start_report) begin
-              cache_head_reg <= 1'b0;
-              chain_next_reg <= 1'b0;
-              state_reg      <= L_REPORT;
+              state_reg <= L_REPORT;
               // A staged program answered LUN_FAILED never sends its data,
               // so its units go back to buf before the LUN is released
               if (staged_drop) begin
                 drop_pend_reg <= 1'b1;
-                unit_addr_reg <= {
-                  op_data[`MNF_LOP_CW3],
-                  op_data[`MNF_LOP_CW2],
-                  op_data[`MNF_LOP_CW1],
-                  op_data[`MNF_LOP_CW0]
-                };
+                unit_addr_reg <= op_units;
               end
             end else if (start_ok && is_train) state_reg <= L_TRAIN_WAIT;
-            else if (start_ok && cache_head_reg) state_reg <= L_CACHE_WAIT;
+            else if (start_ok && cache_head) state_reg <= L_CACHE_WAIT;
             else if (start_ok) state_reg <= L_CMD_REQ;
           end
         end
@@ -759,14 +802,8 @@ module mnf_seq_lun #(
         end
 
         L_BUSY: begin
-          if (!suspended_reg && next_valid && (next_code == `MNF_LOPC_SUSPEND) &&
-              (is_prog || is_erase) && op_last && (susp_step_reg != SUSP_ENTER) &&
-              !cache_page && !cprog_pend_reg) begin
-            susp_step_reg <= SUSP_ENTER;
-            state_reg     <= L_SUSP_REQ;
-          end else if (timer_zero || (rb_rise && !is_mode)) begin
-            state_reg <= is_mode ? L_MODE_REQ : L_POLL_REQ;
-          end
+          if (suspend_start) state_reg <= L_SUSP_REQ;
+          else if (timer_zero || (rb_rise && !is_mode)) state_reg <= is_mode ? L_MODE_REQ : L_POLL_REQ;
         end
 
         // Suspend and resume commands
@@ -776,7 +813,7 @@ module mnf_seq_lun #(
 
         L_SUSP_INFL: begin
           if (mine_done) begin
-            if (susp_step_reg == SUSP_ENTER) begin
+            if (susp_enter) begin
               timer_reg <= {24'd0, t_wb};
               state_reg <= L_WB;
             end else begin
@@ -806,86 +843,62 @@ module mnf_seq_lun #(
         end
 
         L_STAT_WAIT: begin
-          if (mine_stat) begin
-            status_reg <= sr_byte;
-            if (!sr_ready) begin
-              if (timed_out) begin
-                susp_step_reg    <= SUSP_NONE;
-                cache_step_reg   <= 1'b0;
-                close_poll_reg   <= 1'b0;
-                chain_next_reg   <= 1'b0;
-                rep_event_reg    <= `MNF_EVT_TIMEOUT;
-                rep_code_reg     <= `MNF_ST_TIMEOUT;
-                rep_part_reg     <= !no_part_op;
-                rep_count_reg    <= is_read ? head_left : 3'd1;
-                rep_head_reg     <= !cprog_finish_reg;
-                cprog_finish_reg <= 1'b0;
-                cprog_event_reg  <= `MNF_EVT_TIMEOUT;
-                cprog_code_reg   <= `MNF_ST_TIMEOUT;
-                crep_next_reg    <= L_REPORT;
-                state_reg        <= cprog_pend_reg ? L_CREP : L_REPORT;
-              end else begin
-                timer_reg <= ltim[`MNF_LTIM_POLL];
-                state_reg <= cprog_finish_reg ? L_CPROG_WAIT : L_BUSY;
-              end
-            end else if (cprog_finish_reg) begin
-              // last cache page ended without a page behind it
-              cprog_finish_reg <= 1'b0;
-              cprog_event_reg  <= sr_byte[`MNF_SR_FAIL] ? `MNF_EVT_FAIL : `MNF_EVT_DONE;
-              cprog_code_reg   <= sr_byte[`MNF_SR_FAIL] ? `MNF_ST_PROG_FAIL : `MNF_ST_OK;
-              crep_next_reg    <= L_IDLE;
-              state_reg        <= L_CREP;
-            end else if (susp_step_reg == SUSP_ENTER) begin
-              rep_event_reg <= `MNF_EVT_SUSPENDED;
-              rep_code_reg  <= `MNF_ST_OK;
-              rep_part_reg  <= 1'b0;
-              rep_head_reg  <= 1'b1;
-              rep_next_reg  <= 1'b1;
-              state_reg     <= L_REPORT;
-            end else if (close_poll_reg) begin
-              state_reg <= L_CACHE_REQ;
-            end else if (chain_ok && !cache_step_reg) begin
-              cache_cmd_reg  <= next_sequential ? CACHE_SEQUENTIAL : CACHE_RANDOM;
-              chain_next_reg <= 1'b1;
-              state_reg      <= L_CACHE_REQ;
-            end else if (is_read && op_last && group_read_reg) begin
-              // first plane of the group comes out first
-              left_reg       <= first_mask;
-              unit_valid_reg <= first_preset ? first_mask : 4'd0;
-              unit_addr_reg  <= first_units;
-              alloc_on_reg   <= 1'b1;
-              state_reg      <= L_ALLOC;
-            end else if ((is_read && op_last) || is_param) begin
-              cache_step_reg <= 1'b0;
-              alloc_on_reg   <= 1'b1;
-              state_reg      <= L_ALLOC;
-            end else if (is_getf) begin
-              state_reg <= L_OCMD_REQ;
-            end else if (offset_step_reg == OFFSET_SET) begin
-              offset_step_reg <= OFFSET_READ;
-              state_reg       <= L_CMD_REQ;
-            end else if (plane_step) begin
-              group_count_reg <= group_count_reg + 2'd1;
-              if (is_read) group_read_reg <= 1'b1;
-              state_reg <= L_GROUP;
-            end else if (cache_page) begin
-              // RDY is back, so the page before this one has left the array
-              // and FAILC is its result
-              cprog_event_reg <= sr_byte[`MNF_SR_FAILC] ? `MNF_EVT_FAIL : `MNF_EVT_DONE;
-              cprog_code_reg  <= sr_byte[`MNF_SR_FAILC] ? `MNF_ST_PROG_FAIL : `MNF_ST_OK;
-              crep_next_reg   <= L_CPUSH;
-              state_reg       <= cprog_pend_reg ? L_CREP : L_CPUSH;
-            end else begin
-              rep_event_reg <= ((is_prog || is_erase) && sr_byte[`MNF_SR_FAIL]) ?
-                               `MNF_EVT_FAIL : `MNF_EVT_DONE;
-              rep_code_reg  <= !sr_byte[`MNF_SR_FAIL] ? `MNF_ST_OK :
-                               is_prog ? `MNF_ST_PROG_FAIL :
-                               is_erase ? `MNF_ST_ERASE_FAIL : `MNF_ST_OK;
-              cprog_event_reg <= sr_byte[`MNF_SR_FAILC] ? `MNF_EVT_FAIL : `MNF_EVT_DONE;
-              cprog_code_reg <= sr_byte[`MNF_SR_FAILC] ? `MNF_ST_PROG_FAIL : `MNF_ST_OK;
-              crep_next_reg <= L_REPORT;
-              state_reg <= cprog_pend_reg ? L_CREP : L_REPORT;
-            end
+          if (mine_stat) status_reg <= sr_byte;
+          if (stat_timeout) begin
+            rep_event_reg <= `MNF_EVT_TIMEOUT;
+            rep_code_reg  <= `MNF_ST_TIMEOUT;
+            rep_part_reg  <= !no_part_op;
+            rep_count_reg <= is_read ? head_left : 3'd1;
+            rep_head_reg  <= !cprog_finish;
+            crep_next_reg <= L_REPORT;
+            state_reg     <= cprog_pend ? L_CREP : L_REPORT;
+          end else if (stat_repoll) begin
+            timer_reg <= ltim[`MNF_LTIM_POLL];
+            state_reg <= cprog_finish ? L_CPROG_WAIT : L_BUSY;
+          end else if (stat_cprog_end) begin
+            // last cache page ended without a page behind it
+            crep_next_reg <= L_IDLE;
+            state_reg     <= L_CREP;
+          end else if (stat_suspended) begin
+            rep_event_reg <= `MNF_EVT_SUSPENDED;
+            rep_code_reg  <= `MNF_ST_OK;
+            rep_part_reg  <= 1'b0;
+            rep_head_reg  <= 1'b1;
+            state_reg     <= L_REPORT;
+          end else if (stat_close || stat_chain) begin
+            state_reg <= L_CACHE_REQ;
+          end else if (stat_group_out) begin
+            // first plane of the group comes out first
+            left_reg       <= first_mask;
+            unit_valid_reg <= first_preset ? first_mask : 4'd0;
+            unit_addr_reg  <= first_units;
+            alloc_on_reg   <= 1'b1;
+            state_reg      <= L_ALLOC;
+          end else if (stat_read_out) begin
+            alloc_on_reg <= 1'b1;
+            state_reg    <= L_ALLOC;
+          end else if (stat_done && is_getf) begin
+            state_reg <= L_OCMD_REQ;
+          end else if (stat_offset) begin
+            offset_step_reg <= `MNF_OFFSET_READ;
+            state_reg       <= L_CMD_REQ;
+          end else if (stat_plane) begin
+            group_count_reg <= group_count_reg + 2'd1;
+            if (is_read) group_read_reg <= 1'b1;
+            state_reg <= L_GROUP;
+          end else if (stat_cache_page) begin
+            // RDY is back, so the page before this one has left the array
+            // and FAILC is its result
+            crep_next_reg <= L_CPUSH;
+            state_reg     <= cprog_pend ? L_CREP : L_CPUSH;
+          end else if (stat_final) begin
+            rep_event_reg <= ((is_prog || is_erase) && sr_byte[`MNF_SR_FAIL]) ?
+                             `MNF_EVT_FAIL : `MNF_EVT_DONE;
+            rep_code_reg  <= !sr_byte[`MNF_SR_FAIL] ? `MNF_ST_OK :
+                             is_prog ? `MNF_ST_PROG_FAIL :
+                             is_erase ? `MNF_ST_ERASE_FAIL : `MNF_ST_OK;
+            crep_next_reg <= L_REPORT;
+            state_reg     <= cprog_pend ? L_CREP : L_REPORT;
           end
         end
 
@@ -894,61 +907,37 @@ module mnf_seq_lun #(
           if (rep_ack) lev_sent_reg <= 1'b1;
           if (prt_ack) prt_sent_reg <= 1'b1;
           if (crep_done) begin
-            lev_sent_reg   <= 1'b0;
-            prt_sent_reg   <= 1'b0;
-            cprog_pend_reg <= 1'b0;
-            state_reg      <= crep_next_reg;
+            lev_sent_reg <= 1'b0;
+            prt_sent_reg <= 1'b0;
+            state_reg    <= crep_next_reg;
           end
         end
 
         L_CPUSH: begin
-          cprog_pend_reg <= 1'b1;
-          cprog_tag_reg  <= op_tag;
-          cprog_row_reg  <= op_row;
-          cprog_left_reg <= ltim[`MNF_LTIM_TPROG];
-          timer_reg      <= ltim[`MNF_LTIM_TPROG];
-          state_reg      <= L_CPROG_WAIT;
+          timer_reg <= ltim[`MNF_LTIM_TPROG];
+          state_reg <= L_CPROG_WAIT;
         end
 
-        // Only a program may follow a cache page at once. Anything else
-        // waits until the page has left the array.
         L_CPROG_WAIT: begin
-          if (head_valid && (head_data[`MNF_LOP_OP] == `MNF_LOPC_PROGRAM) && !failed) begin
-            state_reg <= L_IDLE;
-          end else if (timer_zero || rb_rise) begin
-            cprog_finish_reg <= 1'b1;
-            state_reg        <= L_POLL_REQ;
-          end
+          if (next_program) state_reg <= L_IDLE;
+          else if (cprog_poll) state_reg <= L_POLL_REQ;
         end
 
         // Cache read steps
         L_CACHE_WAIT: begin
-          if (next_cache_read) begin
-            cache_cmd_reg  <= next_sequential ? CACHE_SEQUENTIAL : CACHE_RANDOM;
-            chain_next_reg <= 1'b1;
-            state_reg      <= L_CACHE_REQ;
-          end else if (next_valid) begin
-            cache_cmd_reg <= CACHE_CLOSE;
-            state_reg     <= L_CACHE_REQ;
-          end
+          if (wait_chain || wait_close) state_reg <= L_CACHE_REQ;
         end
 
         L_CACHE_REQ: begin
-          if (close_blocked) begin
-            close_poll_reg <= 1'b1;
-            state_reg      <= L_POLL_REQ;
-          end else if (grant) begin
-            close_poll_reg <= 1'b0;
-            state_reg      <= L_CACHE_INFL;
-          end
+          if (close_repoll) state_reg <= L_POLL_REQ;
+          else if (close_granted) state_reg <= L_CACHE_INFL;
         end
 
         L_CACHE_INFL: begin
-          if (mine_done) begin
-            elapsed_reg    <= 32'd0;
-            cache_step_reg <= 1'b1;
-            timer_reg      <= {24'd0, t_wb};
-            state_reg      <= L_WB;
+          if (cache_confirmed) begin
+            elapsed_reg <= 32'd0;
+            timer_reg   <= {24'd0, t_wb};
+            state_reg   <= L_WB;
           end
         end
 
@@ -1003,7 +992,7 @@ module mnf_seq_lun #(
               // default offset back before the LUN is released
               alloc_on_reg    <= 1'b0;
               rep_part_reg    <= 1'b0;
-              offset_step_reg <= OFFSET_RESTORE;
+              offset_step_reg <= `MNF_OFFSET_RESTORE;
               state_reg       <= L_CMD_REQ;
             end else if (is_read || is_param) begin
               // buf reports read and parameter page parts after their DMA
@@ -1069,38 +1058,27 @@ module mnf_seq_lun #(
               lev_sent_reg  <= 1'b0;
               prt_sent_reg  <= 1'b0;
             end
-          end else if (rep_next_reg) begin
-            // suspended: the head keeps its place and the reads run on the second entry
-            suspended_reg     <= 1'b1;
-            saved_elapsed_reg <= elapsed_reg;
-            susp_step_reg     <= SUSP_NONE;
-            rep_next_reg      <= 1'b0;
-            state_reg         <= L_IDLE;
-          end else if (susp_step_reg == SUSP_LEAVE) begin
+          end else if (report_suspend) begin
+            // the head keeps its place and the reads run on the second entry
+            state_reg <= L_IDLE;
+          end else if (report_resume) begin
             // back to the resumed head, whose own report is still to come
             rep_index_reg <= 3'd0;
             rep_part_reg  <= 1'b1;
             rep_count_reg <= 3'd1;
-            suspended_reg <= 1'b0;
-            elapsed_reg   <= saved_elapsed_reg;
-            susp_step_reg <= SUSP_RESUMED;
+            elapsed_reg   <= saved_elapsed;
             timer_reg     <= {24'd0, t_wb};
             state_reg     <= L_WB;
-          end else if (!drop_pend_reg) begin
-            if (!suspended_reg) begin
+          end else if (report_final) begin
+            if (!suspended) begin
               group_count_reg <= 2'd0;
               group_lock_reg  <= 1'b0;
               group_read_reg  <= 1'b0;
-              susp_step_reg   <= SUSP_NONE;
-              cache_head_reg  <= chain_next_reg;
-              chain_next_reg  <= 1'b0;
-            end else if (abort) begin
-              suspended_reg <= 1'b0;
             end
             alloc_on_reg    <= 1'b0;
             internal_reg    <= 1'b0;
             to_sdr_reg      <= 1'b0;
-            offset_step_reg <= OFFSET_NONE;
+            offset_step_reg <= `MNF_OFFSET_NONE;
             state_reg       <= L_IDLE;
           end
         end
@@ -1110,33 +1088,23 @@ module mnf_seq_lun #(
 
       // Channel reset takes every waiting operation out of the sequence
       if (abort_now) begin
-        susp_step_reg    <= SUSP_NONE;
-        cache_head_reg   <= 1'b0;
-        chain_next_reg   <= 1'b0;
-        cache_step_reg   <= 1'b0;
-        close_poll_reg   <= 1'b0;
-        rep_next_reg     <= 1'b0;
-        rep_event_reg    <= `MNF_EVT_ABORTED;
-        rep_code_reg     <= `MNF_ST_ABORTED;
-        rep_part_reg     <= start_part;
-        rep_count_reg    <= is_read ? head_left : 3'd1;
-        offset_step_reg  <= OFFSET_NONE;
-        rep_head_reg     <= op_valid;
-        rep_index_reg    <= 3'd0;
-        lev_sent_reg     <= 1'b0;
-        prt_sent_reg     <= 1'b0;
-        cprog_finish_reg <= 1'b0;
-        cprog_event_reg  <= `MNF_EVT_ABORTED;
-        cprog_code_reg   <= `MNF_ST_ABORTED;
-        crep_next_reg    <= L_REPORT;
-        state_reg        <= cprog_pend_reg ? L_CREP : L_REPORT;
+        rep_event_reg   <= `MNF_EVT_ABORTED;
+        rep_code_reg    <= `MNF_ST_ABORTED;
+        rep_part_reg    <= start_part;
+        rep_count_reg   <= is_read ? head_left : 3'd1;
+        offset_step_reg <= `MNF_OFFSET_NONE;
+        rep_head_reg    <= op_valid;
+        rep_index_reg   <= 3'd0;
+        lev_sent_reg    <= 1'b0;
+        prt_sent_reg    <= 1'b0;
+        crep_next_reg   <= L_REPORT;
+        state_reg       <= cprog_pend ? L_CREP : L_REPORT;
       end
     end
   end
 
-  assign fail_set = (state_reg == L_STAT_WAIT) && mine_stat && !sr_ready && timed_out;
-  assign target_clear = (state_reg == L_STAT_WAIT) && mine_stat && sr_ready &&
-                        (op_code == `MNF_LOPC_RESET);
+  assign fail_set = stat_timeout;
+  assign target_clear = stat_ready && (op_code == `MNF_LOPC_RESET);
   assign busy = (state_reg != L_IDLE) || head_valid || next_valid;
   // From its first Set Features on, a mode switch is not aborted
   assign mode_open = is_mode && !internal_reg && (state_reg != L_IDLE) && (state_reg != L_REPORT) &&
@@ -1150,9 +1118,8 @@ module mnf_seq_lun #(
   assign train_sample = data_reg;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // Target and LUN are fixed by the queue, and the other timing fields are mnf_if's
-  wire unused_ok = ^{op_data[`MNF_LOP_TGT], next_mask[3],
-                    op_data[`MNF_LOP_LUNSEL], tim[127:80], tim[55:48], tim[39:0]};
+  // The other head fields are read by the decode and the request logic
+  wire unused_ok = ^{head_data};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

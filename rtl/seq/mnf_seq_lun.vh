@@ -1,4 +1,4 @@
-// LUN context states, shared by the context and its request and report logic
+// LUN context states and step codes, shared by the context and its parts
 `ifndef MNF_SEQ_LUN_VH
 `define MNF_SEQ_LUN_VH
 
@@ -35,5 +35,22 @@
 `define MNF_LS_CREP       6'd29
 `define MNF_LS_CPUSH      6'd30
 `define MNF_LS_CPROG_WAIT 6'd31
+
+// Cache read command for the page behind the head
+`define MNF_CACHE_SEQUENTIAL 2'd0
+`define MNF_CACHE_RANDOM     2'd1
+`define MNF_CACHE_CLOSE      2'd2
+
+// Suspend steps
+`define MNF_SUSP_NONE    2'd0
+`define MNF_SUSP_ENTER   2'd1
+`define MNF_SUSP_LEAVE   2'd2
+`define MNF_SUSP_RESUMED 2'd3
+
+// Offset read steps of recovery
+`define MNF_OFFSET_NONE    2'd0
+`define MNF_OFFSET_SET     2'd1
+`define MNF_OFFSET_READ    2'd2
+`define MNF_OFFSET_RESTORE 2'd3
 
 `endif

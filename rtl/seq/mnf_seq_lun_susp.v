@@ -1,0 +1,87 @@
+`include "mnf_defs.vh"
+`include "mnf_seq_lun.vh"
+
+// Suspend and resume state of one LUN context
+//
+// A SUSPEND waits in the second queue entry behind its program or erase and
+// is sent when the context next waits on that operation's array time. Once
+// the die is suspended the head keeps its place and the context runs the
+// second entry, until a RESUME takes it back to the head with the busy time
+// that the suspend stopped.
+module mnf_seq_lun_susp (
+    input wire clk,
+    input wire rst_n,
+
+    // the operation waiting on its array time
+    input wire       busy_wait,
+    input wire       next_valid,
+    input wire [3:0] next_code,
+    input wire       is_prog,
+    input wire       is_erase,
+    input wire       op_last,
+    input wire       cache_page,
+    input wire       cprog_pend,
+
+    // steps of the context
+    input wire        take_resume,
+    input wire        release_suspended,
+    input wire        stat_timeout,
+    input wire        stat_suspended,
+    input wire        report_suspend,
+    input wire        report_resume,
+    input wire        report_final,
+    input wire        abort,
+    input wire        abort_now,
+    input wire [31:0] elapsed,
+
+    output wire        suspend_start,
+    output reg         suspended_reg,
+    output reg  [ 1:0] susp_step_reg,
+    output reg  [31:0] saved_elapsed_reg,
+    output reg         rep_next_reg
+);
+
+  // No SUSPEND is sent to a cache page or to a program behind one
+  assign suspend_start = busy_wait && !suspended_reg && next_valid && (next_code == `MNF_LOPC_SUSPEND) &&
+                         (is_prog || is_erase) && op_last && (susp_step_reg != `MNF_SUSP_ENTER) &&
+                         !cache_page && !cprog_pend;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      suspended_reg     <= 1'b0;
+      susp_step_reg     <= `MNF_SUSP_NONE;
+      saved_elapsed_reg <= 32'd0;
+      rep_next_reg      <= 1'b0;
+    end else begin
+      if (take_resume) susp_step_reg <= `MNF_SUSP_LEAVE;
+      if (suspend_start) susp_step_reg <= `MNF_SUSP_ENTER;
+      if (stat_timeout) susp_step_reg <= `MNF_SUSP_NONE;
+
+      // SUSPENDED is reported from the second entry
+      if (stat_suspended) rep_next_reg <= 1'b1;
+
+      if (report_suspend) begin
+        suspended_reg     <= 1'b1;
+        saved_elapsed_reg <= elapsed;
+        susp_step_reg     <= `MNF_SUSP_NONE;
+        rep_next_reg      <= 1'b0;
+      end
+
+      if (report_resume) begin
+        suspended_reg <= 1'b0;
+        susp_step_reg <= `MNF_SUSP_RESUMED;
+      end
+
+      // The suspended head is reported once its overlays are gone
+      if (release_suspended) suspended_reg <= 1'b0;
+      if (report_final && !suspended_reg) susp_step_reg <= `MNF_SUSP_NONE;
+      if (report_final && suspended_reg && abort) suspended_reg <= 1'b0;
+
+      if (abort_now) begin
+        susp_step_reg <= `MNF_SUSP_NONE;
+        rep_next_reg  <= 1'b0;
+      end
+    end
+  end
+
+endmodule
