@@ -446,6 +446,10 @@
         use_ddr = 1;
         max_cycles = 3_500_000;
       end
+      "uc3_late_suspend": begin
+        use_ddr = 1;
+        max_cycles = 1_000_000;
+      end
       "uc2": begin
         use_ddr = 1;
         max_cycles = 4_000_000;
@@ -485,6 +489,7 @@
       "uc3_64_cache_prog_off": test_uc3(64, UC3_RUN_CYCLES, UC3_WARM_CYCLES, 1'b1, 32'h5);
       "uc3_256_cache_prog_off": test_uc3(256, UC3_RUN_CYCLES, UC3_WARM_CYCLES, 1'b1, 32'h5);
       "uc3_512_cache_prog_off": test_uc3(512, UC3_RUN_CYCLES, UC3_WARM_CYCLES, 1'b1, 32'h5);
+      "uc3_late_suspend": test_uc3_late_suspend();
       "uc2": test_uc2(UC2_RUN_CYCLES, UC2_WINDOW_CYCLES, 1'b1);
       "uc2_short": test_uc2(UC2_RUN_CYCLES / 4, UC2_WINDOW_CYCLES / 4, 1'b0);
       "uc2_cache_prog_off": test_uc2(UC2_RUN_CYCLES, UC2_WINDOW_CYCLES, 1'b1, 32'h5);
@@ -776,4 +781,51 @@
              (2.5 * bus_mean <= UC3_BUS_BUDGET_US * 1.0e3) ? "PASS" : "MISS");
     $display("UC3 1:64:%0d suspends %0d, resumes %0d", reads_per_64, suspends, resumes);
     fw.wait_idle(2_000_000);
+  endtask
+
+  // A SUSPEND that reaches the die less than tSUS before its program ends
+  // suspends nothing. The read let through after SUSPENDED must still get
+  // its own data once its tR has passed.
+  task automatic test_uc3_late_suspend();
+    localparam int CH = 7;
+    localparam int TGT = 3;
+    localparam int T_PROG = 20_000;
+    mnf_nand_pkg::mnf_nand_cfg cfg;
+    int rows[$];
+    nfc_cmd write;
+    nfc_cmd reads[$];
+    cfg = mnf_nand_pkg::nand_cfg();
+    cfg.t_r = 8_000;
+    cfg.t_prog = T_PROG;
+    fw.ltim[0] = 32'(cfg.t_r);
+    fw.ltim[1] = 32'(T_PROG);
+    fw.ctrl_value = 32'h7;
+    mnf_nand_pkg::set_rber(1.0e-3);
+    bring_up();
+
+    // The SUSPEND goes 1,500 cycles before the program ends, well inside the
+    // die's 4,000-cycle tSUS
+    susp_configure(T_PROG - 1_500, 1, 1, 4_000_000);
+    void'(susp_preload(CH, TGT, 0, 12'h260, 2, rows));
+    sb.check_trace();
+    sb.keep_trace = 1;
+
+    write = make_program(CH, TGT, 0, 20'h07c00);
+    fw.post(write);
+    fw.doorbell(1);
+
+    // Reads of the same LUN once the program is in the array
+    fw.wait_cycles(8_000);
+    foreach (rows[i]) begin
+      reads.push_back(make_read(CH, TGT, 0, rows[i], 4'(4 << i)));
+      fw.post(reads[$]);
+    end
+    fw.doorbell(0);
+    fw.wait_idle(400_000);
+    sb.check_trace();
+
+    $display("uc3_late_suspend: suspends %0d, resumes %0d, program done at %0d, reads done at %0d and %0d",
+             susp_count(mnf_nand_pkg::TR_SUSPEND, CH, TGT, 0), susp_count(mnf_nand_pkg::TR_RESUME, CH, TGT, 0),
+             write.done_cycle, reads[0].done_cycle, reads[1].done_cycle);
+    sb.check(susp_count(mnf_nand_pkg::TR_SUSPEND, CH, TGT, 0) != 0, "no SUSPEND reached the die");
   endtask
