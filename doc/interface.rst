@@ -750,6 +750,8 @@ Stream           From          To             Payload (``mnf_defs.vh`` prefix)
 ``prt_seq`` x8   seq           q              completion part (``MNF_PRT_``)
 ``prt_buf``      buf           q              completion part
 ``prt_rr``       rr            q              completion part
+``prt_sched``    sched         q              ABORTED part of a command
+                                              dropped at a channel reset
 ``rcv``          rr            sched          recovery operation (``MNF_RCV_``)
 ``rcv_end``      sched         rr             end of a recovery read, no ready
 ``msj``          rr            ms             decode job (``MNF_DJ_``)

@@ -12,7 +12,10 @@ happens behind them.
 ========================= ====================================================
 File                      Content
 ========================= ====================================================
-``mnf_buf.v``             top, part merge
+``mnf_buf.v``             top, allocator, stager and reset wiring
+``mnf_buf_bank.v``        crossbar client ports and the two NAND ports
+``mnf_buf_host.v``        AXI4 manager: read side, DMA out, write side, part
+                          merge
 ``mnf_buf_xbar.v``        bank groups, macros and crossbar
 ``mnf_buf_nand.v``        one NAND port shared by four gearboxes
 ``mnf_buf_gearbox.v``     beat packing and read-ahead of one channel

@@ -416,8 +416,8 @@ come from the READ's LUN operation, through the phase request and the
 landing descriptor.
 
 Codewords of recovery reads (purpose ``RCV``) go out on their own port,
-``rcl``, from a four-entry queue, so they never wait behind a host codeword
-that rr holds back while its pending table is full. Everything else (host,
+``rcl``, from a four-entry queue, so they never wait behind host codewords
+in rr's main queue. Everything else (host,
 move and raw) goes out on ``cwl`` from a 16-entry queue. That is one entry
 for each of the channel's eight units and each of the eight relocation
 codewords, so the host queue can never be full when a codeword lands, and

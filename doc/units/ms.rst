@@ -208,7 +208,10 @@ W3    write ``P_j``, clear the scoreboard bit and the layer flags
 ``mnf_ms_dec`` holds the issue logic, the pipeline control, the memories and
 the scoreboard of both engines. The per-lane arithmetic sits in three
 modules below it: ``mnf_ms_check`` for R2 and R3, ``mnf_ms_norm`` for the
-normalization and ``mnf_ms_update`` for W0 and W1.
+normalization and ``mnf_ms_update`` for W0 and W1. The finished layer, its
+normalization, the hand-off to the write engine and the layer state memory
+sit in ``mnf_ms_layer``, and the layer flags, the stop test and the final
+columns in ``mnf_ms_stop``.
 
 Early stop
 ==========

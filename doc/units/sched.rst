@@ -27,20 +27,22 @@ so a register write takes effect one cycle later than it reaches the port.
 Submodules
 ==========
 
-=================== ===========================================================
-Module              Job
-=================== ===========================================================
-``mnf_sched``       input slices, output queues, dispatch pick, barriers,
-                    channel reset share
-``mnf_sched_pipe``  event pipeline, the LUN, operation and link tables,
-                    per-LUN flags
-``mnf_sched_pick``  round-robin pick over the 16 LUNs of one channel
-``mnf_sched_map``   token opcode to list class and LUN operation
-``mnf_sched_slots`` outstanding staging jobs and staged group members
-``mnf_sched_susp``  per-LUN suspend state
-``mnf_sched_hz``    hazard row update (enter a write, book a completion)
-``mnf_sched_look``  hazard row lookup (read hold, room for a write)
-=================== ===========================================================
+========================= ===========================================================
+Module                    Job
+========================= ===========================================================
+``mnf_sched``             input slices, output queues, dispatch pick, barriers,
+                          channel reset share
+``mnf_sched_pipe``        event pipeline, the LUN, operation and link tables,
+                          per-LUN flags
+``mnf_sched_pick``        round-robin pick over the 16 LUNs of one channel
+``mnf_sched_map``         token opcode to list class and LUN operation
+``mnf_sched_slots``       outstanding staging jobs and staged group members
+``mnf_sched_susp``        per-LUN suspend state
+``mnf_sched_hz``          hazard row update (enter a write, book a completion)
+``mnf_sched_look``        hazard row lookup (read hold, room for a write)
+``mnf_sched_look_ahead``  the same lookup on the row as the event's update
+                          leaves it
+========================= ===========================================================
 
 Commands
 ========

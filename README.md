@@ -111,15 +111,15 @@ They are listed in `dv/tests/cases/known_failures.list`, reported as
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Use case 1 user throughput over the last 1.5 ms of a 2 ms run | at least 10.2 GB/s | 10.02 GB/s at seed 201 (again on the current revision, where seed 202 was not rerun) and 10.17 GB/s at seed 202 on the revision before, missed; 10.51 GB/s at seed 201 with cache read off, which costs about 0.6 us of bus time per read (see the sched unit document, Throughput breakdown) | `make uc1` |
+| Use case 1 user throughput over the last 1.5 ms of a 2 ms run | at least 10.2 GB/s | 10.11 GB/s at seed 201 on the current revision (seed 202 not rerun) and 10.17 GB/s at seed 202 on an earlier revision, missed; 10.51 GB/s at seed 201 with cache read off on an earlier revision, which costs about 0.6 us of bus time per read (see the sched unit document, Throughput breakdown) | `make uc1` |
 | Decoder busy cycles per codeword in use case 1 (RBER 1e-3, includes time a result waits to be taken) | | 276.7 and 275.2 for the two BF decoders | `make uc1` |
 | BF decoder cycles per codeword at RBER 2e-3, jobs back to back | at most 288 | 167.2 | `make test-units` (`tb_bf`) |
 | BF decoder cycles per codeword at RBER 1e-3 | | 154.4 | `make test-units` (`tb_bf`) |
 | Bus time of a page read beside its data, NV-DDR3, idle channel | at most 0.9 us | 727.5 ns (291 cycles) | `make test-top` (`ddr_read_bus_time`) |
 | Encoder cycles per page, jobs back to back | | 529 | `make test-units` (`tb_enc`) |
 | Min-sum decoder cycles for 20 iterations, acceptance to result | at most 11,600 (29 us) | 11,534 (28.8 us) | `make test-units` (`tb_ms`) |
-| Use case 2 write throughput | at least 9.37 GB/s (85 % of 11.02 GB/s) | 4.45 GB/s at seed 301 and 4.31 GB/s at seed 302 (40.3 % and 39.2 % of the bus bound) on the revision before the form wait, missed, and not measured since; both run to the end of the loop with no scoreboard error. The bus is idle 67 % of the window, mostly with a LUN in array time and work queued behind it and with a member waiting in its slot for the next member (see the sched unit document, Throughput breakdown) | `make uc2` (seed 302 run from the same binary) |
-| Use case 3 read latency and write throughput | 150 us, 70 % | no figure: none of the three mixes has run to its end on this revision (see known issues) | `make uc3` |
+| Use case 2 write throughput | at least 9.37 GB/s (85 % of 11.02 GB/s) | 6.89 GB/s at seed 301 and 6.80 GB/s at seed 302 (62.5 % and 61.7 % of the bus bound), missed; both run to the end of the loop with no scoreboard error. The bus is idle 37 % of the window, 28 % with a member waiting in its sched slot for the next member's staging and 5 % with a busy die, mostly on channels 0 and 2 (see the sched unit document, Throughput breakdown). Measured on the revision before the sched, rr and xor changes of this one | `make uc2` (seed 302 run from the same binary) |
+| Use case 3 read latency and write throughput | 150 us, 70 % | no passing run. On the revision before the die model fix each mix ran its 800,000-cycle window and printed read latency p99 280.9, 316.8 and 447.7 us (1:64:64, 1:64:256, 1:64:512, seeds 331 to 333), write throughput 7.62, 6.32 and 4.62 GB/s and read bus time beside the data 3,847, 1,350 and 1,102 ns, all missed, and each failed on reads that the die model had output early (see known issues). The write ratio against use case 2 was not judged | `make uc3` |
 | Use case 5, 256 moves over all LUNs at RBER 1e-3 | destination decodes to the source, no AXI data beats | every destination read back as the model predicts, 0 data beats, 0.70 GB/s relocated with the two relocation slots (measured on the revision before failed moves were completed by rr) | `make uc5` |
 | Soft decoder frame error rate | at most twice NumPy min-sum | 1.07, 1.13 and 1.06 times NumPy at RBER 1.1e-2, 1.2e-2 and 1.3e-2 | `make uc4` |
 | Use case 6, bring-up from random state, then traffic | pass on several seeds | seeds 601, 602 and 603 pass (64 parameter pages with good CRCs each, taps at the middle of every random window, no scoreboard error) | `make uc6` |
@@ -196,29 +196,25 @@ the shared machine.
 | Item | Reason |
 | --- | --- |
 | global_reset runs in SDR | its doorbell in the first cycle after reset reaches dies still in NV-DDR3 while the block is back in SDR, and FFh cannot bring them back (ONFI 4 keeps NV-DDR3 across FFh); `chan_global_reset_ddr` is the NV-DDR3 variant, with the dies power cycled with the block |
-| Top-level test channel_reset | The hang of seed 221 is traced, and it was no hang. The channel leaves the reset in SDR with about 40 reads still queued in sched, and in SDR a codeword takes 18,432 cycles on the bus, so the queued reads outlast the budget (12 were left 1,000,000 cycles after the reset). No unit was freed twice and no assertion fired in that run. The test now holds its stages in turn (the XOR done of one member, then AXI W, then both decoders' results), and on seed 221 all six stages had work at the reset (die 14, decoder 1, DMA 3, recovery 1, staging 2, XOR 1). It now switches the channel to NV-DDR3 and trains it right after the reset. With that, seed 221 completes every command (15 of 41 on the channel aborted, 1,133,351 cycles) but still fails: the PROG_PARITY of context 3 (ch 5, tgt 7, row 07003) differs on the die from the model in all four codewords, which is not traced. random_mix hangs on similar mixed traffic |
 | REGEN_PARITY | a regeneration does not wait for programs of its member pages, so firmware posts it after they have completed, and posts a program or PROG_PARITY naming its context only after it has completed |
-| MOVE gaps | a source codeword that fails its first decode is recovered into its relocation slot, and the final event of a move's ladder or soft read ends a recovery read in sched, not a write. The source read of a move now waits in sched's recovery entries for earlier programs of its page, as a recovery read does, but `move_src_after_program` (seed 511) passed also on a revision without that hold, so it does not show the hazard at that seed (why is not traced). The hold takes the read's marks after its slot grant, so the read can wait for more writes than it must, and an erase fetched after a move can still go before the move's source read (reasoned, not tested). Copy-back (00h-35h, 85h-10h) is built for moves within one LUN and plane whose program heads the LUN's write list, and sched sends the copy-back program as a lone page with nothing staged behind it. The copy-back hold starts when the read is loaded into the recovery entries, and the read of another move of that LUN is loaded only after the hold ends. A first verdict with the fail bit ends the hold, so recovery reads reach the LUN and the program goes with 80h-10h. A channel reset inside the hold leaves the COPYBACK flag on the program, and the die refuses the 85h after the reset's FFh (`ver_reset_copyback`, seed 806) |
+| MOVE gaps | a source codeword that fails its first decode is recovered into its relocation slot, and the final event of a move's ladder or soft read ends a recovery read in sched, not a write. The source read of a move now waits in sched's recovery entries for earlier programs of its page, as a recovery read does, but `move_src_after_program` (seed 511) passed also on a revision without that hold, so it does not show the hazard at that seed (why is not traced). The hold takes the read's marks after its slot grant, so the read can wait for more writes than it must, and an erase fetched after a move can still go before the move's source read (reasoned, not tested). Copy-back (00h-35h, 85h-10h) is built for moves within one LUN and plane whose program heads the LUN's write list, and sched sends the copy-back program as a lone page with nothing staged behind it. The copy-back hold starts when the read is loaded into the recovery entries, and the read of another move of that LUN is loaded only after the hold ends. A first verdict with the fail bit ends the hold, so recovery reads reach the LUN and the program goes with 80h-10h. A channel reset clears the copy-back mark, so the program goes with 80h-10h and the whole slot after the reset (`ver_reset_copyback`, seed 806, passes) |
 | PROG_PARITY wait | a parity page that waits for members holds its LUN and a stager slot until they are accumulated, so reads of that LUN wait with it. A channel reset in that wait completes it ABORTED, and the context is released once its last member is in (`xor_parity_wait_reset`, seed 1, passes). Keeping the PROG_PARITY in sched until its members are in needs a per-LUN flag in the sched pipeline, which is not built |
-| Member count | a member whose staging is still waiting for units when its channel is reset is cancelled from its context's count and completes ABORTED without IN_PARITY, and the context's PROG_PARITY then goes (`xor_member_reset`, seed 1, passes). A member on a LUN marked failed is staged and accumulated before seq answers LUN_FAILED, so it needs no cancel, and `xor_member_failed` shows its PROG_PARITY going |
+| Member count | a member whose staging is still waiting for units when its channel is reset is cancelled from its context's count and completes ABORTED without IN_PARITY, and the context's PROG_PARITY then goes (`xor_member_reset`, seed 1, passes). A member on a LUN marked failed is staged and accumulated before seq answers LUN_FAILED, so it needs no cancel, and `xor_member_failed` shows its PROG_PARITY going. When the cancelled member was the only one of its stripe, the context stays empty and the COPY of its PROG_PARITY writes a page of zeros, where it used to leave the parity units' old contents in place (`chan_reset_empty_parity`, seed 1, passes, and `channel_reset` seeds 221 to 223, which failed on that page before) |
 | Parity page aborted by a channel reset | a parity page that seq has taken is aborted, and the reset frees its units and so releases its context; firmware then regenerates the parity with REGEN_PARITY. No test runs this sequence. A parity page still staged in sched keeps its units and is programmed after the reset |
 | Suspend after a cache chain | the page that ends a cache program chain goes with 10h on an idle LUN once the page before it has ended, so it can be suspended like any program. `fail_susp_cache_last` (seed 524, tPROG 20,000 cycles) posts a read once that page is in the array (cycle 56,234) and passes: SUSPEND at 58,255, the read confirmed at 62,377 and completed 13,872 cycles after posting, and the last page ended at 83,200. The chain's 15h pages are still not suspended |
 | Read DQ training | a sweep waits for the whole channel to go idle |
 | Top-level test random_mix | seeds 201 to 206 still fail. Recovery codewords now land on their own `rcl` port into rr's recovery queue, and seq's host landing queue has 16 entries (every channel unit and relocation codeword), so neither waits behind a held host codeword and the bus no longer stops in a data output. On seed 204 the run still ends on `a_wait_staging` (tag 69 of channel 1, 333,665 cycles). The hang dump shows rr's pending table full (16) and its main queue full (16) with both decoders idle from cycle 55,952 to at least 98,966, while the recovery contexts still move (a ladder read of LUN 114 landed on `rcl` between cycles 73,711 and 84,495, and the soft region passed to the context of LUN 68). Host codewords are not handed out while the table is full, so units, staging and LUN operations waiting for units wait on recovery, and a recovery read of a LUN that holds such an operation waits for it. This is reasoned from the dump and not traced to the end. Seed 201 ends on `a_wait_staging` at 2,768 us of simulated time (tag 235 of channel 1, 333,665 cycles), where seed 204 stops at 899 us. Seed 201 was not traced, and seeds 202, 203, 205 and 206 were not run on this revision |
 | Use case 3 runs | no mix has run to its end on this revision. uc3_512 (seed 333) stopped on the last revision it ran at cycle 297,186 on `mnf_sched_chk` `a_final_has_op`, the signature of a SUSPEND that reaches seq after its program has ended and was answered with FAIL. seq now answers such a SUSPEND with SUSPENDED, and `ver_pair_groups` (seed 805), the reduced form of that stop, now runs to its end and passes (521,136 cycles). A uc3_512 run of this revision was stopped by hand at about cycle 89,000, because the loaded machine ran it at about 150 cycles a second, and uc3_256 (seed 332) and uc3_64 (seed 331) were not run. On its last run uc3_256 left four-plane program groups uncompleted for 2.8 M cycles, which is not traced |
-| Parity page read with recovery | recovery reads carry no NOCRC, so a parity codeword read with NO_CRC that fails its first decode is recovered with CRC checking on and ends uncorrectable; firmware should set NO_RCV with NO_CRC on a parity read |
-| Use case 1 after cache read | `make uc1` (seed 201) now reaches 10.02 GB/s against 10.2 GB/s, where it reached 10.51 GB/s before this revision. The firmware model turns cache read on (`SCHED_CTRL` reset value 7), so random reads queued for one LUN now run as cache read chains, and sched also holds a third read-group member and waits for the other LUN of a target before a program group; which of these costs the throughput has not been measured |
-| Use case 2, listed miss | `make uc2` reached 4.45 GB/s (seed 301) and 4.31 GB/s (seed 302) against 9.37 GB/s on the revision before the form wait. The bus monitor charged 35 % to 38 % of the window to a busy die with work queued behind it and 17 % to 19 % to a group member waiting in its sched slot for the next member's staging. The likely cause of the first, reasoned from the RTL and not traced, was that while one LUN of a channel formed a program group the other LUNs of the channel sent their programs alone, each plane with its own tPROG. Such a program now waits at its head until the forming LUN's last member has gone to seq and then forms its own group (the form wait in the sched unit document), but `make uc2` has not been run with it, so the gain is not measured. Staging that takes units codeword by codeword, a member that goes to seq before the next member's `std`, and a PROG_PARITY that waits in sched are not built |
+| Use case 1 after cache read | `make uc1` (seed 201) reaches 10.11 GB/s on the current revision against 10.2 GB/s, where it reached 10.51 GB/s before this revision. The firmware model turns cache read on (`SCHED_CTRL` reset value 7), so random reads queued for one LUN now run as cache read chains, and sched also holds a third read-group member and waits for the other LUN of a target before a program group; which of these costs the throughput has not been measured |
+| Use case 2, listed miss | `make uc2` reaches 6.89 GB/s (seed 301) and 6.80 GB/s (seed 302) against 9.37 GB/s with the form wait, up from 4.45 and 4.31 GB/s. A stripe group lives about 590 us against the 370 us a full bus needs, 523 us of it member staging. Every member's staging job waits 10.6 us for four units, nearly one page transfer, and a staged member waits 11.4 us in its sched slot for the next member's staging. Staging that takes units codeword by codeword, a member that goes to seq before the next member's `std`, and a PROG_PARITY that waits in sched are not built (see the sched unit document, Throughput breakdown) |
 | Move tests on this revision | `move_channels` to `move_src_after_program` (seeds 501 to 511), `cb_move` (521) and `dr16_move_order` (716) pass, source recovery included (`move_rcv_ladder`, `move_rcv_soft`, `move_uncorrectable`). `move_src_after_program` does not show the hazard it was written for (see MOVE gaps). `make uc5` has not been run on this revision |
 | Rebuild limits | a stripe member that fails its BF decode ends the rebuild (members get no ladder or soft read), and members are read one at a time |
-| Recovery pending table | when its 16 entries are full, rr hands out no host codeword, so landed host codewords hold their channel units in rr's main queue until a recovery ends. Recovery codewords have their own landing port (`rcl`), so recoveries still finish, but each needs its reads, the single soft region and a min-sum decode, and on random_mix seed 204 host traffic stays stalled long enough to break the staging bound. A pending table or reservation that lets landed host codewords reach a decoder while recoveries run is needed and not built |
 | Soft read with reset registers | with RR_CTRL at its reset value (7) and no ladder levels, a failing codeword goes to a soft read with a zero LLR table, costing three reads and a min-sum decode before it is reported uncorrectable |
+| Recovery throughput | a failed first decode that finds rr's 16-entry pending table full waits in a 2,048-record spill queue in failure order, so host codewords no longer wait behind recoveries. Every soft read still takes the single soft region for three reads and a min-sum decode, about 14,000 cycles once the LUNs are idle and 33,000 under host traffic, so many failing codewords are recovered one after another (random_mix seed 204, 97 of them) |
 | Allocator free in the free_all cycle | the formal proof of `mnf_buf_alloc` needs the assumption that no unit of a channel is freed in the cycle of that channel's `free_all`; without it a unit can be granted twice. mnf_buf now ties `free_all` low and frees a reset channel's held units through the mask port after the channel has drained, so the assumption only matters for the allocator on its own |
-| Timing of the whole top at 400 MHz | -315 ps with every block and both decoders in the link (`make synth`, last step `make sta-mnf_top`), total negative slack -62.5 ns. Every failing endpoint lies inside mnf_sched, on the path of the mnf_sched row below, and every path that crosses a block boundary meets timing (worst +417 ps). The slacks are before placement, with no wire load, so layout will take margin from every block. mnf_rr alone misses by 171 ps on a path from its `dr1_valid` input that depends on the assumed port delay, and in the linked top the decoder results into rr meet timing with +418 ps |
+| Timing of the whole top at 400 MHz | -315 ps with every block and both decoders in the link (`make synth`, last step `make sta-mnf_top`), total negative slack -62.5 ns. Every failing endpoint lies inside mnf_sched, on the path of the mnf_sched row below, and every path that crosses a block boundary meets timing (worst +417 ps). The slacks are before placement, with no wire load, so layout will take margin from every block. mnf_rr alone misses by 171 ps on a path from its `dr1_valid` input that depends on the assumed port delay, and in the linked top the decoder results into rr meet timing with +418 ps. These top figures are from the netlists before this revision's sched timing changes and were not measured again |
 | Mutants | no row is waived and none survives. M42, M43 and M44 bring back the faults of M05, M30 and M32, which had left the table, and are killed. `make mutants` runs every row of the table and prints the counts. The proofs of M03, M10, M11, M28, M39 and M40 are not rerun by `make mutants`, which takes their results from the table after finding their lines (`make mutants-eqy` reruns them) |
-| CI time | one whole `.ci/run` on this machine, beside a synthesis run on one core, took 3,358 s against the half-hour aim. `make test` took 3,345 s of it, most of that the 114 top-level runs at eight jobs, while lint (490 s), elab (522 s), formal (421 s) and mutants (1,510 s) ran beside it |
+| CI time | one whole `.ci/run` on this machine, beside a synthesis run on one core, took 3,358 s against the half-hour aim. `make test` took 3,345 s of it, most of that the 114 top-level runs at eight jobs, while lint (490 s), elab (522 s), formal (421 s) and mutants (1,510 s) ran beside it. The top-level runs now start when the testbench is built and its largest file compiles first, a saving of minutes (doc/dv/ci.rst). The top-level runs alone need about 2,600 s of eight jobs, more than half an hour, so the aim needs shorter or fewer top-level tests |
 | Program behind a cache page | a program staged as the next cache page goes with 10h behind the 15h page when a read arrives while it is staged, and seq reports the page before it only when both have left the array, so sched cannot suspend it and the read waits for both pages. The chain's own last page waits for an idle LUN and is suspendable, so only this case is left. Holding such a page until the LUN is idle would cure it at the cost of the channel units it keeps. Found by reading `mnf_sched_susp`, not measured |
-| Timing of mnf_sched at 400 MHz, listed miss | -315 ps alone and register to register (`make syn-mnf_sched` on the tree before this revision's merge), after -834 ps and -245 ps in the two attempts before it. The copy-back change moved it from -245 ps. The worst path, about 58 cells, runs from the `fin_lun` register of `u_pipe` through the hazard row `u_hz` and the read lookup `u_look_read` into `cache_run_reg` of the suspend table `u_susp`. Registering the push of a LUN operation before the suspend table would cut it, but a SUSPEND must then still keep its LUN from being picked again for the extra cycle, and that has not been built |
-| Top-level test ver_reset_copyback | seed 806 resets channel 3 inside the copy-back hold of a move, once its 35h read is on the die and buf has taken the staging job of its slot. After the FFh the die gets 85h for the destination with no new 35h, and the die model stops the run at cycle 15,019. The FFh ends the die's copy-back state, so the program after the reset needs 80h-10h with the whole slot, or a new 35h read |
-| Top-level test ver_parity_nocrc | seed 809 reads a four-member stripe's parity page, shifted so that codewords 1 to 3 fail at the default offset and pass at ladder level 1 without the CRC check. With NO_CRC and NO_RCV the read ends UNCORR in those codewords without a recovery read, as it should. With NO_CRC alone the three level 1 reads are made, but their decodes check the sector CRCs, which a parity page with an even member count carries bad, and the read ends UNCORR. This is the case of the row "Parity page read with recovery" |
+| Timing of mnf_sched at 400 MHz, listed miss | -7 ps register to register and -82 ps alone (`make syn-mnf_sched` on the sched tree before the channel reset drop was merged), after -315 ps, -276 ps on a first fix of this revision, and -834 ps and -245 ps in the two attempts before. The stage 2 row forward is now chosen a cycle ahead, the hazard lookups work from the row before the update (`mnf_sched_look_ahead`), the next read of a group is looked up on the row as read, and the suspend table writes its cache page flag a cycle late. The remaining register path runs from `fin_lun` through the hazard row's entry search and the overflow count of a write token into the recovery read hold `lun_rcv_held` (see the sched unit document, Timing). The -82 ps path starts at the `ch_reset_req` input and depends on the assumed port delay. The merged tree with the reset drop has not been synthesized |
 | Channel reset and queued commands | the interface document says a channel soft reset aborts every command of the channel that has not finished its NAND phase, but sched keeps the commands still queued for the channel and sends them after the reset, and only commands already in seq, staging or the data path end ABORTED. The channel comes out of the reset in SDR, so firmware must switch it back to NV-DDR3 before the queued commands can run at speed (`channel_reset`, seed 221, does so). Either the specification or sched has to change, and neither has |
