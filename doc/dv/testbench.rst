@@ -951,6 +951,25 @@ ver_parity_nocrc        a stripe of four members and its parity page,    the par
                         parity page then shifted by +6 with its error    the failing codewords with no recovery read,
                         scale raised until codewords fail first and      a read with NO_CRC alone ends OK with one
                         pass at level 1                                  level 1 read per failing codeword
+ver_reset_random        random reads, programs with stripes, erases and  every command of a reset channel completes once,
+                        moves on all eight channels, a soft reset of     queued ones ABORTED, IN_PARITY as the model
+                        one or two channels at random moments, NV-DDR3   accumulates, programs that ended OK read back,
+                        and training again, then more traffic            other channels exact, the reset completes, reused
+                                                                         tags correct
+ver_group_random        random reads of one page in several planes of a  data and status of every command as the model
+                        block group, runs of consecutive pages for       predicts, multi-plane reads and programs, cache
+                        cache program and moves within one LUN and       programs and copy-back moves seen on the dies
+                        plane
+reset_queued            reads, programs and an erase queued on four      the 16 queued commands end ABORTED once, each
+                        LUNs of channel 3 behind programs with tPROG     through one part, channels 0 and 6 OK, new
+                        100,000, a reset once the first programs are in  programs and reads on the channel OK after the
+                        seq                                              mode switch and training
+chan_reset_empty_parity the only member of context 4 held waiting for    the member ends ABORTED without IN_PARITY, the
+                        units, a channel reset, NV-DDR3 again, then the  parity page on channel 6 is all zeros
+                        context's PROG_PARITY
+uc3_late_suspend        a SUSPEND that reaches the die about 1,500       the read of the LUN returns the sensed page and
+                        cycles before its program ends (inside tSUS),    decodes as the model predicts
+                        then a read of the same LUN
 ======================= ================================================ ================================================
 
 ``ver_pair_groups`` was written for the hang of use case 3 at 1:64:256
@@ -983,16 +1002,22 @@ was written at the first 50-cycle poll of the die trace that showed the
 parity page's program, and the four codewords of the dead
 member rebuilt through the regenerated parity (16 member reads).
 
-``ver_reset_copyback`` (seed 806) fails. The reset lands after the slot's
-staging job, and after the FFh the die gets 85h for the destination with no
-new 35h, which the die model rejects. ``ver_reset_busy`` (seed 807) failed
-its own precondition with W at 40 %: in 300,000 cycles the decoder, DMA and
+``ver_reset_copyback`` (seed 806) passes now that a channel reset clears
+the copy-back mark of its moves, so the program after the FFh goes with
+80h-10h and the whole slot. ``ver_reset_busy`` (seed 807) failed its own
+precondition with W at 40 %: in 300,000 cycles the decoder, DMA and
 staged-program stages never held work together. With tR 3,000, W at 15 %
-and R at 10 % the stages hold work together and the test passes. ``ver_parity_nocrc`` (seed 809) fails on the read with ``NO_CRC``
-alone, whose recovery decodes check the CRCs. An earlier form of it with
-three members passed, because the XOR of an odd number of sector CRCs is a
-good CRC, so the stripe now has four and the test checks that the parity
-page carries bad CRCs. All three are on the known-failures list.
+and R at 10 % the stages hold work together and the test passes.
+``ver_parity_nocrc`` (seed 809) passes since rr carries ``NO_CRC`` into the
+ladder and min-sum decodes of a recovery. An earlier form of it with three
+members passed for the wrong reason, because the XOR of an odd number of
+sector CRCs is a good CRC, so the stripe now has four and the test checks
+that the parity page carries bad CRCs.
+
+The reference model takes a stripe member out of its context when its
+completion has IN_PARITY clear only in tests that set ``follow_inpar``
+(``ver_reset_random``), and a context left with no member is then empty
+again. ``channel_reset`` takes such members out itself.
 
 Cover points
 ============

@@ -204,7 +204,7 @@ the shared machine.
 | Suspend after a cache chain | the page that ends a cache program chain goes with 10h on an idle LUN once the page before it has ended, so it can be suspended like any program. `fail_susp_cache_last` (seed 524, tPROG 20,000 cycles) posts a read once that page is in the array (cycle 56,234) and passes: SUSPEND at 58,255, the read confirmed at 62,377 and completed 13,872 cycles after posting, and the last page ended at 83,200. The chain's 15h pages are still not suspended |
 | Read DQ training | a sweep waits for the whole channel to go idle |
 | Top-level test random_mix | seeds 201 to 206 still fail. Recovery codewords now land on their own `rcl` port into rr's recovery queue, and seq's host landing queue has 16 entries (every channel unit and relocation codeword), so neither waits behind a held host codeword and the bus no longer stops in a data output. On seed 204 the run still ends on `a_wait_staging` (tag 69 of channel 1, 333,665 cycles). The hang dump shows rr's pending table full (16) and its main queue full (16) with both decoders idle from cycle 55,952 to at least 98,966, while the recovery contexts still move (a ladder read of LUN 114 landed on `rcl` between cycles 73,711 and 84,495, and the soft region passed to the context of LUN 68). Host codewords are not handed out while the table is full, so units, staging and LUN operations waiting for units wait on recovery, and a recovery read of a LUN that holds such an operation waits for it. This is reasoned from the dump and not traced to the end. Seed 201 ends on `a_wait_staging` at 2,768 us of simulated time (tag 235 of channel 1, 333,665 cycles), where seed 204 stops at 899 us. Seed 201 was not traced, and seeds 202, 203, 205 and 206 were not run on this revision |
-| Use case 3 runs | no mix has run to its end on this revision. uc3_512 (seed 333) stopped on the last revision it ran at cycle 297,186 on `mnf_sched_chk` `a_final_has_op`, the signature of a SUSPEND that reaches seq after its program has ended and was answered with FAIL. seq now answers such a SUSPEND with SUSPENDED, and `ver_pair_groups` (seed 805), the reduced form of that stop, now runs to its end and passes (521,136 cycles). A uc3_512 run of this revision was stopped by hand at about cycle 89,000, because the loaded machine ran it at about 150 cycles a second, and uc3_256 (seed 332) and uc3_64 (seed 331) were not run. On its last run uc3_256 left four-plane program groups uncompleted for 2.8 M cycles, which is not traced |
+| Use case 3 runs | all three mixes ran through their 800,000-cycle windows on the revision before the die model fix and printed their figures (see the results table), and all three failed on reads that were output before the die had sensed their page. A SUSPEND that reached the die inside tSUS before its program ended suspended nothing, but the end of its tSUS raised RDY while the next read of the LUN was in tR. That was a fault of the die model, which now drops such a suspend when the program ends (`uc3_late_suspend`, seed 341, passes). The mixes have not been run since. Still open and not traced: uc3_512 left 3 reads incomplete 400,000 cycles after its run, each mix ended its window with 4 to 8 suspends not yet resumed, and the read latency and bus time misses |
 | Use case 1 after cache read | `make uc1` (seed 201) reaches 10.11 GB/s on the current revision against 10.2 GB/s, where it reached 10.51 GB/s before this revision. The firmware model turns cache read on (`SCHED_CTRL` reset value 7), so random reads queued for one LUN now run as cache read chains, and sched also holds a third read-group member and waits for the other LUN of a target before a program group; which of these costs the throughput has not been measured |
 | Use case 2, listed miss | `make uc2` reaches 6.89 GB/s (seed 301) and 6.80 GB/s (seed 302) against 9.37 GB/s with the form wait, up from 4.45 and 4.31 GB/s. A stripe group lives about 590 us against the 370 us a full bus needs, 523 us of it member staging. Every member's staging job waits 10.6 us for four units, nearly one page transfer, and a staged member waits 11.4 us in its sched slot for the next member's staging. Staging that takes units codeword by codeword, a member that goes to seq before the next member's `std`, and a PROG_PARITY that waits in sched are not built (see the sched unit document, Throughput breakdown) |
 | Move tests on this revision | `move_channels` to `move_src_after_program` (seeds 501 to 511), `cb_move` (521) and `dr16_move_order` (716) pass, source recovery included (`move_rcv_ladder`, `move_rcv_soft`, `move_uncorrectable`). `move_src_after_program` does not show the hazard it was written for (see MOVE gaps). `make uc5` has not been run on this revision |
