@@ -203,7 +203,7 @@ the shared machine.
 | Parity page aborted by a channel reset | a parity page that seq has taken is aborted, and the reset frees its units and so releases its context; firmware then regenerates the parity with REGEN_PARITY. No test runs this sequence. A parity page still staged in sched keeps its units and is programmed after the reset |
 | Suspend after a cache chain | the page that ends a cache program chain goes with 10h on an idle LUN once the page before it has ended, so it can be suspended like any program. `fail_susp_cache_last` (seed 524, tPROG 20,000 cycles) posts a read once that page is in the array (cycle 56,234) and passes: SUSPEND at 58,255, the read confirmed at 62,377 and completed 13,872 cycles after posting, and the last page ended at 83,200. The chain's 15h pages are still not suspended |
 | Read DQ training | a sweep waits for the whole channel to go idle |
-| Top-level test random_mix | seeds 201 to 206 still fail. Recovery codewords now land on their own `rcl` port into rr's recovery queue, and seq's host landing queue has 16 entries (every channel unit and relocation codeword), so neither waits behind a held host codeword and the bus no longer stops in a data output. On seed 204 the run still ends on `a_wait_staging` (tag 69 of channel 1, 333,665 cycles). The hang dump shows rr's pending table full (16) and its main queue full (16) with both decoders idle from cycle 55,952 to at least 98,966, while the recovery contexts still move (a ladder read of LUN 114 landed on `rcl` between cycles 73,711 and 84,495, and the soft region passed to the context of LUN 68). Host codewords are not handed out while the table is full, so units, staging and LUN operations waiting for units wait on recovery, and a recovery read of a LUN that holds such an operation waits for it. This is reasoned from the dump and not traced to the end. Seed 201 ends on `a_wait_staging` at 2,768 us of simulated time (tag 235 of channel 1, 333,665 cycles), where seed 204 stops at 899 us. Seed 201 was not traced, and seeds 202, 203, 205 and 206 were not run on this revision |
+| Top-level test random_mix | seeds 201 to 206 are on the known-failures list. Failed first decodes now wait in a spill queue behind rr's pending table, so host codewords no longer wait for recovery, and no wait bound fires on seeds 201 and 204. Both met the old 1,500,000-cycle budget with recovery still working: seed 204 had 97 first-pass failures (the test reads unwritten pages), each taking the single soft region for three soft reads and a min-sum decode with a zero LLR table (see Recovery throughput), and 88 were done at cycle 1,400,000. The budget is now 3,000,000 cycles, and no seed has been run with it before this landing. Seeds 202, 203, 205 and 206 were not run on this revision |
 | Use case 3 runs | all three mixes ran through their 800,000-cycle windows on the revision before the die model fix and printed their figures (see the results table), and all three failed on reads that were output before the die had sensed their page. A SUSPEND that reached the die inside tSUS before its program ended suspended nothing, but the end of its tSUS raised RDY while the next read of the LUN was in tR. That was a fault of the die model, which now drops such a suspend when the program ends (`uc3_late_suspend`, seed 341, passes). The mixes have not been run since. Still open and not traced: uc3_512 left 3 reads incomplete 400,000 cycles after its run, each mix ended its window with 4 to 8 suspends not yet resumed, and the read latency and bus time misses |
 | Use case 1 after cache read | `make uc1` (seed 201) reaches 10.11 GB/s on the current revision against 10.2 GB/s, where it reached 10.51 GB/s before this revision. The firmware model turns cache read on (`SCHED_CTRL` reset value 7), so random reads queued for one LUN now run as cache read chains, and sched also holds a third read-group member and waits for the other LUN of a target before a program group; which of these costs the throughput has not been measured |
 | Use case 2, listed miss | `make uc2` reaches 6.89 GB/s (seed 301) and 6.80 GB/s (seed 302) against 9.37 GB/s with the form wait, up from 4.45 and 4.31 GB/s. A stripe group lives about 590 us against the 370 us a full bus needs, 523 us of it member staging. Every member's staging job waits 10.6 us for four units, nearly one page transfer, and a staged member waits 11.4 us in its sched slot for the next member's staging. Staging that takes units codeword by codeword, a member that goes to seq before the next member's `std`, and a PROG_PARITY that waits in sched are not built (see the sched unit document, Throughput breakdown) |
@@ -217,4 +217,6 @@ the shared machine.
 | CI time | one whole `.ci/run` on this machine, beside a synthesis run on one core, took 3,358 s against the half-hour aim. `make test` took 3,345 s of it, most of that the 114 top-level runs at eight jobs, while lint (490 s), elab (522 s), formal (421 s) and mutants (1,510 s) ran beside it. The top-level runs now start when the testbench is built and its largest file compiles first, a saving of minutes (doc/dv/ci.rst). The top-level runs alone need about 2,600 s of eight jobs, more than half an hour, so the aim needs shorter or fewer top-level tests |
 | Program behind a cache page | a program staged as the next cache page goes with 10h behind the 15h page when a read arrives while it is staged, and seq reports the page before it only when both have left the array, so sched cannot suspend it and the read waits for both pages. The chain's own last page waits for an idle LUN and is suspendable, so only this case is left. Holding such a page until the LUN is idle would cure it at the cost of the channel units it keeps. Found by reading `mnf_sched_susp`, not measured |
 | Timing of mnf_sched at 400 MHz, listed miss | -7 ps register to register and -82 ps alone (`make syn-mnf_sched` on the sched tree before the channel reset drop was merged), after -315 ps, -276 ps on a first fix of this revision, and -834 ps and -245 ps in the two attempts before. The stage 2 row forward is now chosen a cycle ahead, the hazard lookups work from the row before the update (`mnf_sched_look_ahead`), the next read of a group is looked up on the row as read, and the suspend table writes its cache page flag a cycle late. The remaining register path runs from `fin_lun` through the hazard row's entry search and the overflow count of a write token into the recovery read hold `lun_rcv_held` (see the sched unit document, Timing). The -82 ps path starts at the `ch_reset_req` input and depends on the assumed port delay. The merged tree with the reset drop has not been synthesized |
-| Channel reset and queued commands | the interface document says a channel soft reset aborts every command of the channel that has not finished its NAND phase, but sched keeps the commands still queued for the channel and sends them after the reset, and only commands already in seq, staging or the data path end ABORTED. The channel comes out of the reset in SDR, so firmware must switch it back to NV-DDR3 before the queued commands can run at speed (`channel_reset`, seed 221, does so). Either the specification or sched has to change, and neither has |
+| Channel reset and queued commands | sched now drops the commands queued for a channel when its reset starts and completes them ABORTED through its own part port to q, and commands fetched during the reset run after it (`make model` checks the rule in both sched models). A PROGRAM with the XOR flag, a PROG_PARITY and a MOVE still queued are not dropped, nor the writes queued behind them on their LUN, nor the recovery and move source reads waiting in sched. They run after the reset, against the interface's rule that the channel's commands end ABORTED. Dropping them needs a CANCEL to xor for a member and the release of a move's slot. A second reset of the same channel while such a write is still queued would not drop the commands queued behind it, because their epoch bit equals the channel's again (reasoned, not tested) |
+| Top-level tests reset_queued and ver_reset_random | `reset_queued` (seed 531) queues 16 commands on four LUNs of channel 3 behind long programs and resets the channel, and `ver_reset_random` (seeds 811 to 813) resets one or two channels in random traffic. Both were written and run before sched's part port was connected to q: `reset_queued` saw only 2 of its 4 first programs reach seq (not traced) and q's part checker fired, and `ver_reset_random` saw programs of a cache chain and a read that were queued at the reset complete OK (811, 5 programs, and 812, 20 commands). Neither has been run to a result on the connected design before this landing, so both stay on the known-failures list |
+| Staged program and channel reset | a staged program whose `std` still sits in buf's output slice when the reset frees the channel's held units loses them, if sched's `std` skid is blocked by a full LUN operation queue of the reset channel. buf marks units staged only on the `std` handshake, so they are freed and may be granted again before seq programs from them. Reasoned from the RTL, not run, and no data error was seen in `channel_reset` seeds 221 to 223 |
