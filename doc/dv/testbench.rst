@@ -1169,10 +1169,10 @@ Known weaknesses
 Status
 ======
 
-The whole list was run with ``make test-top`` on the design as it lands,
-built with ``-CFLAGS -O1``. Every test passed except the four on the
-known-failures list: ``ddr_lun_timeout_reset``, ``channel_reset`` and the
-three seeds of ``random_mix``. The six ECC seeds decode every codeword
+``make test-top`` runs the whole list, and ``.ci/run`` judges it against
+the known-failures list, which now holds ``reset_queued``, ``random_mix``
+and ``ver_reset_random``. ``channel_reset`` passes on seeds 221 to 223. The
+six ECC seeds decode every codeword
 through the decoder model (seed 312, for example, had 83 codewords of which
 18 fail) and match the design in every pass or fail, corrected byte and
 ``ITER``. Every test of the list except ``apb_regs``, ``global_reset`` and
