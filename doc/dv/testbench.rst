@@ -1170,8 +1170,9 @@ Status
 ======
 
 ``make test-top`` runs the whole list, and ``.ci/run`` judges it against
-the known-failures list, which now holds ``reset_queued``, ``random_mix``
-and ``ver_reset_random``. ``channel_reset`` passes on seeds 221 to 223. The
+the known-failures list, which now holds ``reset_queued`` and
+``ver_reset_random``. ``channel_reset`` passes on seeds 221 to 223 and
+``random_mix`` on seeds 201 to 206. The
 six ECC seeds decode every codeword
 through the decoder model (seed 312, for example, had 83 codewords of which
 18 fail) and match the design in every pass or fail, corrected byte and

@@ -203,7 +203,7 @@ the shared machine.
 | Parity page aborted by a channel reset | a parity page that seq has taken is aborted, and the reset frees its units and so releases its context; firmware then regenerates the parity with REGEN_PARITY. No test runs this sequence. A parity page still staged in sched keeps its units and is programmed after the reset |
 | Suspend after a cache chain | the page that ends a cache program chain goes with 10h on an idle LUN once the page before it has ended, so it can be suspended like any program. `fail_susp_cache_last` (seed 524, tPROG 20,000 cycles) posts a read once that page is in the array (cycle 56,234) and passes: SUSPEND at 58,255, the read confirmed at 62,377 and completed 13,872 cycles after posting, and the last page ended at 83,200. The chain's 15h pages are still not suspended |
 | Read DQ training | a sweep waits for the whole channel to go idle |
-| Top-level test random_mix | seeds 201 to 206 are on the known-failures list. Failed first decodes now wait in a spill queue behind rr's pending table, so host codewords no longer wait for recovery, and no wait bound fires on seeds 201 and 204. Both met the old 1,500,000-cycle budget with recovery still working: seed 204 had 97 first-pass failures (the test reads unwritten pages), each taking the single soft region for three soft reads and a min-sum decode with a zero LLR table (see Recovery throughput), and 88 were done at cycle 1,400,000. The budget is now 3,000,000 cycles, and no seed has been run with it before this landing. Seeds 202, 203, 205 and 206 were not run on this revision |
+| Top-level test random_mix | seeds 201 to 206 pass in the `.ci/run` of this revision, in 1,040,312 to 2,003,941 cycles, and left the known-failures list after that run. Failed first decodes now wait in a spill queue behind rr's pending table, so host codewords no longer wait for recovery. The test reads unwritten pages, and each failing codeword takes the single soft region for three soft reads and a min-sum decode (see Recovery throughput), so its cycle budget was raised from 1,500,000 to 3,000,000 cycles. Seeds 201 and 204 met the old budget with recovery still working and no wait bound fired |
 | Use case 3 runs | all three mixes ran through their 800,000-cycle windows on the revision before the die model fix and printed their figures (see the results table), and all three failed on reads that were output before the die had sensed their page. A SUSPEND that reached the die inside tSUS before its program ended suspended nothing, but the end of its tSUS raised RDY while the next read of the LUN was in tR. That was a fault of the die model, which now drops such a suspend when the program ends (`uc3_late_suspend`, seed 341, passes). The mixes have not been run since. Still open and not traced: uc3_512 left 3 reads incomplete 400,000 cycles after its run, each mix ended its window with 4 to 8 suspends not yet resumed, and the read latency and bus time misses |
 | Use case 1 after cache read | `make uc1` (seed 201) reaches 10.11 GB/s on the current revision against 10.2 GB/s, where it reached 10.51 GB/s before this revision. The firmware model turns cache read on (`SCHED_CTRL` reset value 7), so random reads queued for one LUN now run as cache read chains, and sched also holds a third read-group member and waits for the other LUN of a target before a program group; which of these costs the throughput has not been measured |
 | Use case 2, listed miss | `make uc2` reaches 6.89 GB/s (seed 301) and 6.80 GB/s (seed 302) against 9.37 GB/s with the form wait, up from 4.45 and 4.31 GB/s. A stripe group lives about 590 us against the 370 us a full bus needs, 523 us of it member staging. Every member's staging job waits 10.6 us for four units, nearly one page transfer, and a staged member waits 11.4 us in its sched slot for the next member's staging. Staging that takes units codeword by codeword, a member that goes to seq before the next member's `std`, and a PROG_PARITY that waits in sched are not built (see the sched unit document, Throughput breakdown) |
