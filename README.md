@@ -123,10 +123,10 @@ They are listed in `dv/tests/cases/known_failures.list`, reported as
 | Use case 5, 256 moves over all LUNs at RBER 1e-3 | destination decodes to the source, no AXI data beats | every destination read back as the model predicts, 0 data beats, 0.70 GB/s relocated with the two relocation slots (measured on the revision before failed moves were completed by rr) | `make uc5` |
 | Soft decoder frame error rate | at most twice NumPy min-sum | 1.07, 1.13 and 1.06 times NumPy at RBER 1.1e-2, 1.2e-2 and 1.3e-2 | `make uc4` |
 | Use case 6, bring-up from random state, then traffic | pass on several seeds | seeds 601, 602 and 603 pass (64 parameter pages with good CRCs each, taps at the middle of every random window, no scoreboard error) | `make uc6` |
-| Line and branch coverage of `rtl/` from the unit testbenches and the passing top-level tests | at least 90 % each | 98.6 % of lines (5,176 of 5,250), 97.1 % of branches (2,868 of 2,955); 59 of 59 cover points hit, in one `.ci/run` | `make coverage` |
+| Line and branch coverage of `rtl/` from the unit testbenches and the passing top-level tests | at least 90 % each | 98.6 % of lines (5,376 of 5,450), 97.2 % of branches (3,047 of 3,135); 60 of 60 cover points hit, in one `.ci/run` | `make coverage` |
 | Testbench speed, four top-level runs side by side | 2 ms run under 30 minutes | about 5,800 cycles a second; the 2 ms `uc1` run took 4 minutes | `make uc1` |
 | Timing of the whole top at 400 MHz, slow corner, before placement | no negative slack | -315 ps, missed, all failing endpoints inside mnf_sched; every block-crossing path meets timing (see Synthesis) | `make synth` |
-| Mutant rows killed, proved equivalent or waived | every row, at most two waived | 35 of 41 killed, 6 proved equivalent, none waived, none survived, every row run in one `.ci/run` of this revision (1,593 s, with its top-level schemata build of 1,122 s) | `make mutants` |
+| Mutant rows killed, proved equivalent or waived | every row, at most two waived | 35 of 41 killed, 6 proved equivalent, none waived, none survived, every row run in one `.ci/run` of this revision (972 s) | `make mutants` |
 
 ### Synthesis
 
@@ -214,7 +214,7 @@ the shared machine.
 | Allocator free in the free_all cycle | the formal proof of `mnf_buf_alloc` needs the assumption that no unit of a channel is freed in the cycle of that channel's `free_all`; without it a unit can be granted twice. mnf_buf now ties `free_all` low and frees a reset channel's held units through the mask port after the channel has drained, so the assumption only matters for the allocator on its own |
 | Timing of the whole top at 400 MHz | -315 ps with every block and both decoders in the link (`make synth`, last step `make sta-mnf_top`), total negative slack -62.5 ns. Every failing endpoint lies inside mnf_sched, on the path of the mnf_sched row below, and every path that crosses a block boundary meets timing (worst +417 ps). The slacks are before placement, with no wire load, so layout will take margin from every block. mnf_rr alone misses by 171 ps on a path from its `dr1_valid` input that depends on the assumed port delay, and in the linked top the decoder results into rr meet timing with +418 ps. These top figures are from the netlists before this revision's sched timing changes and were not measured again |
 | Mutants | no row is waived and none survives. M42, M43 and M44 bring back the faults of M05, M30 and M32, which had left the table, and are killed. `make mutants` runs every row of the table and prints the counts. The proofs of M03, M10, M11, M28, M39 and M40 are not rerun by `make mutants`, which takes their results from the table after finding their lines (`make mutants-eqy` reruns them) |
-| CI time | one whole `.ci/run` on this machine, beside a synthesis run on one core, took 3,358 s against the half-hour aim. `make test` took 3,345 s of it, most of that the 114 top-level runs at eight jobs, while lint (490 s), elab (522 s), formal (421 s) and mutants (1,510 s) ran beside it. The top-level runs now start when the testbench is built and its largest file compiles first, a saving of minutes (doc/dv/ci.rst). The top-level runs alone need about 2,600 s of eight jobs, more than half an hour, so the aim needs shorter or fewer top-level tests |
+| CI time | one whole `.ci/run` of this revision took 3,435 s against the half-hour aim, on a quiet machine. `make test` took 3,427 s of it (125 top-level runs passed and 4 were known failures, at eight jobs after a 711 s top-level build), while lint (315 s), elab (274 s), formal (97 s) and mutants (972 s) ran beside it. The top-level runs now start when the testbench is built and its largest file compiles first (doc/dv/ci.rst). The runs alone need more than half an hour of eight jobs, so the aim needs shorter or fewer top-level tests |
 | Program behind a cache page | a program staged as the next cache page goes with 10h behind the 15h page when a read arrives while it is staged, and seq reports the page before it only when both have left the array, so sched cannot suspend it and the read waits for both pages. The chain's own last page waits for an idle LUN and is suspendable, so only this case is left. Holding such a page until the LUN is idle would cure it at the cost of the channel units it keeps. Found by reading `mnf_sched_susp`, not measured |
 | Timing of mnf_sched at 400 MHz, listed miss | -7 ps register to register and -82 ps alone (`make syn-mnf_sched` on the sched tree before the channel reset drop was merged), after -315 ps, -276 ps on a first fix of this revision, and -834 ps and -245 ps in the two attempts before. The stage 2 row forward is now chosen a cycle ahead, the hazard lookups work from the row before the update (`mnf_sched_look_ahead`), the next read of a group is looked up on the row as read, and the suspend table writes its cache page flag a cycle late. The remaining register path runs from `fin_lun` through the hazard row's entry search and the overflow count of a write token into the recovery read hold `lun_rcv_held` (see the sched unit document, Timing). The -82 ps path starts at the `ch_reset_req` input and depends on the assumed port delay. The merged tree with the reset drop has not been synthesized |
 | Channel reset and queued commands | sched now drops the commands queued for a channel when its reset starts and completes them ABORTED through its own part port to q, and commands fetched during the reset run after it (`make model` checks the rule in both sched models). A PROGRAM with the XOR flag, a PROG_PARITY and a MOVE still queued are not dropped, nor the writes queued behind them on their LUN, nor the recovery and move source reads waiting in sched. They run after the reset, against the interface's rule that the channel's commands end ABORTED. Dropping them needs a CANCEL to xor for a member and the release of a move's slot. A second reset of the same channel while such a write is still queued would not drop the commands queued behind it, because their epoch bit equals the channel's again (reasoned, not tested) |
