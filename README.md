@@ -218,5 +218,5 @@ the shared machine.
 | Program behind a cache page | a program staged as the next cache page goes with 10h behind the 15h page when a read arrives while it is staged, and seq reports the page before it only when both have left the array, so sched cannot suspend it and the read waits for both pages. The chain's own last page waits for an idle LUN and is suspendable, so only this case is left. Holding such a page until the LUN is idle would cure it at the cost of the channel units it keeps. Found by reading `mnf_sched_susp`, not measured |
 | Timing of mnf_sched at 400 MHz, listed miss | -7 ps register to register and -82 ps alone (`make syn-mnf_sched` on the sched tree before the channel reset drop was merged), after -315 ps, -276 ps on a first fix of this revision, and -834 ps and -245 ps in the two attempts before. The stage 2 row forward is now chosen a cycle ahead, the hazard lookups work from the row before the update (`mnf_sched_look_ahead`), the next read of a group is looked up on the row as read, and the suspend table writes its cache page flag a cycle late. The remaining register path runs from `fin_lun` through the hazard row's entry search and the overflow count of a write token into the recovery read hold `lun_rcv_held` (see the sched unit document, Timing). The -82 ps path starts at the `ch_reset_req` input and depends on the assumed port delay. The merged tree with the reset drop has not been synthesized |
 | Channel reset and queued commands | sched now drops the commands queued for a channel when its reset starts and completes them ABORTED through its own part port to q, and commands fetched during the reset run after it (`make model` checks the rule in both sched models). A PROGRAM with the XOR flag, a PROG_PARITY and a MOVE still queued are not dropped, nor the writes queued behind them on their LUN, nor the recovery and move source reads waiting in sched. They run after the reset, against the interface's rule that the channel's commands end ABORTED. Dropping them needs a CANCEL to xor for a member and the release of a move's slot. A second reset of the same channel while such a write is still queued would not drop the commands queued behind it, because their epoch bit equals the channel's again (reasoned, not tested) |
-| Top-level tests reset_queued and ver_reset_random | `reset_queued` (seed 531) queues 16 commands on four LUNs of channel 3 behind long programs and resets the channel, and `ver_reset_random` (seeds 811 to 813) resets one or two channels in random traffic. Both fail on the landed design and are on the known-failures list. On seed 811 five programs of a cache chain that were queued in sched at the reset of channel 0 (cycle 86,401) complete OK instead of ABORTED, and every other check passes. On `reset_queued` reads of the reset channel that were queued at the reset end OK instead of ABORTED, 32 codewords of the channel fail their first decode and go through the single soft region one after another, and six reads have no completion when the run stops at its error limit (cycle 1,097,000 of simulated time 2.74 ms). Which of the dropped or kept commands these are, and whether the missing completions are a hang or recovery throughput, is not traced. Seeds 812 and 813 of `ver_reset_random` were not run to a result on the landed design outside CI |
+| Top-level tests reset_queued and ver_reset_random | `reset_queued` (seed 531) queues 16 commands on four LUNs of channel 3 behind long programs and resets the channel, and `ver_reset_random` (seeds 811 to 813) resets one or two channels in random traffic. Both fail on the landed design and are on the known-failures list. On seed 811 five programs of a cache chain that were queued in sched at the reset of channel 0 (cycle 86,401) complete OK instead of ABORTED, and every other check passes. In the CI run of `reset_queued` sched dropped only 5 of the 16 queued commands. The reads waiting for the earlier program of their page were kept and read after the reset a page whose program the reset had aborted, so 32 codewords failed their first decode and went through the single soft region one after another. Six of those reads were still in recovery when the test's 1,000,000-cycle wait ended, so the log shows them without a completion, and nothing in it points to a hang. Which rule keeps the held reads and the programs behind them has not been traced. Seeds 812 and 813 of `ver_reset_random` were not run to a result on the landed design outside CI |
 | Staged program and channel reset | a staged program whose `std` still sits in buf's output slice when the reset frees the channel's held units loses them, if sched's `std` skid is blocked by a full LUN operation queue of the reset channel. buf marks units staged only on the `std` handshake, so they are freed and may be granted again before seq programs from them. Reasoned from the RTL, not run, and no data error was seen in `channel_reset` seeds 221 to 223 |
