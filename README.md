@@ -119,7 +119,7 @@ They are listed in `dv/tests/cases/known_failures.list`, reported as
 | Encoder cycles per page, jobs back to back | | 529 | `make test-units` (`tb_enc`) |
 | Min-sum decoder cycles for 20 iterations, acceptance to result | at most 11,600 (29 us) | 11,534 (28.8 us) | `make test-units` (`tb_ms`) |
 | Use case 2 write throughput | at least 9.37 GB/s (85 % of 11.02 GB/s) | 6.89 GB/s at seed 301 and 6.80 GB/s at seed 302 (62.5 % and 61.7 % of the bus bound), missed; both run to the end of the loop with no scoreboard error. The bus is idle 37 % of the window, 28 % with a member waiting in its sched slot for the next member's staging and 5 % with a busy die, mostly on channels 0 and 2 (see the sched unit document, Throughput breakdown). Measured on the revision before the sched, rr and xor changes of this one | `make uc2` (seed 302 run from the same binary) |
-| Use case 3 read latency and write throughput | 150 us, 70 % | no passing run. On the revision before the die model fix each mix ran its 800,000-cycle window and printed read latency p99 280.9, 316.8 and 447.7 us (1:64:64, 1:64:256, 1:64:512, seeds 331 to 333), write throughput 7.62, 6.32 and 4.62 GB/s and read bus time beside the data 3,847, 1,350 and 1,102 ns, all missed, and each failed on reads that the die model had output early (see known issues). The write ratio against use case 2 was not judged | `make uc3` |
+| Use case 3 read latency and write throughput | p99 read completion at most 150 us, write throughput at least 70 % of use case 2, read bus time beside the data at most 0.9 us | all three mixes run to their end with no scoreboard or checker error (1:64:64, 1:64:256 and 1:64:512 at seeds 331 to 333, 1,726,709, 1,666,327 and 1,698,694 cycles). Read latency p99 211.0, 301.1 and 428.1 us, missed. Write throughput 7.43, 6.28 and 4.77 GB/s. Read bus time beside the data 3,434, 1,205 and 1,167 ns, missed. 77, 183 and 228 suspends with 75, 180 and 224 resumes. The write ratio is not judged, because use case 2 was measured on an earlier revision | `make uc3` |
 | Use case 5, 256 moves over all LUNs at RBER 1e-3 | destination decodes to the source, no AXI data beats | every destination read back as the model predicts, 0 data beats, 0.70 GB/s relocated with the two relocation slots (measured on the revision before failed moves were completed by rr) | `make uc5` |
 | Soft decoder frame error rate | at most twice NumPy min-sum | 1.07, 1.13 and 1.06 times NumPy at RBER 1.1e-2, 1.2e-2 and 1.3e-2 | `make uc4` |
 | Use case 6, bring-up from random state, then traffic | pass on several seeds | seeds 601, 602 and 603 pass (64 parameter pages with good CRCs each, taps at the middle of every random window, no scoreboard error) | `make uc6` |
@@ -204,7 +204,7 @@ the shared machine.
 | Suspend after a cache chain | the page that ends a cache program chain goes with 10h on an idle LUN once the page before it has ended, so it can be suspended like any program. `fail_susp_cache_last` (seed 524, tPROG 20,000 cycles) posts a read once that page is in the array (cycle 56,234) and passes: SUSPEND at 58,255, the read confirmed at 62,377 and completed 13,872 cycles after posting, and the last page ended at 83,200. The chain's 15h pages are still not suspended |
 | Read DQ training | a sweep waits for the whole channel to go idle |
 | Top-level test random_mix | seeds 201 to 206 pass in the `.ci/run` of this revision, in 1,040,312 to 2,003,941 cycles, and left the known-failures list after that run. Failed first decodes now wait in a spill queue behind rr's pending table, so host codewords no longer wait for recovery. The test reads unwritten pages, and each failing codeword takes the single soft region for three soft reads and a min-sum decode (see Recovery throughput), so its cycle budget was raised from 1,500,000 to 3,000,000 cycles. Seeds 201 and 204 met the old budget with recovery still working and no wait bound fired |
-| Use case 3 runs | all three mixes ran through their 800,000-cycle windows on the revision before the die model fix and printed their figures (see the results table), and all three failed on reads that were output before the die had sensed their page. A SUSPEND that reached the die inside tSUS before its program ended suspended nothing, but the end of its tSUS raised RDY while the next read of the LUN was in tR. That was a fault of the die model, which now drops such a suspend when the program ends (`uc3_late_suspend`, seed 341, passes). The mixes have not been run since. Still open and not traced: uc3_512 left 3 reads incomplete 400,000 cycles after its run, each mix ended its window with 4 to 8 suspends not yet resumed, and the read latency and bus time misses |
+| Use case 3 runs | all three mixes now run to their end and pass (see the results table). Their earlier read errors came from the die model, which raised RDY at the end of a tSUS whose program had already ended, and which now drops such a suspend (`uc3_late_suspend`, seed 341, passes). The read latency and the read bus time beside the data miss at every mix, and their causes are not traced |
 | Use case 1 after cache read | `make uc1` (seed 201) reaches 10.11 GB/s on the current revision against 10.2 GB/s, where it reached 10.51 GB/s before this revision. The firmware model turns cache read on (`SCHED_CTRL` reset value 7), so random reads queued for one LUN now run as cache read chains, and sched also holds a third read-group member and waits for the other LUN of a target before a program group; which of these costs the throughput has not been measured |
 | Use case 2, listed miss | `make uc2` reaches 6.89 GB/s (seed 301) and 6.80 GB/s (seed 302) against 9.37 GB/s with the form wait, up from 4.45 and 4.31 GB/s. A stripe group lives about 590 us against the 370 us a full bus needs, 523 us of it member staging. Every member's staging job waits 10.6 us for four units, nearly one page transfer, and a staged member waits 11.4 us in its sched slot for the next member's staging. Staging that takes units codeword by codeword, a member that goes to seq before the next member's `std`, and a PROG_PARITY that waits in sched are not built (see the sched unit document, Throughput breakdown) |
 | Move tests on this revision | `move_channels` to `move_src_after_program` (seeds 501 to 511), `cb_move` (521) and `dr16_move_order` (716) pass, source recovery included (`move_rcv_ladder`, `move_rcv_soft`, `move_uncorrectable`). `move_src_after_program` does not show the hazard it was written for (see MOVE gaps). `make uc5` has not been run on this revision |
