@@ -211,15 +211,23 @@ uc6: $(TB_BIN)
 		grep -q "^TEST uc6 PASS" $$log && grep -Eq "^UC6 seed $$seed: .*PASS$$" $$log || ok=0; \
 	done; [ $$ok -eq 1 ]
 
-# The longest runs of the list start first, so that none is left alone at
-# the end. The order is taken from the wall-clock times of a whole run, with
-# holes_miscorrect added from its own timed run, and changes no result.
-TOP_LONG := holes_miscorrect:704 rec_unc:403 rec_ctrl:404 global_reset:107 rec_soft:402 dr7_parity_erase:707 \
-	read_latency:211 susp_dr6_cache_program:412 dr18_rebuild_units:718 susp_dr14_cache_suspend:413 \
-	chan_global_reset_ddr:234 erase_read:104 uc1_short:205 dr5_alloc_mixed:705 channel_reset:221 \
-	random_mix:201 random_mix:202 random_mix:203 random_mix:204 random_mix:205 random_mix:206 \
-	mp_pair:401 holes_susp_cache_cw:706 chan_feat_reselect:232 rec_fail_status:405
-TOP_ORDER := $(filter $(TOP_TESTS),$(TOP_LONG)) $(filter-out $(TOP_LONG),$(TOP_TESTS))
+# Run order of the top-level tests. TOP_LONG holds every test that took 100 s
+# of CPU time or more in the last timed CI run, longest first, so that no long
+# run is left alone at the end. The others follow newest first, because a test
+# added since that run has no time yet and may be long. The order changes no
+# result.
+TOP_LONG := random_mix:202 random_mix:206 random_mix:201 random_mix:205 random_mix:204 \
+	ver_reset_random:812 ver_reset_random:813 ver_reset_random:811 reset_queued:531 random_mix:203 \
+	ver_group_random:821 channel_reset:223 ver_group_random:822 ver_group_random:823 global_reset:107 \
+	rec_unc:403 channel_reset:221 rec_ctrl:404 channel_reset:222 dr7_parity_erase:707 \
+	susp_dr6_cache_program:412 susp_dr14_cache_suspend:413 rec_soft:402 ver_pair_groups:805 \
+	read_latency:211 dr18_rebuild_units:718 erase_read:104 dr5_alloc_mixed:705 xor_regen:1 \
+	holes_susp_late:707 xor_parity_reset_regen:1 hang_recovery_units:532 mp_pair:401 \
+	sched_deadline_full:421 uc1_short:205 holes_susp_cache_cw:706 chan_global_reset_ddr:234 \
+	dr12_reset_staging:712 sdr_program_read:114 rec_fail_status:405 ver_parity_reset_regen:808 \
+	xor_reuse:1 rec_rebuild:407
+reverse = $(if $(1),$(call reverse,$(wordlist 2,$(words $(1)),$(1))) $(firstword $(1)))
+TOP_ORDER := $(filter $(TOP_TESTS),$(TOP_LONG)) $(call reverse,$(filter-out $(TOP_LONG),$(TOP_TESTS)))
 
 test-top: $(TB_BIN)
 	@rm -f $(TB_DIR)/*.res $(TB_DIR)/*.dat
