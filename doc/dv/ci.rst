@@ -81,132 +81,159 @@ The testbench is verilated and then compiled with the generated makefile,
 and the build log (``build/tb_top/build.log``) ends with the time of each
 step. Verilator inlines every task of ``tb_top`` into the coroutine of its
 initial block, which holds all the tests, and it cannot split a coroutine
-across files. That function alone is an 8 MB file of 103,000 lines, and
-gcc needs more than a quarter of an hour of one core for it at ``-O1``.
-The Makefile compiles every generated file over 4 MB (``TB_HUGE_BYTES``)
-at ``-O0``, which took 113 s when the file was 6 MB, and the build log
-names the files it picked. The file is compiled without the precompiled
-header, because a header built at ``-O1`` is refused at ``-O0``. The rest
-of the model keeps ``-O1``.
+across files. That function alone is a 10.6 MB file of 132,000 lines
+(``Vtb_top_tb_top__1.cpp``), and gcc needs more than a quarter of an hour
+of one core for it at ``-O1``. The Makefile compiles every generated file
+over 4 MB (``TB_HUGE_BYTES``) at ``-O0``, which takes 199 s of CPU time and
+2.8 GB of memory for this file, and the build log names the files it
+picked. The file is compiled without the precompiled header, because a
+header built at ``-O1`` is refused at ``-O0``. The rest of the model keeps
+``-O1``.
 
 This file is named first on the make line of the C++ step, so its compile
-starts at once and runs beside the other 243 compiles. Before, make
-reached it near the end. In a CI run of the integration head before this
-change it was launched as the 242nd of 244 compiles and ended 7.5 minutes
-after all the others, in a C++ step of 2,412 s at a load of about 30 (the
-testbench build of ``make test``). Started first, it would have ended
-before them, so we expect the C++ step to lose about a fifth of its time,
-or roughly a minute of the 700 s build on an idle machine.
+starts at once and runs beside the other 243 compiles instead of after
+them. In the last CI run the C++ step took 371 s at eight jobs.
 
-The longest top-level runs start first (``TOP_LONG`` in the Makefile, taken
-from the wall-clock times of a whole run), so that no long run is left
-alone at the end. The order changes no result.
+Run order
+=========
+
+The top-level runs are started longest first, so that no long run is left
+alone at the end while the other jobs sit idle. ``TOP_LONG`` in the Makefile
+lists every test that needed 100 s of CPU time or more in the last timed CI
+run, longest first. The other tests follow in reverse list order, because a
+test added since that run has no time yet and may be long, and the oldest
+tests of the list are the short directed ones. The order changes no result,
+and ``test-top`` still fails unless every entry of the list left a result.
+Refresh ``TOP_LONG`` from the ``cpu`` line at the end of each run log when a
+CI run shows a long test outside it.
 
 Where the time goes
 ===================
 
-In the last whole run of the integration head (3,358 s), the chains ended
-as follows:
+The last whole ``.ci/run`` (on a quiet machine, ``JOBS=8``) took 3,435 s.
+The three chains ended as follows:
 
 =================== ========== =============================================
 Chain               Time       Largest part
 =================== ========== =============================================
-``lint``, ``elab``, 1,433 s    ``elab`` (522 s)
+``lint``, ``elab``, 686 s      ``lint`` (315 s), ``elab`` (274 s)
 ``formal``
-``test``,           3,358 s    114 top-level runs at eight jobs, about
-``coverage``                   2,600 s after a 700 s top-level build
-``mutants``         1,510 s    top-level schemata build (1,122 s)
+``test``,           3,435 s    129 top-level runs, 2,714 s after a 711 s
+``coverage``                   top-level build
+``mutants``         972 s      top-level schemata build (705 s)
 =================== ========== =============================================
 
-Only the second chain sets the CI time, and the cores are busy from start
-to end, so a saving counts only when it shortens the top-level build or the
-runs, or removes work from the machine. Three changes were made:
+Only the second chain sets the CI time. Its top-level build took 340 s in
+Verilator and 371 s in the C++ compile and link. The runs then needed
+18,800 s of CPU time in all, which is 2,350 s of eight jobs even if they
+were packed perfectly. With the build in front, that alone is about 3,060 s
+against the half-hour aim, so no order of the runs and no overlap of the
+chains can reach it. A few tests hold most of that time:
 
-* The top-level runs start when the testbench is built instead of waiting
-  for the unit testbenches. This saves the time by which the last unit
-  testbench ends after the top-level build. In a CI run of the integration
-  head that was nothing, because ``tb_ms`` had passed 39 minutes before
-  the build ended, but in the revision before, ``tb_ms`` alone took 19
-  minutes to build at a load of 25 to 30, about as long as the top-level
-  front end.
-* The coroutine file of the top-level build starts first (see above). The
-  mutants' top-level schemata build uses the same rule and gains the same.
-* The longest top-level runs start first, as before (``TOP_LONG``), and
-  ``holes_miscorrect`` (seed 704) joins the head of that list. It was left
-  out and sat 84th of 118, although its timed run (1,317 s) was longer
-  than the ``rec_soft`` run of this revision (1,101 s). Started that late,
-  it can outlast all the other runs.
+=========================== ====== ============== ========================
+Test                        Seeds  CPU time       Share of all runs
+=========================== ====== ============== ========================
+``random_mix``              6      5,009 s        27 %
+``ver_reset_random``        3      1,929 s        10 %
+``ver_group_random``        3      1,281 s        7 %
+``channel_reset``           3      1,082 s        6 %
+``reset_queued``            1      538 s          3 %
+the other 113 runs          113    8,963 s        48 %
+=========================== ====== ============== ========================
 
-Together we expect a few minutes from these, which leaves CI well past its
-half-hour aim. The runs are the reason. They kept eight jobs busy for
-about 2,600 s, most of that time with the other chains done, which is well
-over the 14,400 CPU seconds that eight cores give in half an hour. No order
-or overlap of the targets can fix that. It takes shorter or fewer top-level
-tests.
+The CPU times are the ``cpu`` line of each run log. ``ver_reset_random``
+and ``reset_queued`` are known failures, which stop without that line, so
+their times are wall-clock times from the replay described below. The
+``random_mix`` runs simulate 1.0 to 2.0 million cycles each at about 2,000
+cycles per second.
 
-The following were looked at and kept, because each is a check of its own
-or cannot be shared:
+The old run order was the reason for part of the gap between 2,350 s and the
+2,714 s the runs took. The longest tests were not at the head of the list,
+and the three ``ver_reset_random`` runs, near the end of the list, started
+about 1,950 s into the runs and ended last. We replayed the CPU times of
+that run through eight job slots in list order, which also gives the start
+and length of the known failures. The old order ends after 2,604 s, the new
+order after 2,386 s, so we expect the new order to save about 220 s of a CI
+run on a quiet machine.
 
-* ``lint-rtl`` and ``lint-checkers`` needed 181 s and 192 s of CPU time in
-  the same CI run. Both are needed (see above), and they run on the first
-  chain, which ends long before the second.
-* ``lint-slang`` reads ``rtl/sim_models.f``, while ``elab`` reads
-  ``syn/macro_stubs.v`` through Yosys. The slang run took 2.3 s of CPU
-  time (``make lint-slang``), so folding it into ``elab`` would save
-  nothing worth the memory models it no longer read.
-* The test and mutant top-level builds cannot share objects or cache hits,
-  since their flags and symbol tables differ (see above).
-* Coverage costs about 40 % of each top-level run, but ``make coverage``
-  needs the data of every passing run.
+Where the simulation spends its time
+------------------------------------
+
+A ``perf`` profile of ``program_read`` (seed 103, 39,241 cycles, 26 s of CPU time
+at a load of about 2) puts 71 % of the samples in the flop updates of the design
+(``_nba_sequent`` functions), 15 % in the combinational functions and 1 %
+in writing the coverage data. The NAND models and the reference model show
+up at under 1 % each. The run time is the design evaluated once per cycle,
+so only fewer cycles or fewer runs shorten it much.
+
+Compiler and Verilator options
+==============================
+
+The following were tried or looked at, and the Makefile keeps its options:
+
+* ``-O2`` for the generated code instead of ``-O1`` (``OPT_FAST``). The
+  hot functions are single functions of 1 MB to 2 MB of source, one to a
+  file. At ``-O1`` gcc compiles such a file (``Vtb_top_tb_top__49.cpp``,
+  1.2 MB) in 5.4 s of CPU time. At ``-O2`` the same file had not finished
+  after 17.5 minutes at a load of 20 to 30 and was stopped. We linked a
+  testbench in which the 52 files that had finished at ``-O2`` replaced
+  their ``-O1`` objects. Those files hold 88 % of the profile samples of
+  ``program_read``. Run side by side with the CI binary, it needed 32.2 s
+  against 31.0 s of CPU time for ``program_read`` (seed 103) and 265 s
+  against 276 s for ``xor_regen`` (seed 1), with identical logs and
+  coverage data. That is within the noise of the loaded machine, and the
+  compile cost alone rules it out.
+* ``--x-assign`` and ``--x-initial`` stay at ``unique`` and were not
+  tried at ``fast``. The tests run with ``+verilator+rand+reset+2``, which
+  needs ``--x-initial unique``, and ``--x-assign fast`` can change the value
+  an X takes and so the results.
+* Output splitting was not tried. Verilator cannot split the coroutine
+  that holds the tests (see above), and the other large files hold one or
+  two functions each, which a smaller ``--output-split`` would not break
+  up. Grouping files (``--output-groups``) would lengthen the longest
+  compiles.
+* ccache. In the last CI run 52 of 757 compiles hit the cache, because
+  the builds of a clean run share little. It stays, since a second build
+  of the same tree (the usual case outside CI) gains from it.
+* Coverage costs about 40 % of each run, but ``make coverage`` needs the
+  data of every passing run.
+
+Lint, elaboration and the mutant build are off the critical path, and each
+checks something of its own (see above), so they were left as they are. We
+also did not lower the priority of the other chains with ``nice``. The
+mutant runs and the formal proofs have wall-clock limits (1,800 s each), and
+a starved run would then fail its check.
 
 Measured times
 ==============
 
-The figures below were taken with ``JOBS=2`` on the shared machine while
-other builds and runs were going on, at load averages of 25 to 40 on eight
-cores, except where a CI run is named. They are upper bounds, and they
-cannot be added up to a CI time. A whole ``.ci/run`` has not been timed in
-this revision.
+Figures marked CI come from the log and run files of the last whole
+``.ci/run``. The others were taken with ``JOBS=2`` on the shared machine,
+beside other builds and runs at load averages of 20 to 30, and are upper
+bounds.
 
-====================================== ================== ================================
-Step                                   Time               Make target
-====================================== ================== ================================
-``lint-rtl``                           700 s, 216 s CPU   ``make lint-rtl``
-``lint-rtl`` in a CI run               255 s, 181 s CPU   ``make lint``
-``lint-checkers`` in a CI run          270 s, 192 s CPU   ``make lint``
-``lint-slang``                         14 s, 2.3 s CPU    ``make lint-slang``
-``elab``                               566 s              ``make elab``
-``tb_ms`` build                        507 s              ``make unit-tb_ms``
-``tb_ms`` run                          109 s, 43 s CPU    ``make unit-tb_ms``
-Top-level front end                    669 s              ``make build/tb_top/Vtb_top``
-Top-level C++ compile and link         1,446 s            ``make build/tb_top/Vtb_top``
-Top-level build in a CI run, 8 jobs    538 s and 2,412 s  ``make test``
-``xor_stripe`` (seed 1)                92 s, 28 s CPU     ``make top-one-xor_stripe:1``
-``read_preload`` (seed 102)            179 s, 40 s CPU    ``make top-one-read_preload:102``
-``dr5_alloc_mixed`` (seed 705)         847 s, 205 s CPU   ``make top-one-dr5_alloc_mixed:705``
-``rec_soft`` (seed 402)                1,101 s, 265 s CPU ``make top-one-rec_soft:402``
-``holes_miscorrect`` (seed 704),       1,317 s            ``make top-one-holes_miscorrect:704``
-revision before
-====================================== ================== ================================
+====================================== ==================== ================================
+Step                                   Time                 Make target
+====================================== ==================== ================================
+``lint-rtl`` (CI)                      303 s, 202 s CPU     ``make lint``
+``lint-checkers`` (CI)                 315 s, 215 s CPU     ``make lint``
+``elab`` (CI)                          274 s                ``make elab``
+``formal`` (CI)                        97 s                 ``make formal``
+Top-level front end (CI)               340 s                ``make test``
+Top-level C++ compile and link (CI)    371 s                ``make test``
+Top-level runs, 129 at 8 jobs (CI)     2,714 s              ``make test``
+``mutants`` (CI)                       972 s                ``make mutants``
+``program_read`` (seed 103)            31.0 s CPU           ``make top-one-program_read:103``
+``xor_regen`` (seed 1)                 276 s CPU            ``make top-one-xor_regen:1``
+``Vtb_top_tb_top__49.cpp`` at ``-O1``  5.4 s CPU            ``make build/tb_top/Vtb_top``
+``Vtb_top_tb_top__1.cpp`` at ``-O0``   199 s CPU, 2.8 GB    ``make build/tb_top/Vtb_top``
+====================================== ==================== ================================
 
-The times of the revision before, at load averages of 7 to 20, were 251 s
-for lint and 282 s for the top-level front end, so the single-core steps
-ran two to three times slower here.
-
-The cost of the two build choices on the runs was measured earlier with
-``program_read`` (seed 103), two runs side by side so that both saw the
-same load. With the test coroutine at ``-O0`` a run needed 30.3 s of CPU
-time against 28.9 s with the whole model at ``-O1``, about 5 % more. A run
-with coverage needed 14.1 s against 10.0 s without it, so the coverage
-instrumentation of ``make test`` costs about 40 % of the run time, which is
-why the mutant copies leave it out.
-
-We also tried ``-O2`` for the generated code instead of ``-O1``, on
-``tb_sched`` with its coverage, because a top-level build at ``-O2`` would
-not have finished in time on the loaded machine. The build needed 132 s of
-CPU time against 94 s, and two pairs of runs side by side needed 13.4 s and
-13.0 s against 12.3 s and 12.8 s, so ``-O2`` gains nothing there and the
-Makefile keeps ``-O1``. The top level was not measured.
+Two figures from an earlier revision still hold for the build choices, both
+from ``program_read`` (seed 103) with two runs side by side. With the test
+coroutine at ``-O0`` a run needed 30.3 s of CPU time against 28.9 s with
+the whole model at ``-O1``, about 5 % more. A run with coverage needed
+14.1 s against 10.0 s without it.
 
 A check that cannot run
 =======================
