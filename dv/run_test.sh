@@ -1,29 +1,28 @@
 #!/usr/bin/env bash
-# Build the top-level testbench with Verilator and run tests from dv/tests/cases/top_tests.list
+# Run top-level tests by name from dv/tests/cases/top_tests.list
 #
 #   dv/run_test.sh [-b] [name[:seed] ...]    -b rebuilds first; no name runs the whole list
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 build=${MNF_TB_BUILD:-$root/build/tb}
-binary=$build/obj/Vtb_top
-rebuild=0
+mkdir -p "$build" && build=$(cd "$build" && pwd)
+binary=$build/tb_top/Vtb_top
 if [ "${1:-}" = "-b" ]; then
-  rebuild=1
+  rm -f "$binary"
   shift
 fi
 
-if [ $rebuild = 1 ] || [ ! -x "$binary" ]; then
-  mkdir -p "$build"
-  (cd "$root" && verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
-    --x-initial unique --x-assign unique -O2 -CFLAGS -O1 -LDFLAGS -lz \
-    --top-module tb_top -Mdir "$build/obj" -f dv/tb/tb.f) >"$build/build.log" 2>&1
-  if [ $? != 0 ] || [ ! -x "$binary" ]; then
-    grep -m 20 '%Error' "$build/build.log"
-    echo "BUILD FAIL (log in $build/build.log)"
-    exit 1
-  fi
+# Testbench build, when a source changed
+# The Makefile's build is used without coverage, which would slow every run
+# by about 40 %. It also compiles the huge test coroutine at -O0.
+if ! make -C "$root" --no-print-directory BUILD="$build" COVERAGE_FLAGS= JOBS="${JOBS:-2}" \
+  "$binary" >"$build/make.log" 2>&1 || [ ! -x "$binary" ]; then
+  tail -20 "$build/make.log"
+  echo "BUILD FAIL (log in $build/tb_top/build.log)"
+  exit 1
 fi
+grep "^tb_top:" "$build/make.log"
 
 list=$root/dv/tests/cases/top_tests.list
 tests=("$@")
@@ -36,7 +35,7 @@ for entry in "${tests[@]}"; do
   name=${entry%%:*}
   seed=${entry#*:}
   if [ "$seed" = "$entry" ]; then
-    seed=$(sed -n "s/^$name:\([0-9]*\).*/\1/p" "$list")
+    seed=$(sed -n "s/^$name:\([0-9]*\).*/\1/p" "$list" | head -1)
   fi
   log=$build/$name.${seed:-1}.log
   "$binary" +test="$name" +seed="${seed:-1}" +verilator+seed+"${seed:-1}" +verilator+rand+reset+2 \
