@@ -151,10 +151,11 @@ The old run order was the reason for part of the gap between 2,350 s and the
 2,714 s the runs took. The longest tests were not at the head of the list,
 and the three ``ver_reset_random`` runs, near the end of the list, started
 about 1,950 s into the runs and ended last. We replayed the CPU times of
-that run through eight job slots in list order, which also gives the start
-and length of the known failures. The old order ends after 2,604 s, the new
-order after 2,386 s, so we expect the new order to save about 220 s of a CI
-run on a quiet machine.
+that run through eight job slots. Replayed in the old order, the end times
+of the runs also give the start and length of the known failures. The old
+order ends after 2,604 s, the new order after 2,386 s, so we expect the new
+order to save about 220 s of a CI run on a quiet machine. A whole
+``.ci/run`` with the new order has not been timed.
 
 Where the simulation spends its time
 ------------------------------------
