@@ -247,10 +247,12 @@
     // Each opening of a context starts a new generation. With follow_inpar
     // set, a member that completes without IN_PARITY is taken back out of
     // its context, and out of the parity page already predicted for it.
+    // An emptied context reads free again.
     int xor_generation[8];
     nfc_cmd xor_parity[8];
     nfc_cmd xor_members[8][$];
     int xor_in[8];
+    cw_image xor_pages[8][$];
     bit follow_inpar;
     int decoded_codewords;
     int failed_codewords;
@@ -278,12 +280,14 @@
       xor_open[x] = 0;
     endfunction
 
-    function void accumulate(int x, cw_image cw[4]);
+    function void add_page(int x, cw_image cw[4]);
       if (!xor_open[x]) begin
         xor_generation[x]++;
         xor_in[x] = 0;
+        xor_pages[x].delete();
       end
       xor_in[x]++;
+      xor_pages[x].push_back(cw[0]);
       for (int k = 0; k < 4; k++) begin
         if (!xor_open[x]) begin
           xor_acc[x][k] = new();
@@ -295,28 +299,42 @@
       xor_open[x] = 1;
     endfunction
 
+    // Out of an open context, before its PROG_PARITY
+    function void remove_page(int x, int index, cw_image cw[4]);
+      for (int k = 0; k < 4; k++)
+        for (int i = 0; i < INFO_BYTES; i++) xor_acc[x][k].bytes[i] ^= cw[k].bytes[i];
+      xor_pages[x].delete(index);
+      xor_in[x]--;
+      if (xor_in[x] == 0 && !xor_closing[x]) xor_open[x] = 0;
+    endfunction
+
+    // Tests take a member page back out by accumulating it a second time,
+    // so a page already in the open context leaves it. The count then
+    // follows XOR_CTX_FREE, which reads free once no member is left.
+    function void accumulate(int x, cw_image cw[4]);
+      if (xor_open[x] && !xor_closing[x])
+        foreach (xor_pages[x][i])
+          if (xor_pages[x][i] == cw[0]) begin
+            remove_page(x, i, cw);
+            return;
+          end
+      add_page(x, cw);
+    endfunction
+
     // The page of a member that the design left out of its context
     function void member_left_out(nfc_cmd cmd);
       int x;
       x = cmd.xctx & 7;
       if (!follow_inpar || !cmd.exp_inpar || cmd.got_inpar) return;
       if (!xor_open[x] || cmd.xor_generation != xor_generation[x]) return;
-      for (int k = 0; k < 4; k++)
-        for (int i = 0; i < INFO_BYTES; i++) xor_acc[x][k].bytes[i] ^= cmd.expect_cw[k].bytes[i];
-      xor_in[x]--;
       if (xor_closing[x] && xor_parity[x] != null && xor_parity[x].expect_cw[0] != null)
         for (int k = 0; k < 4; k++)
           for (int i = 0; i < INFO_BYTES; i++) xor_parity[x].expect_cw[k].bytes[i] ^= cmd.expect_cw[k].bytes[i];
-      if (xor_in[x] != 0) return;
-
-      // With no member left in it the context is empty again, and a parity
-      // page already predicted from it has no defined contents
-      if (!xor_closing[x]) begin
-        xor_open[x] = 0;
-      end else if (xor_parity[x] != null) begin
-        for (int k = 0; k < 4; k++) xor_parity[x].expect_cw[k] = null;
-        forget_page(xor_parity[x].lun(), xor_parity[x].row);
-      end
+      foreach (xor_pages[x][i])
+        if (xor_pages[x][i] == cmd.expect_cw[0]) begin
+          remove_page(x, i, cmd.expect_cw);
+          return;
+        end
     endfunction
 
     // A parity page that differs on the die: for each member of its
@@ -684,7 +702,7 @@
         end
 
         // The parity page is the context itself, encoded without CRC fill. An
-        // empty context has no defined parity page.
+        // empty context gives a page of zeros.
         OP_PROG_PARITY: begin
           int x;
           x = cmd.xctx & 7;
@@ -693,16 +711,12 @@
           cmd.exp_inpar = 0;
           page = new();
           page.scrambled = scramble;
-          if (xor_open[x]) begin
-            page.kind = PAGE_DATA;
-            for (int k = 0; k < 4; k++) begin
-              cmd.expect_cw[k] = new();
+          page.kind = PAGE_DATA;
+          for (int k = 0; k < 4; k++) begin
+            cmd.expect_cw[k] = new();
+            if (xor_open[x])
               for (int i = 0; i < INFO_BYTES; i++) cmd.expect_cw[k].bytes[i] = xor_acc[x][k].bytes[i];
-              page.cw[k] = cmd.expect_cw[k];
-            end
-          end else begin
-            page.kind = PAGE_UNKNOWN;
-            cmd.nand_expect_erased = 0;
+            page.cw[k] = cmd.expect_cw[k];
           end
           set_page(cmd.lun(), cmd.row, page);
           xor_closing[x] = 1;
@@ -761,7 +775,7 @@
             if (!dies[d]) continue;
             page = lookup((d / 8) * 16 + (d % 8) * 2 + cmd.lunsel, cmd.row);
             if (page == null || page.kind != PAGE_DATA) known = 0;
-            else accumulate(x, page.cw);
+            else add_page(x, page.cw);
           end
           if (!known) $display("model: REGEN_PARITY cid %0d reads a page the model does not know", cmd.cid);
           xor_open[x] = 1;
