@@ -247,6 +247,17 @@ Parity page staging            its context's            ``std`` of its tag     a
 (``SRC_XOR``)                  ``xor_ctx_pending`` bit
                                clear after ``stg``
 Recovery read                  ``rcv`` accepted         ``rcv_end`` of the LUN three LUN operations
+Command in sched               ``tok`` accepted         the first ``lop`` of   ``AGING + (n + 1) x T`` with
+                                                        its tag, its part from ``T = 4 x (LUN operation) + staging``
+                                                        sched or buf, or a
+                                                        ``std`` with ``ERR``
+Parity page in sched           its context's            as a command in sched  as a command in sched
+(PROG_PARITY)                  ``xor_ctx_pending`` bit
+                               clear after ``tok``
+Recovery context               ``dmo`` with ``DROP``    ``dmo`` of the same    ``2,048 x (51 x (3 x LUN operation +
+                               and without ``UNC``      codeword without       BF bound + 400) + MS bound + D)``
+                                                        ``DROP``, or the part
+                                                        from rr that ends it
 ============================== ======================== ====================== ==========================================
 
 The terms come from the rules above. A LUN operation waits on the array for
@@ -263,16 +274,37 @@ and with ``XEN`` an accumulation of up to 576 cycles. A recovery read first
 waits for the LUN's running operation, and during a channel reset for the
 reset, which issues one Reset per target.
 
+A command waits in sched for the commands that may go before it on its
+channel. We count them as ``n``: every command of the channel still queued at
+its token, every later token and recovery read of the channel while it
+waits, and 16 for each reset of the channel that runs in that time. A MOVE counts the
+tokens of every channel, because its source read and relocation slot are
+shared. Each of them holds the channel for at most one turn ``T``, which is
+its own staging, its LUN operation and one recovery read. Reads go ahead of
+writes only until the write head has waited ``AGING`` cycles, which is the
+first term. A PROG_PARITY is timed from the cycle its context has every
+member in, so this row also bounds an XOR context whose members are all
+accumulated until its parity page has been staged and taken by seq.
+
+A codeword that fails its first decode can find every other codeword of the
+512 tags in recovery ahead of it (2,048 in all), and the contexts take the
+soft and rebuild regions one at a time, so we allow each of them a whole
+recovery. One recovery is at most 51 recovery reads (15 ladder levels, since
+level 15 is the soft read, three soft reads, and 32 stripe members with the
+parity page), each with its BF decode and an accumulate pass, then one
+min-sum decode and its DMA-out.
+
 For example, with the testbench's NV-DDR3 channels and ``BF_MAX_ITER`` of 20,
 a BF job must produce its result within 5,260 cycles of the previous one, and
 a staging job must end within 333,664 cycles.
 
-Note that ``LTIM_TIMEOUT`` dominates the LUN operation and recovery read
-bounds. At its reset value of 4,000,000 cycles those two fire only far past
-the cycle budget of most tests, so there they catch a hang only where a test
-lowers ``LTIM_TIMEOUT``. The other bounds do not depend on it. Waits toward
-``mnf_q`` (parts, lookups, tokens) and inside ``mnf_xor`` other than the
-parity page are not bounded here.
+Note that ``LTIM_TIMEOUT`` dominates the LUN operation, recovery read,
+command and recovery context bounds. At its reset value of 4,000,000 cycles
+those fire only far past the cycle budget of most tests, so there they catch
+a hang only where a test lowers ``LTIM_TIMEOUT``. The other bounds do not
+depend on it. Waits toward ``mnf_q`` (parts, lookups, tokens), the recovery
+reads of moves, and the waits inside ``mnf_xor`` other than the parity page
+are not bounded here.
 
 Resets
 ======

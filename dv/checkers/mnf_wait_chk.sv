@@ -47,7 +47,21 @@ module mnf_wait_chk (
     input logic                         msr_ready,
     input logic                         dmo_valid,
     input logic                         dmo_ready,
-    input logic [                  7:0] xor_ctx_pending
+    input logic [                  7:0] xor_ctx_pending,
+    input logic                         tok_valid,
+    input logic                         tok_ready,
+    input logic [       `MNF_TOK_W-1:0] tok_data,
+    input logic [                  7:0] ch_reset_req,
+    input logic                         prt_sched_valid,
+    input logic                         prt_sched_ready,
+    input logic [       `MNF_PRT_W-1:0] prt_sched_data,
+    input logic                         prt_buf_valid,
+    input logic                         prt_buf_ready,
+    input logic [       `MNF_PRT_W-1:0] prt_buf_data,
+    input logic                         prt_rr_valid,
+    input logic                         prt_rr_ready,
+    input logic [       `MNF_PRT_W-1:0] prt_rr_data,
+    input logic [       `MNF_DMO_W-1:0] dmo_data
 );
 
   // Host memory assumed by the bounds: an answer within 4,000 cycles
@@ -57,6 +71,8 @@ module mnf_wait_chk (
   localparam longint DDR_PAGE_CYCLES = PAGE_BYTES / 4;
   localparam longint AXI_IDS = 30;
   localparam longint NEVER = -1;
+  localparam longint RECOVERY_STEPS = 15 + 3 + 33;
+  localparam longint CODEWORDS = 2048;
 
   typedef struct {
     logic [8:0] tag;
@@ -65,6 +81,22 @@ module mnf_wait_chk (
     logic [2:0] context_index;
     longint     start;
   } staging_t;
+
+  typedef struct {
+    logic [8:0] tag;
+    int         channel;
+    bit         move;
+    bit         parity;
+    logic [2:0] context_index;
+    longint     others;
+    longint     start;
+  } queued_t;
+
+  typedef struct {
+    logic [8:0] tag;
+    logic [1:0] codeword;
+    longint     start;
+  } recovery_t;
 
   longint now;
 
@@ -77,6 +109,8 @@ module mnf_wait_chk (
   longint bf_bound;
   longint ms_bound;
   longint dma_bound;
+  longint turn_bound[8];
+  longint recovery_bound;
 
   always_comb begin
     longint lun_busy;
@@ -100,8 +134,19 @@ module mnf_wait_chk (
       lun_op_bound[c] = suspend_factor * (lun_busy + bus_share[c]);
       unit_bound[c] = bus_share[c] + 32 * bf_bound + dma_bound;
       staging_bound[c] = unit_bound[c] + 2 * host_latency + 2 * 528 + 4 * (132 + 60) + 2 * 576;
+      turn_bound[c] = 4 * lun_op_bound[c] + staging_bound[c];
     end
+    recovery_bound = 0;
+    for (int c = 0; c < 8; c++)
+      if (lun_op_bound[c] > recovery_bound) recovery_bound = lun_op_bound[c];
+    recovery_bound = CODEWORDS * (RECOVERY_STEPS * (3 * recovery_bound + bf_bound + 400) + ms_bound + dma_bound);
   end
+
+  // A command queued in sched passes its LUN operation or drop once every
+  // command counted in others has had its turn, after the write aging limit
+  function automatic longint queued_bound(queued_t entry);
+    return longint'(cfg_sched[`MNF_SCFG_AGING]) + (entry.others + 1) * turn_bound[entry.channel];
+  endfunction
 
   // Open waits
   longint   lun_ops          [8][16][$];
@@ -115,6 +160,10 @@ module mnf_wait_chk (
   longint   bf_last_result   [2];
   longint   ms_start;
   longint   dma_wait_start;
+  queued_t  queued           [$];
+  int       queued_on        [8];
+  recovery_t recovering      [$];
+  logic [7:0] reset_before;
 
   // What fired, for the messages
   logic     lun_op_late_q;
@@ -128,6 +177,9 @@ module mnf_wait_chk (
   logic     bf_late_q;
   logic     ms_late_q;
   logic     dma_late_q;
+  logic     queued_late_q;
+  logic     parity_queued_late_q;
+  logic     recovery_context_late_q;
   string    late_what;
   longint   late_age;
   longint   late_bound;
@@ -138,6 +190,20 @@ module mnf_wait_chk (
 
   task automatic start_parity_wait(int index);
     staging[index].start = now;
+  endtask
+
+  task automatic count_turns(int index, longint turns);
+    queued_t entry;
+    entry = queued[index];
+    entry.others += turns;
+    queued[index] = entry;
+  endtask
+
+  task automatic start_queued_wait(int index);
+    queued_t entry;
+    entry = queued[index];
+    entry.start = now;
+    queued[index] = entry;
   endtask
 
   task automatic late(string what, longint age, longint bound);
@@ -158,6 +224,9 @@ module mnf_wait_chk (
     bf_late_q <= 1'b0;
     ms_late_q <= 1'b0;
     dma_late_q <= 1'b0;
+    queued_late_q <= 1'b0;
+    parity_queued_late_q <= 1'b0;
+    recovery_context_late_q <= 1'b0;
 
     if (!rst_n) begin
       now <= 0;
@@ -178,6 +247,10 @@ module mnf_wait_chk (
       end
       ms_start <= NEVER;
       dma_wait_start <= NEVER;
+      queued.delete();
+      recovering.delete();
+      for (int c = 0; c < 8; c++) queued_on[c] = 0;
+      reset_before <= '0;
     end else begin
       now <= now + 1;
 
@@ -294,6 +367,106 @@ module mnf_wait_chk (
         end
       end
 
+      // Commands in sched, from the token to the first LUN operation of the
+      // tag, its drop or its staging error. Every later token and recovery
+      // read of the channel may go first, and a channel reset in the wait
+      // counts as 16 turns. A parity page starts once its context has every
+      // member in.
+      begin
+        logic [`MNF_LOP_W-1:0] op;
+        logic [8:0] gone[$];
+        gone.delete();
+        if (tok_valid && tok_ready && tok_data[`MNF_TOK_OPCODE] != `MNF_OP_REGEN_PAR) begin
+          queued_t entry;
+          entry.tag = tok_data[`MNF_TOK_TAG];
+          entry.channel = int'(tok_data[`MNF_TOK_CH]);
+          entry.move = tok_data[`MNF_TOK_OPCODE] == `MNF_OP_MOVE;
+          entry.parity = tok_data[`MNF_TOK_OPCODE] == `MNF_OP_PROG_PARITY;
+          entry.context_index = tok_data[`MNF_TOK_XCTX];
+          entry.others = longint'(queued_on[entry.channel]) + (ch_reset_req[entry.channel] ? 16 : 0);
+          entry.start = entry.parity ? NEVER : now;
+          for (int i = 0; i < queued.size(); i++)
+            if (queued[i].tag == entry.tag) begin
+              queued_on[queued[i].channel]--;
+              queued.delete(i);
+              break;
+            end
+          for (int i = 0; i < queued.size(); i++)
+            if (queued[i].move || queued[i].channel == entry.channel) count_turns(i, 1);
+          queued.push_back(entry);
+          queued_on[entry.channel]++;
+        end
+        if (rcv_valid && rcv_ready)
+          for (int i = 0; i < queued.size(); i++)
+            if (queued[i].channel == int'(rcv_data[`MNF_RCV_LUN]) / 16) count_turns(i, 1);
+        for (int c = 0; c < 8; c++) begin
+          if (ch_reset_req[c] && !reset_before[c])
+            for (int i = 0; i < queued.size(); i++)
+              if (queued[i].channel == c) count_turns(i, 16);
+          op = lop_data[c*`MNF_LOP_W+:`MNF_LOP_W];
+          if (lop_valid[c] && lop_ready[c]) gone.push_back(op[`MNF_LOP_TAG]);
+        end
+        reset_before <= ch_reset_req;
+        if (prt_sched_valid && prt_sched_ready) gone.push_back(prt_sched_data[`MNF_PRT_TAG]);
+        if (prt_buf_valid && prt_buf_ready) gone.push_back(prt_buf_data[`MNF_PRT_TAG]);
+        if (std_valid && std_ready && std_data[`MNF_STD_ERR]) gone.push_back(std_data[`MNF_STD_TAG]);
+        foreach (gone[g])
+          for (int i = 0; i < queued.size(); i++)
+            if (queued[i].tag == gone[g]) begin
+              queued_on[queued[i].channel]--;
+              queued.delete(i);
+              break;
+            end
+        // Swept every 16 cycles to keep the simulation fast
+        for (int i = 0; i < queued.size() && now % 16 == 0; i++) begin
+          if (queued[i].start == NEVER) begin
+            if (!xor_ctx_pending[queued[i].context_index]) start_queued_wait(i);
+          end else if (now - queued[i].start > queued_bound(queued[i])) begin
+            if (queued[i].parity) parity_queued_late_q <= 1'b1;
+            else queued_late_q <= 1'b1;
+            late($sformatf("command of tag %0d queued in sched for channel %0d", queued[i].tag, queued[i].channel),
+                 now - queued[i].start, queued_bound(queued[i]));
+          end
+        end
+      end
+
+      // Recovery contexts of host codewords, from the dropped first decode
+      // to the recovered dmo or the part that ends them
+      if (dmo_valid && dmo_ready) begin
+        if (dmo_data[`MNF_DMO_DROP] && !dmo_data[`MNF_DMO_UNC] && !dmo_data[`MNF_DMO_RAW]) begin
+          recovery_t entry;
+          entry.tag = dmo_data[`MNF_DMO_TAG];
+          entry.codeword = dmo_data[`MNF_DMO_CWIDX];
+          entry.start = now;
+          recovering.push_back(entry);
+        end else if (!dmo_data[`MNF_DMO_DROP]) begin
+          for (int i = 0; i < recovering.size(); i++)
+            if (recovering[i].tag == dmo_data[`MNF_DMO_TAG] && recovering[i].codeword == dmo_data[`MNF_DMO_CWIDX]) begin
+              recovering.delete(i);
+              break;
+            end
+        end
+      end
+      if (prt_rr_valid && prt_rr_ready) begin
+        logic [3:0] unc;
+        bit ended;
+        unc = prt_rr_data[`MNF_PRT_UNC];
+        ended = 0;
+        for (int i = recovering.size() - 1; i >= 0; i--)
+          if (recovering[i].tag == prt_rr_data[`MNF_PRT_TAG] && unc[recovering[i].codeword]) recovering.delete(i);
+        if (unc == 4'd0 && prt_rr_data[`MNF_PRT_STATUS] != `MNF_ST_OK)
+          for (int i = 0; i < recovering.size() && !ended; i++)
+            if (recovering[i].tag == prt_rr_data[`MNF_PRT_TAG]) begin
+              recovering.delete(i);
+              ended = 1;
+            end
+      end
+      if (recovering.size() != 0 && now - recovering[0].start > recovery_bound) begin
+        recovery_context_late_q <= 1'b1;
+        late($sformatf("recovery of codeword %0d of tag %0d", recovering[0].codeword, recovering[0].tag),
+             now - recovering[0].start, recovery_bound);
+      end
+
       // Decode jobs
       begin
         logic [1:0] job_fire;
@@ -376,6 +549,16 @@ module mnf_wait_chk (
   a_wait_dma :
   assert property (!dma_late_q)
   else $error("%s waited %0d cycles, bound %0d", late_what, late_age, late_bound);
+  a_wait_sched :
+  assert property (!queued_late_q)
+  else $error("%s waited %0d cycles, bound %0d", late_what, late_age, late_bound);
+  a_wait_parity_members :
+  assert property (!parity_queued_late_q)
+  else $error("parity page, %s, waited %0d cycles with every member in, bound %0d", late_what, late_age,
+              late_bound);
+  a_wait_recovery_context :
+  assert property (!recovery_context_late_q)
+  else $error("%s waited %0d cycles, bound %0d", late_what, late_age, late_bound);
 
 endmodule
 
@@ -425,7 +608,21 @@ bind mnf_top mnf_wait_chk u_mnf_wait_chk (
     .msr_ready      (msr_ready),
     .dmo_valid      (dmo_valid),
     .dmo_ready      (dmo_ready),
-    .xor_ctx_pending(xor_ctx_pending)
+    .xor_ctx_pending(xor_ctx_pending),
+    .tok_valid      (tok_valid),
+    .tok_ready      (tok_ready),
+    .tok_data       (tok_data),
+    .ch_reset_req   (ch_reset_req),
+    .prt_sched_valid(prt_sched_valid),
+    .prt_sched_ready(prt_sched_ready),
+    .prt_sched_data (prt_sched_data),
+    .prt_buf_valid  (prt_buf_valid),
+    .prt_buf_ready  (prt_buf_ready),
+    .prt_buf_data   (prt_buf_data),
+    .prt_rr_valid   (prt_rr_valid),
+    .prt_rr_ready   (prt_rr_ready),
+    .prt_rr_data    (prt_rr_data),
+    .dmo_data       (dmo_data)
 );
 
 // Landing queues of one channel
