@@ -1,4 +1,4 @@
-// Lost soft reads, deadlines, use case 3 reductions, channel resets, parity reads and random groups, included into tb_top
+// Lost soft reads, deadlines, use case 3 reductions, channel resets, parity reads, random groups and queued drops, included into tb_top
 
   localparam bit [31:0] VER_RR_SOFT_ONLY = 32'h2;
   localparam int VER_SOFT_ROW = (41 << 8) | 9;
@@ -1432,6 +1432,319 @@
              "no copy-back move reached the dies");
   endtask
 
+  // Channel resets with one kind of command still queued in sched. Each case
+  // holds its LUN with a long first program on the die, queues the command
+  // of the case behind it and resets the channel. Every command that sched
+  // still held at a reset must end ABORTED, once.
+  localparam int VER_DROP_CH = 5;
+  localparam int VER_DROP_TGT = 3;
+  localparam longint VER_DROP_TPROG = 100_000;
+
+  nfc_cmd ver_drop_cmds[$];
+  int ver_drop_parts[int];
+  bit ver_drop_watching;
+
+  task automatic ver_watch_drop_parts();
+    while (ver_drop_watching) begin
+      @(posedge clk);
+      if (u_dut.prt_sched_valid && u_dut.prt_sched_ready) begin
+        int tag;
+        tag = int'(u_dut.prt_sched_data[`MNF_PRT_TAG]);
+        ver_drop_parts[tag] = ver_drop_parts.exists(tag) ? ver_drop_parts[tag] + 1 : 1;
+      end
+    end
+  endtask
+
+  longint unsigned ver_rcv_seen[int];
+
+  task automatic ver_watch_rcv();
+    while (ver_drop_watching) begin
+      @(posedge clk);
+      if (u_dut.rcv_valid && u_dut.rcv_ready) ver_rcv_seen[int'(u_dut.rcv_data[`MNF_RCV_LUN])] = cycle;
+    end
+  endtask
+
+  // Any outcome is allowed to the scoreboard, the judgement comes later
+  function automatic void ver_drop_track(nfc_cmd cmd);
+    cmd.status_set[ST_ABORTED] = 1;
+    for (int k = 0; k < 4; k++) cmd.lenient[k] = 1;
+    ver_drop_cmds.push_back(cmd);
+  endfunction
+
+  task automatic ver_drop_post(nfc_cmd cmd, int ring);
+    cmd.ring = ring;
+    ver_drop_track(cmd);
+    fw.post(cmd);
+    fw.doorbell(ring);
+  endtask
+
+  task automatic ver_drop_setup();
+    mnf_nand_pkg::mnf_nand_cfg cfg;
+    mnf_nand_pkg::set_rber(1.0e-3);
+    bring_up();
+    cfg = mnf_nand_pkg::nand_cfg();
+    cfg.t_prog = VER_DROP_TPROG;
+    model.follow_inpar = 1;
+    ver_drop_cmds.delete();
+    ver_drop_parts.delete();
+    ver_rcv_seen.delete();
+    ver_drop_watching = 1;
+    fork
+      ver_watch_streams();
+      ver_watch_drop_parts();
+      ver_watch_rcv();
+    join_none
+  endtask
+
+  // The long program that holds the LUN, on the die before anything else
+  task automatic ver_drop_hold(int lunsel, int row, output nfc_cmd hold);
+    int waited;
+    hold = make_program(VER_DROP_CH, VER_DROP_TGT, lunsel, row);
+    ver_drop_post(hold, 1);
+    for (waited = 0; waited < 100_000; waited += 100) begin
+      bit taken;
+      fw.wait_cycles(100);
+      taken = 0;
+      foreach (ver_tokens[tag])
+        foreach (ver_tokens[tag][i])
+          if (ver_token_matches(hold, ver_tokens[tag][i].data) && ver_lop_taken.exists(tag)) taken = 1;
+      if (taken) break;
+    end
+    sb.check(waited < 100_000, $sformatf("%s never reached seq", hold.describe()));
+    fw.wait_cycles(500);
+  endtask
+
+  // Set the reset and wait for its end. The channel is in SDR afterwards.
+  task automatic ver_drop_reset();
+    $display("[%0d] ver_drop: reset of channel %0d, %0d commands tracked", cycle, VER_DROP_CH, ver_drop_cmds.size());
+    fw.write_reg(R_CH0 + 16'(16 * VER_DROP_CH), 32'h1);
+    holes_wait_channel_reset(VER_DROP_CH);
+  endtask
+
+  // Held by sched at the reset: token before it, no LUN operation taken or
+  // offered, and no staging started
+  function automatic bit ver_drop_queued(nfc_cmd cmd, longint unsigned reset_at);
+    longint unsigned token_at;
+    token_at = ver_token_cycle(cmd);
+    if (token_at == 0 || token_at >= reset_at) return 0;
+    if (ver_event_in(VER_EVENT_LOP, cmd.got_tag, token_at, reset_at - 1)) return 0;
+    if (ver_event_in(VER_EVENT_OFFERED, cmd.got_tag, reset_at, reset_at)) return 0;
+    if (ver_event_in(VER_EVENT_STAGED, cmd.got_tag, token_at, reset_at - 1)) return 0;
+    return 1;
+  endfunction
+
+  // Every tracked command completed once, and those sched held at a reset
+  // of the channel ended ABORTED. Returns how many were held.
+  function automatic int ver_drop_judge(string what);
+    int held;
+    held = 0;
+    ver_drop_watching = 0;
+    foreach (ver_drop_cmds[i]) begin
+      nfc_cmd cmd;
+      bit queued;
+      cmd = ver_drop_cmds[i];
+      if (sb.pending.exists(cmd.cid)) begin
+        sb.error($sformatf("%s: %s never completed", what, cmd.describe()));
+        continue;
+      end
+      queued = 0;
+      foreach (ver_reset_start[VER_DROP_CH][r])
+        if (ver_drop_queued(cmd, ver_reset_start[VER_DROP_CH][r])) queued = 1;
+      $display("ver_drop %s: %s tag %0d status %02h IN_PARITY %0d, %s, done %0d", what, cmd.describe(),
+               cmd.got_tag, cmd.got_status, cmd.got_inpar, queued ? "held by sched at a reset" : "not held",
+               cmd.done_cycle);
+      if (ver_drop_parts.exists(cmd.got_tag))
+        sb.check(ver_drop_parts[cmd.got_tag] == 1, $sformatf("%s: %s got %0d ABORTED parts from sched", what,
+                                                             cmd.describe(), ver_drop_parts[cmd.got_tag]));
+      if (cmd.got_status == ST_ABORTED && cmd.opcode == OP_PROGRAM) model.forget_page(cmd.lun(), cmd.row);
+      if (cmd.got_status == ST_ABORTED && cmd.opcode == OP_MOVE) model.forget_page(ver_dest_lun(cmd), cmd.drow);
+      if (!queued) continue;
+      held++;
+      sb.check(cmd.got_status == ST_ABORTED,
+               $sformatf("%s: %s was held by sched at the reset and ended %02h, not ABORTED", what, cmd.describe(),
+                         cmd.got_status));
+      if (cmd.opcode == OP_PROGRAM)
+        sb.check(!cmd.got_inpar, $sformatf("%s: %s dropped by sched with IN_PARITY set", what, cmd.describe()));
+    end
+    return held;
+  endfunction
+
+  // Back to NV-DDR3, then a program and its read on the LUN
+  task automatic ver_drop_after(int lunsel, int row);
+    mnf_nand_pkg::mnf_nand_cfg cfg;
+    nfc_cmd write;
+    nfc_cmd read;
+    cfg = mnf_nand_pkg::nand_cfg();
+    cfg.t_prog = 6_000;
+    fw.wait_idle(1_000_000);
+    holes_retrain(VER_DROP_CH);
+    write = make_program(VER_DROP_CH, VER_DROP_TGT, lunsel, row);
+    fw.post(write);
+    fw.doorbell(1);
+    fw.wait_idle(400_000);
+    read = make_read(VER_DROP_CH, VER_DROP_TGT, lunsel, row, 4'hf);
+    fw.post(read);
+    fw.doorbell(0);
+    fw.wait_idle(400_000);
+    sb.check(write.got_status == ST_OK && read.got_status == ST_OK,
+             $sformatf("after the reset: program %02h, read %02h", write.got_status, read.got_status));
+  endtask
+
+  // (a) An XOR member, with a plain program queued behind it
+  task automatic test_ver_drop_member();
+    localparam int CTX = 1;
+    nfc_cmd hold;
+    nfc_cmd member;
+    nfc_cmd parity;
+    ver_drop_setup();
+    ver_drop_hold(0, 20'h05100, hold);
+    member = make_member(VER_DROP_CH, VER_DROP_TGT, 0, CTX);
+    ver_drop_post(member, 1);
+    ver_drop_post(make_program(VER_DROP_CH, VER_DROP_TGT, 0, 20'h05101), 1);
+    fw.wait_cycles(3_000);
+    ver_drop_reset();
+    fw.wait_idle(1_000_000);
+    sb.check(ver_drop_judge("member") >= 2, "the member and the program behind it were not both held by sched");
+    expect_ctx_free("after the member's end");
+
+    // The stripe's parity page holds exactly what the context took
+    parity = make_parity(0, 6, 1, CTX);
+    fw.post(parity);
+    fw.doorbell(1);
+    fw.wait_idle(400_000);
+    sb.check(parity.got_status == ST_OK, $sformatf("%s: status %02h", parity.describe(), parity.got_status));
+    model.release_ctx(CTX);
+    expect_ctx_free("after the parity page");
+    ver_drop_after(0, 20'h05200);
+  endtask
+
+  // (b) A PROG_PARITY whose members are all in, queued behind the hold
+  task automatic test_ver_drop_parity();
+    localparam int CTX = 2;
+    nfc_cmd hold;
+    nfc_cmd member;
+    nfc_cmd parity;
+    ver_drop_setup();
+    member = make_member(1, 4, 0, CTX);
+    fw.post(member);
+    fw.doorbell(1);
+    fw.wait_idle(400_000);
+    sb.check(member.got_status == ST_OK && member.got_inpar, $sformatf("%s: status %02h IN_PARITY %0d",
+                                                                       member.describe(), member.got_status,
+                                                                       member.got_inpar));
+    ver_drop_hold(1, 20'h05100, hold);
+    parity = make_parity(VER_DROP_CH, VER_DROP_TGT, 1, CTX);
+    ver_drop_post(parity, 1);
+    ver_drop_post(make_program(VER_DROP_CH, VER_DROP_TGT, 1, 20'h05101), 1);
+    fw.wait_cycles(3_000);
+    ver_drop_reset();
+    fw.wait_idle(1_000_000);
+    sb.check(ver_drop_judge("parity") >= 2, "the parity page and the program behind it were not both held by sched");
+    if (parity.got_status == ST_ABORTED) begin
+      model.release_ctx(CTX);
+      expect_ctx_free("after the aborted parity page");
+    end
+    ver_drop_after(1, 20'h05200);
+  endtask
+
+  // (c) A MOVE into the held LUN, its source on another channel
+  task automatic test_ver_drop_move();
+    nfc_cmd hold;
+    nfc_cmd move;
+    nfc_cmd again;
+    ver_drop_setup();
+    void'(model.preload(2, 2, 0, 20'h04a10));
+    void'(model.preload(2, 2, 0, 20'h04a11));
+    ver_drop_hold(0, 20'h05100, hold);
+    move = make_move(move_lun(2, 2, 0), 20'h04a10, move_lun(VER_DROP_CH, VER_DROP_TGT, 0), 20'h05101);
+    ver_drop_post(move, 2);
+    ver_drop_post(make_program(VER_DROP_CH, VER_DROP_TGT, 0, 20'h05102), 1);
+    fw.wait_cycles(20_000);
+    ver_drop_reset();
+    fw.wait_idle(1_000_000);
+    sb.check(ver_drop_judge("move") >= 2, "the move and the program behind it were not both held by sched");
+    if (move.got_status == ST_ABORTED)
+      sb.check(!mnf_nand_pkg::page_programmed(VER_DROP_CH, VER_DROP_TGT, 0, 20'h05101),
+               "the aborted move programmed its destination");
+
+    // The relocation slot is free again
+    ver_drop_after(0, 20'h05200);
+    again = make_move(move_lun(2, 2, 0), 20'h04a11, move_lun(VER_DROP_CH, VER_DROP_TGT, 0), 20'h05300);
+    fw.post(again);
+    fw.doorbell(2);
+    fw.wait_idle(600_000);
+    sb.check(again.got_status == ST_OK, $sformatf("%s after the reset: status %02h", again.describe(),
+                                                 again.got_status));
+  endtask
+
+  // (d) Reads held behind earlier programs of their page, one on the die
+  // and one queued
+  task automatic test_ver_drop_held_read();
+    nfc_cmd hold;
+    ver_drop_setup();
+    ver_drop_hold(0, 20'h05100, hold);
+    ver_drop_post(make_read(VER_DROP_CH, VER_DROP_TGT, 0, 20'h05100, 4'hf), 0);
+    ver_drop_post(make_program(VER_DROP_CH, VER_DROP_TGT, 0, 20'h05101), 1);
+    fw.wait_cycles(1_000);
+    ver_drop_post(make_read(VER_DROP_CH, VER_DROP_TGT, 0, 20'h05101, 4'hf), 0);
+    fw.wait_cycles(3_000);
+    ver_drop_reset();
+    fw.wait_idle(1_000_000);
+    sb.check(ver_drop_judge("held read") >= 3, "the held reads and the queued program were not all held by sched");
+    ver_drop_after(0, 20'h05200);
+  endtask
+
+  // (e) A host read whose soft read waits in sched for the held LUN
+  task automatic test_ver_drop_recovery();
+    nfc_cmd hold;
+    nfc_cmd read;
+    int waited;
+    bit handed;
+    ver_drop_setup();
+    holes_dead_read(VER_DROP_CH, VER_DROP_TGT, 0, read);
+    ver_drop_post(read, 0);
+    ver_drop_hold(0, 20'h05100, hold);
+    handed = 0;
+    for (waited = 0; waited < 200_000 && !handed; waited++) begin
+      @(posedge clk);
+      if (ver_rcv_seen.exists(ver_lun_of(VER_DROP_CH, VER_DROP_TGT, 0))) handed = 1;
+    end
+    sb.check(handed, "no recovery read of the dead page reached sched");
+    fw.wait_cycles(2_000);
+    sb.check(sb.pending.exists(read.cid), $sformatf("%s completed before the reset", read.describe()));
+    ver_drop_reset();
+    fw.wait_idle(1_000_000);
+    void'(ver_drop_judge("recovery"));
+    sb.check(read.got_status == ST_ABORTED,
+             $sformatf("%s: its recovery read was held by sched at the reset, status %02h", read.describe(),
+                       read.got_status));
+    ver_drop_after(0, 20'h05200);
+  endtask
+
+  // (f) A second reset while a write fetched before the first is queued
+  task automatic test_ver_drop_twice();
+    localparam int CTX = 3;
+    nfc_cmd hold;
+    ver_drop_setup();
+    ver_drop_hold(0, 20'h05100, hold);
+    ver_drop_post(make_member(VER_DROP_CH, VER_DROP_TGT, 0, CTX), 1);
+    ver_drop_post(make_program(VER_DROP_CH, VER_DROP_TGT, 0, 20'h05101), 1);
+    ver_drop_post(make_program(VER_DROP_CH, VER_DROP_TGT, 0, 20'h05102), 1);
+    fw.wait_cycles(3_000);
+    ver_drop_reset();
+
+    // In SDR now, more writes for the LUN and the second reset
+    ver_drop_post(make_program(VER_DROP_CH, VER_DROP_TGT, 0, 20'h05103), 1);
+    ver_drop_post(make_program(VER_DROP_CH, VER_DROP_TGT, 0, 20'h05104), 1);
+    fw.wait_cycles(8_000);
+    ver_drop_reset();
+    fw.wait_idle(1_000_000);
+    sb.check(ver_reset_start[VER_DROP_CH].size() == 2, $sformatf("%0d resets of channel %0d seen",
+                                                                 ver_reset_start[VER_DROP_CH].size(), VER_DROP_CH));
+    sb.check(ver_drop_judge("second reset") >= 4, "fewer than four writes were held by sched at the resets");
+    ver_drop_after(0, 20'h05200);
+  endtask
+
   function automatic bit ver_defaults(string name);
     case (name)
       "ver_rcv_soft_timeout", "ver_rcv_soft_fail": max_cycles = 1_000_000;
@@ -1443,6 +1756,8 @@
       "ver_parity_reset_regen": max_cycles = 5_000_000;
       "ver_reset_random": max_cycles = 6_000_000;
       "ver_group_random": max_cycles = 4_000_000;
+      "ver_drop_member", "ver_drop_parity", "ver_drop_move", "ver_drop_held_read", "ver_drop_recovery",
+      "ver_drop_twice": max_cycles = 4_000_000;
       default: return 1'b0;
     endcase
     use_ddr = 1;
@@ -1463,6 +1778,12 @@
       "ver_parity_nocrc": test_ver_parity_nocrc();
       "ver_reset_random": test_ver_reset_random();
       "ver_group_random": test_ver_group_random();
+      "ver_drop_member": test_ver_drop_member();
+      "ver_drop_parity": test_ver_drop_parity();
+      "ver_drop_move": test_ver_drop_move();
+      "ver_drop_held_read": test_ver_drop_held_read();
+      "ver_drop_recovery": test_ver_drop_recovery();
+      "ver_drop_twice": test_ver_drop_twice();
       default: found = 1'b0;
     endcase
   endtask
