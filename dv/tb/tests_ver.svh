@@ -1,4 +1,4 @@
-// Lost soft reads, deadlines, use case 3 reductions, channel resets, parity reads, random groups and queued drops, included into tb_top
+// Lost soft reads, deadlines, use case 3 reductions, channel resets, parity reads, random groups, queued drops and ring faults, included into tb_top
 
   localparam bit [31:0] VER_RR_SOFT_ONLY = 32'h2;
   localparam int VER_SOFT_ROW = (41 << 8) | 9;
@@ -1745,6 +1745,190 @@
     ver_drop_after(0, 20'h05200);
   endtask
 
+  // Rings 0 and 1 posted together. Each fetch of ring 0 takes up to 16
+  // descriptors whatever its credit, so while ring 1 has descriptors posted
+  // a run of ring 0 tokens may reach SQ_WEIGHT - 1 + 16 but no more.
+  int ver_token_rings[$];
+  bit ver_ring_watching;
+
+  task automatic ver_watch_token_rings();
+    while (ver_ring_watching) begin
+      @(posedge clk);
+      if (u_dut.tok_valid && u_dut.tok_ready) ver_token_rings.push_back(int'(u_dut.tok_data[`MNF_TOK_RING]));
+    end
+  endtask
+
+  task automatic test_ver_ring_weights();
+    localparam int READS = 60;
+    localparam int WRITES = 12;
+    int weight[2];
+    int posted[2];
+    int fetched[2];
+    int limit[2];
+    int run;
+    int last;
+    int longest[2];
+    bit started;
+    nfc_cmd commands[$];
+    bring_up();
+    weight = '{4, 2};
+    for (int r = 0; r < 2; r++) fw.write_reg(sq_reg(r, 'hc), 32'(weight[r]));
+    for (int i = 0; i < READS; i++) begin
+      int ch;
+      int tgt;
+      int lunsel;
+      spread_lun(i, ch, tgt, lunsel);
+      void'(model.preload(ch, tgt, lunsel, 20'h03200 + i));
+      commands.push_back(make_read(ch, tgt, lunsel, 20'h03200 + i, 4'hf));
+    end
+    for (int i = 0; i < WRITES; i++) begin
+      int ch;
+      int tgt;
+      int lunsel;
+      spread_lun(i + 3, ch, tgt, lunsel);
+      commands.push_back(make_program(ch, tgt, 1, 20'h05600 + i));
+    end
+    ver_token_rings.delete();
+    ver_ring_watching = 1;
+    fork
+      ver_watch_token_rings();
+    join_none
+    foreach (commands[i]) fw.post(commands[i]);
+    fw.doorbell(0);
+    fw.doorbell(1);
+    fw.wait_idle(1_000_000);
+    ver_ring_watching = 0;
+
+    // Runs while both rings hold unfetched descriptors, from ring 1's first
+    posted = '{READS, WRITES};
+    fetched = '{0, 0};
+    longest = '{0, 0};
+    foreach (limit[r]) limit[r] = weight[r] - 1 + 16;
+    run = 0;
+    last = -1;
+    started = 0;
+    foreach (ver_token_rings[i]) begin
+      int ring;
+      ring = ver_token_rings[i];
+      if (ring > 1) continue;
+      if (ring == 1) started = 1;
+      run = ring == last ? run + 1 : 1;
+      last = ring;
+      if (started && fetched[0] < posted[0] && fetched[1] < posted[1]) begin
+        if (run > longest[ring]) longest[ring] = run;
+        sb.check(run <= limit[ring], $sformatf("ring %0d fetched %0d descriptors in a row with weight %0d",
+                                               ring, run, weight[ring]));
+      end
+      fetched[ring]++;
+    end
+    $display("ver_ring_weights: longest runs %0d (ring 0) and %0d (ring 1) while both rings had work", longest[0],
+             longest[1]);
+    sb.check(fetched[0] == READS && fetched[1] == WRITES,
+             $sformatf("tokens from ring 0: %0d of %0d, ring 1: %0d of %0d", fetched[0], READS, fetched[1], WRITES));
+    foreach (commands[i])
+      sb.check(commands[i].got_status == ST_OK, $sformatf("%s: status %02h", commands[i].describe(),
+                                                         commands[i].got_status));
+  endtask
+
+  // SLVERR on the third of four descriptors of ring 0. The ring stops with
+  // SQ_HEAD on the bad slot while ring 1 keeps running, and clearing STOPPED
+  // fetches the last two again.
+  task automatic test_ver_fetch_error();
+    nfc_cmd reads[$];
+    nfc_cmd other;
+    bit [31:0] value;
+    int errors_before;
+    int slot;
+    int waited;
+    bring_up();
+    for (int i = 0; i < 4; i++) begin
+      void'(model.preload(i, 1, 0, 20'h03100 + i));
+      reads.push_back(make_read(i, 1, 0, 20'h03100 + i, 4'hf));
+    end
+    slot = (fw.sq_tail[0] + 2) % (1 << fw.sq_log2[0]);
+    axi_config::add_error(fw.sq_base[0] + 64 * slot, 64, 2'b10);
+    errors_before = fw.ring_errors;
+    foreach (reads[i]) fw.post(reads[i]);
+    fw.doorbell(0);
+    fw.wait_cycles(30_000);
+
+    fw.read_reg(sq_reg(0, 'h18), value);
+    sb.check(value[1], "SQ_CTRL.STOPPED of ring 0 clear after a fetch error");
+    fw.read_reg(sq_reg(0, 'h14), value);
+    sb.check(int'(value[11:0]) == slot, $sformatf("SQ_HEAD %0d after the fetch error, bad slot %0d", value[11:0],
+                                                  slot));
+    sb.check(fw.ring_errors > errors_before, "no RING_ERR interrupt after the fetch error");
+    for (int i = 0; i < 4; i++)
+      sb.check(sb.pending.exists(reads[i].cid) == (i >= 2),
+               $sformatf("%s: %s before the restart", reads[i].describe(),
+                         sb.pending.exists(reads[i].cid) ? "not completed" : "completed"));
+
+    // Ring 1 is not stopped
+    other = make_program(5, 2, 1, 20'h05400);
+    fw.post(other);
+    fw.doorbell(1);
+    for (waited = 0; waited < 300_000 && sb.pending.exists(other.cid); waited += 100) fw.wait_cycles(100);
+    sb.check(other.got_status == ST_OK && !sb.pending.exists(other.cid),
+             $sformatf("%s on ring 1 while ring 0 is stopped: status %02h", other.describe(), other.got_status));
+
+    // Restart at the bad descriptor
+    axi_config::clear_errors();
+    fw.write_reg(sq_reg(0, 'h18), 32'h3);
+    fw.wait_idle(400_000);
+    foreach (reads[i])
+      sb.check(reads[i].got_status == ST_OK, $sformatf("%s: status %02h", reads[i].describe(), reads[i].got_status));
+  endtask
+
+  // SLVERR on the completion slot of the next entry. The completion ring
+  // stops with the entry unwritten, and after STOPPED is cleared the entry
+  // is written once to the same slot.
+  task automatic test_ver_cq_error();
+    nfc_cmd first;
+    nfc_cmd second;
+    nfc_cmd third;
+    bit [31:0] value;
+    int errors_before;
+    bring_up();
+    void'(model.preload(3, 4, 1, 20'h03300));
+    first = make_read(3, 4, 1, 20'h03300, 4'hf);
+    fw.post(first);
+    fw.doorbell(0);
+    fw.wait_idle(200_000);
+
+    fw.read_reg(R_CQ_TAIL, value);
+    axi_config::add_error(fw.cq_base + 32 * value[11:0], 32, 2'b10);
+    errors_before = fw.ring_errors;
+    second = make_program(6, 1, 0, 20'h05500);
+    fw.post(second);
+    fw.doorbell(1);
+    fw.wait_cycles(60_000);
+    fw.read_reg(R_CQ_CTRL, value);
+    sb.check(value[2], "CQ_CTRL.STOPPED clear after a completion write error");
+    sb.check(fw.ring_errors > errors_before, "no RING_ERR interrupt after the completion write error");
+    sb.check(sb.pending.exists(second.cid), $sformatf("%s completed through a failed completion write",
+                                                      second.describe()));
+
+    // The register table does not say how STOPPED of CQ_CTRL clears, so we
+    // write it as a one first, as in SQ_CTRL, and then as a zero
+    axi_config::clear_errors();
+    fw.write_reg(R_CQ_CTRL, 32'h5);
+    fw.read_reg(R_CQ_CTRL, value);
+    if (value[2]) begin
+      $display("ver_cq_error: CQ_CTRL.STOPPED stays set after writing 1, writing 0");
+      fw.write_reg(R_CQ_CTRL, 32'h1);
+      fw.read_reg(R_CQ_CTRL, value);
+    end
+    sb.check(!value[2], "CQ_CTRL.STOPPED cannot be cleared");
+    fw.wait_idle(200_000);
+    sb.check(second.got_status == ST_OK, $sformatf("%s: status %02h", second.describe(), second.got_status));
+
+    third = make_read(6, 1, 0, 20'h05500, 4'hf);
+    fw.post(third);
+    fw.doorbell(0);
+    fw.wait_idle(200_000);
+    sb.check(third.got_status == ST_OK, $sformatf("%s: status %02h", third.describe(), third.got_status));
+  endtask
+
   function automatic bit ver_defaults(string name);
     case (name)
       "ver_rcv_soft_timeout", "ver_rcv_soft_fail": max_cycles = 1_000_000;
@@ -1758,6 +1942,7 @@
       "ver_group_random": max_cycles = 4_000_000;
       "ver_drop_member", "ver_drop_parity", "ver_drop_move", "ver_drop_held_read", "ver_drop_recovery",
       "ver_drop_twice": max_cycles = 4_000_000;
+      "ver_ring_weights", "ver_fetch_error", "ver_cq_error": max_cycles = 1_500_000;
       default: return 1'b0;
     endcase
     use_ddr = 1;
@@ -1784,6 +1969,9 @@
       "ver_drop_held_read": test_ver_drop_held_read();
       "ver_drop_recovery": test_ver_drop_recovery();
       "ver_drop_twice": test_ver_drop_twice();
+      "ver_ring_weights": test_ver_ring_weights();
+      "ver_fetch_error": test_ver_fetch_error();
+      "ver_cq_error": test_ver_cq_error();
       default: found = 1'b0;
     endcase
   endtask
