@@ -36,7 +36,7 @@ row whose test does not exist yet says so.
      - Reads at the 1:64:512 mix need more than the whole bus with 1.33 us of overhead each
      - serious
      - 0.9 us read budget: first poll from the tR timer, output with 00h after the status, other targets' commands in gaps
-     - per-read bus time from the die-model trace on an idle channel: ``ddr_read_bus_time`` (727.5 ns); use case 3 with the per-read bus time from the die trace: ``make uc3``, which has not produced a figure yet. ``uc3_512`` (seed 333) stops at cycle 416,518 on ``a_final_has_op`` of ``mnf_sched_chk`` before it reports, and ``ver_pair_groups`` (seed 805) stops on the same assertion with one target, a known failure (see the README)
+     - per-read bus time from the die-model trace on an idle channel: ``ddr_read_bus_time`` (727.5 ns); use case 3 with the per-read bus time from the die trace: ``make uc3``, which has not produced a figure yet. ``uc3_512`` (seed 333) stopped at cycle 416,518 on ``a_final_has_op`` of ``mnf_sched_chk`` before it reported and has not been run since. ``ver_pair_groups`` (seed 805), a one-target case of that stop, passes
    * - 5
      - Two page slots per channel queue reads and programs for slots
      - serious
@@ -66,7 +66,7 @@ row whose test does not exist yet says so.
      - A channel reset completes a read whose codewords are still in flight; the reused tag is corrupted by late writes
      - blocker
      - per-tag live-part count, shared units drop an aborted tag's parts after their current step, the completion is written once at zero
-     - top-level ``channel_reset`` (seed 221), which aims the reset at a moment when the channel has work in the die, a decoder, the DMA, recovery, staging and XOR accumulation, then runs traffic on the freed tags and units; it fails (decoder and DMA empty at the reset, a hang after it), see the README
+     - top-level ``channel_reset`` (seeds 221 to 223, pass), which aims the reset at a moment when the channel has work in the die, a decoder, the DMA, recovery, staging and XOR accumulation, then runs traffic on the freed tags and units. ``ver_reset_busy`` (seed 807, passes) resets a channel while decoder, DMA and staged programs all hold work
    * - 11
      - A held read or a read behind a barrier triggers a suspend that can never resume
      - blocker
@@ -76,7 +76,7 @@ row whose test does not exist yet says so.
      - After a channel reset firmware cannot tell which aborted programs are in the parity
      - serious
      - accumulate a page completely or not at all, after error-free staging; IN_PARITY bit in every program completion
-     - top-level ``dr12_reset_staging`` (seed 712, passes). A stripe has AXI errors on three members and its channel is reset while members stage. IN_PARITY of every program is checked and rebuilds follow. Also ``xor_member_reset`` (seed 1, passes), in which a member whose staging waits for units at the reset is cancelled and completes ABORTED without IN_PARITY, and ``channel_reset``, a known failure
+     - top-level ``dr12_reset_staging`` (seed 712, passes). A stripe has AXI errors on three members and its channel is reset while members stage. IN_PARITY of every program is checked and rebuilds follow. Also ``xor_member_reset`` (seed 1, passes), in which a member whose staging waits for units at the reset is cancelled and completes ABORTED without IN_PARITY, and ``channel_reset`` (seeds 221 to 223, pass)
    * - 13
      - A parity page program fails after its context was reused
      - serious
@@ -111,7 +111,7 @@ row whose test does not exist yet says so.
      - A read passes an earlier program of a ninth block that has no hazard entry
      - serious
      - while a LUN has a queued program or erase without a hazard entry, later reads wait
-     - ``make test-units``: ``tb_sched`` s5_ninth_block; the same test bench's n1_read_behind_write_stream fails (reads starve behind a write stream) and is on the known-failures list
+     - ``make test-units``: ``tb_sched`` s5_ninth_block and n1_read_behind_write_stream (reads behind a write stream), both passing
    * - 20
      - Eight XOR contexts limit striped writes to about 70 % of the bus bound
      - serious
