@@ -358,8 +358,21 @@ Wait checker
 "Wait bounds" in the specification, from the unit streams and the
 configuration nets of the top. Each wait has its own assertion
 (``a_wait_lun_op``, ``a_wait_unit``, ``a_wait_staging``, ``a_wait_parity``,
-``a_wait_recovery``, ``a_wait_bf``, ``a_wait_ms`` and ``a_wait_dma``), and
-its message names the LUN, tag or decoder, the cycles waited and the bound.
+``a_wait_recovery``, ``a_wait_bf``, ``a_wait_ms``, ``a_wait_dma``,
+``a_wait_sched``, ``a_wait_parity_members`` and
+``a_wait_recovery_context``), and its message names the LUN, tag or
+decoder, the cycles waited and the bound.
+
+A command in sched is followed by its tag from ``tok`` to the first ``lop``
+of that tag, its part on ``prt_sched`` or ``prt_buf``, or a ``std`` with
+``ERR``. The checker counts, per waiting command, the commands that may go
+before it (see the specification), and it sweeps the waiting commands every
+16 cycles, so a bound is seen up to 16 cycles late. A recovery context starts
+at the ``dmo`` with ``DROP`` that frees the unit of a failed first decode,
+and ends at the codeword's ``dmo`` without ``DROP``, at a part from rr with
+its ``UNC`` bit, or at a part from rr with no ``UNC`` bit and a status other
+than OK, which ends the oldest context of that tag. Moves are not followed,
+because their codewords never go out on ``dmo``.
 
 Running
 =======
@@ -970,6 +983,34 @@ chan_reset_empty_parity the only member of context 4 held waiting for    the mem
 uc3_late_suspend        a SUSPEND that reaches the die about 1,500       the read of the LUN returns the sensed page and
                         cycles before its program ends (inside tSUS),    decodes as the model predicts
                         then a read of the same LUN
+ver_drop_member         tPROG 100,000 on channel 5, an XOR member and a  every command that sched held at the reset
+                        program queued behind a program on the die, a    (token before it, no ``lop`` and no ``stg``)
+                        channel reset                                    ends ABORTED once, without IN_PARITY and with
+                                                                         at most one part from sched, the context reads
+                                                                         free, its parity page holds what the context
+                                                                         took, the LUN works after NV-DDR3 and training
+ver_drop_parity         as ``ver_drop_member`` with a PROG_PARITY whose  as ``ver_drop_member``, and the context reads
+                        one member has completed                         free after the aborted parity page
+ver_drop_move           as ``ver_drop_member`` with a MOVE into the      as ``ver_drop_member``, the destination is not
+                        LUN from channel 2                               programmed, a second move after the reset ends
+                                                                         OK
+ver_drop_held_read      a read of the page being programmed, a second    as ``ver_drop_member``
+                        program and a read of its page, all queued
+ver_drop_recovery       a dead page read and a read of another page of   the dead read ends ABORTED
+                        the LUN with tR 60,000, so the soft read waits
+                        in sched for the second read
+ver_drop_twice          a member and two programs queued, a reset, two   as ``ver_drop_member``, for the commands held at
+                        more programs in SDR and a second reset          either reset
+ver_ring_weights        60 reads in ring 0 with ``SQ_WEIGHT`` 4 and 12   while both rings hold posted descriptors, no run
+                        programs in ring 1 with weight 2, one doorbell   of one ring's tokens is longer than its weight
+                        each                                             less one plus 16, every command OK
+ver_fetch_error         SLVERR on the third of four descriptors of       ``SQ_CTRL.STOPPED``, ``SQ_HEAD`` on the bad
+                        ring 0, a program on ring 1, then ``STOPPED``    slot, RING_ERR, the first two reads complete
+                        cleared                                          and the last two not, ring 1 runs, all four OK
+                                                                         after the restart
+ver_cq_error            SLVERR on the next completion slot, then         ``CQ_CTRL.STOPPED``, RING_ERR, the entry not
+                        ``STOPPED`` cleared                              taken, then the program completes once and a
+                                                                         read of it is OK
 ======================= ================================================ ================================================
 
 ``ver_pair_groups`` was written for the hang of use case 3 at 1:64:256
@@ -1016,8 +1057,13 @@ that the parity page carries bad CRCs.
 
 The reference model takes a stripe member out of its context when its
 completion has IN_PARITY clear only in tests that set ``follow_inpar``
-(``ver_reset_random``), and a context left with no member is then empty
-again. ``channel_reset`` takes such members out itself.
+(``ver_reset_random`` and the ``ver_drop_`` tests). Tests that take a member
+out themselves call ``model.accumulate`` with the member's page a second
+time, as ``channel_reset``, ``chan_reset_empty_parity``, ``xor_member_reset``
+and ``dr12_reset_staging`` do, and the model then removes it rather than
+adding it again. Either way, a context left with no member reads free in
+``xor_free_mask()``, as ``XOR_CTX_FREE`` does, and a PROG_PARITY of an empty
+or never opened context is expected to write a page of zeros.
 
 Cover points
 ============
@@ -1163,8 +1209,9 @@ Known weaknesses
 * The coalescing rule is checked only indirectly: completions are taken
   on the interrupt alone, so a lost interrupt shows as a watchdog failure,
   but an early or extra interrupt is not flagged.
-* Ordering between rings is not tested, and the read-after-program rule is
-  tested only within one ring.
+* Ordering between rings is tested only for starvation
+  (``ver_ring_weights``), and the read-after-program rule only within one
+  ring.
 
 Status
 ======

@@ -1441,17 +1441,14 @@
   localparam longint VER_DROP_TPROG = 100_000;
 
   nfc_cmd ver_drop_cmds[$];
-  int ver_drop_parts[int];
+  longint unsigned ver_drop_parts[int][$];
   bit ver_drop_watching;
 
   task automatic ver_watch_drop_parts();
     while (ver_drop_watching) begin
       @(posedge clk);
-      if (u_dut.prt_sched_valid && u_dut.prt_sched_ready) begin
-        int tag;
-        tag = int'(u_dut.prt_sched_data[`MNF_PRT_TAG]);
-        ver_drop_parts[tag] = ver_drop_parts.exists(tag) ? ver_drop_parts[tag] + 1 : 1;
-      end
+      if (u_dut.prt_sched_valid && u_dut.prt_sched_ready)
+        ver_drop_parts[int'(u_dut.prt_sched_data[`MNF_PRT_TAG])].push_back(cycle);
     end
   endtask
 
@@ -1527,6 +1524,10 @@
     longint unsigned token_at;
     token_at = ver_token_cycle(cmd);
     if (token_at == 0 || token_at >= reset_at) return 0;
+
+    // The source read of a move is a LUN operation of its tag on another
+    // LUN, so only the staging of its program counts for a move
+    if (cmd.opcode == OP_MOVE) return !ver_event_in(VER_EVENT_STAGED, cmd.got_tag, token_at, reset_at - 1);
     if (ver_event_in(VER_EVENT_LOP, cmd.got_tag, token_at, reset_at - 1)) return 0;
     if (ver_event_in(VER_EVENT_OFFERED, cmd.got_tag, reset_at, reset_at)) return 0;
     if (ver_event_in(VER_EVENT_STAGED, cmd.got_tag, token_at, reset_at - 1)) return 0;
@@ -1553,9 +1554,14 @@
       $display("ver_drop %s: %s tag %0d status %02h IN_PARITY %0d, %s, done %0d", what, cmd.describe(),
                cmd.got_tag, cmd.got_status, cmd.got_inpar, queued ? "held by sched at a reset" : "not held",
                cmd.done_cycle);
-      if (ver_drop_parts.exists(cmd.got_tag))
-        sb.check(ver_drop_parts[cmd.got_tag] == 1, $sformatf("%s: %s got %0d ABORTED parts from sched", what,
-                                                             cmd.describe(), ver_drop_parts[cmd.got_tag]));
+      if (ver_drop_parts.exists(cmd.got_tag)) begin
+        int parts;
+        parts = 0;
+        foreach (ver_drop_parts[cmd.got_tag][p])
+          if (ver_drop_parts[cmd.got_tag][p] >= cmd.submit_cycle && ver_drop_parts[cmd.got_tag][p] <= cmd.done_cycle)
+            parts++;
+        sb.check(parts <= 1, $sformatf("%s: %s got %0d ABORTED parts from sched", what, cmd.describe(), parts));
+      end
       if (cmd.got_status == ST_ABORTED && cmd.opcode == OP_PROGRAM) model.forget_page(cmd.lun(), cmd.row);
       if (cmd.got_status == ST_ABORTED && cmd.opcode == OP_MOVE) model.forget_page(ver_dest_lun(cmd), cmd.drow);
       if (!queued) continue;
@@ -1694,25 +1700,36 @@
     ver_drop_after(0, 20'h05200);
   endtask
 
-  // (e) A host read whose soft read waits in sched for the held LUN
+  // (e) A host read whose soft read waits in sched while a second read of
+  // its LUN is in a long tR. The hold program is not used here, because the
+  // soft read would go to the LUN before the program had been staged.
   task automatic test_ver_drop_recovery();
-    nfc_cmd hold;
     nfc_cmd read;
+    nfc_cmd other;
+    mnf_nand_pkg::mnf_nand_cfg cfg;
     int waited;
     bit handed;
     ver_drop_setup();
+    cfg = mnf_nand_pkg::nand_cfg();
+    cfg.t_r = 60_000;
     holes_dead_read(VER_DROP_CH, VER_DROP_TGT, 0, read);
-    ver_drop_post(read, 0);
-    ver_drop_hold(0, 20'h05100, hold);
+    void'(model.preload(VER_DROP_CH, VER_DROP_TGT, 0, 20'h03500));
+    other = make_read(VER_DROP_CH, VER_DROP_TGT, 0, 20'h03500, 4'hf);
+    ver_drop_track(read);
+    ver_drop_track(other);
+    fw.post(read);
+    fw.post(other);
+    fw.doorbell(0);
     handed = 0;
-    for (waited = 0; waited < 200_000 && !handed; waited++) begin
+    for (waited = 0; waited < 400_000 && !handed; waited++) begin
       @(posedge clk);
       if (ver_rcv_seen.exists(ver_lun_of(VER_DROP_CH, VER_DROP_TGT, 0))) handed = 1;
     end
     sb.check(handed, "no recovery read of the dead page reached sched");
-    fw.wait_cycles(2_000);
+    fw.wait_cycles(500);
     sb.check(sb.pending.exists(read.cid), $sformatf("%s completed before the reset", read.describe()));
     ver_drop_reset();
+    cfg.t_r = 2_000;
     fw.wait_idle(1_000_000);
     void'(ver_drop_judge("recovery"));
     sb.check(read.got_status == ST_ABORTED,
