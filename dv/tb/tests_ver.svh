@@ -1454,14 +1454,24 @@
 
   longint unsigned ver_rcv_seen[int];
 
+  longint unsigned ver_rcv_issued[int];
+
   task automatic ver_watch_rcv();
     while (ver_drop_watching) begin
       @(posedge clk);
       if (u_dut.rcv_valid && u_dut.rcv_ready) ver_rcv_seen[int'(u_dut.rcv_data[`MNF_RCV_LUN])] = cycle;
+      for (int ch = 0; ch < 8; ch++) begin
+        logic [`MNF_LOP_W-1:0] lop;
+        lop = u_dut.lop_data[`MNF_LOP_W*ch+:`MNF_LOP_W];
+        if (u_dut.lop_valid[ch] && u_dut.lop_ready[ch] && lop[`MNF_LOP_PURPOSE] == `MNF_PURP_RCV)
+          ver_rcv_issued[ver_lun_of(ch, int'(lop[`MNF_LOP_TGT]), int'(lop[`MNF_LOP_LUNSEL]))] = cycle;
+      end
     end
   endtask
 
-  // Any outcome is allowed to the scoreboard, the judgement comes later
+  // Any outcome is allowed to the scoreboard, the judgement comes later.
+  // Called after the post, because the model's prediction at the post sets
+  // the allowed statuses afresh.
   function automatic void ver_drop_track(nfc_cmd cmd);
     cmd.status_set[ST_ABORTED] = 1;
     for (int k = 0; k < 4; k++) cmd.lenient[k] = 1;
@@ -1470,8 +1480,8 @@
 
   task automatic ver_drop_post(nfc_cmd cmd, int ring);
     cmd.ring = ring;
-    ver_drop_track(cmd);
     fw.post(cmd);
+    ver_drop_track(cmd);
     fw.doorbell(ring);
   endtask
 
@@ -1485,6 +1495,7 @@
     ver_drop_cmds.delete();
     ver_drop_parts.delete();
     ver_rcv_seen.delete();
+    ver_rcv_issued.delete();
     ver_drop_watching = 1;
     fork
       ver_watch_streams();
@@ -1715,10 +1726,10 @@
     holes_dead_read(VER_DROP_CH, VER_DROP_TGT, 0, read);
     void'(model.preload(VER_DROP_CH, VER_DROP_TGT, 0, 20'h03500));
     other = make_read(VER_DROP_CH, VER_DROP_TGT, 0, 20'h03500, 4'hf);
-    ver_drop_track(read);
-    ver_drop_track(other);
     fw.post(read);
     fw.post(other);
+    ver_drop_track(read);
+    ver_drop_track(other);
     fw.doorbell(0);
     handed = 0;
     for (waited = 0; waited < 400_000 && !handed; waited++) begin
@@ -1728,6 +1739,8 @@
     sb.check(handed, "no recovery read of the dead page reached sched");
     fw.wait_cycles(500);
     sb.check(sb.pending.exists(read.cid), $sformatf("%s completed before the reset", read.describe()));
+    sb.check(!ver_rcv_issued.exists(ver_lun_of(VER_DROP_CH, VER_DROP_TGT, 0)),
+             "the recovery read went to seq before the reset");
     ver_drop_reset();
     cfg.t_r = 2_000;
     fw.wait_idle(1_000_000);
