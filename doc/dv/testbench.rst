@@ -983,12 +983,14 @@ chan_reset_empty_parity the only member of context 4 held waiting for    the mem
 uc3_late_suspend        a SUSPEND that reaches the die about 1,500       the read of the LUN returns the sensed page and
                         cycles before its program ends (inside tSUS),    decodes as the model predicts
                         then a read of the same LUN
-ver_drop_member         tPROG 100,000 on channel 5, an XOR member and a  every command that sched held at the reset
+ver_drop_member         tPROG 100,000 on channel 5, an XOR member and a  every command that sched held at a reset
                         program queued behind a program on the die, a    (token before it, no ``lop`` and no ``stg``)
-                        channel reset                                    ends ABORTED once, without IN_PARITY and with
-                                                                         at most one part from sched, the context reads
-                                                                         free, its parity page holds what the context
-                                                                         took, the LUN works after NV-DDR3 and training
+                        channel reset                                    ends ABORTED once, without IN_PARITY, with at
+                                                                         most one part from sched, before the next
+                                                                         reset and with no ``lop`` or ``stg`` after it,
+                                                                         the context reads free, its parity page holds
+                                                                         what the context took, the LUN works after
+                                                                         NV-DDR3 and training
 ver_drop_parity         as ``ver_drop_member`` with a PROG_PARITY whose  as ``ver_drop_member``, and the context reads
                         one member has completed                         free after the aborted parity page
 ver_drop_move           as ``ver_drop_member`` with a MOVE into the      as ``ver_drop_member``, the destination is not

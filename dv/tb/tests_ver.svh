@@ -1545,26 +1545,35 @@
     return 1;
   endfunction
 
-  // Every tracked command completed once, and those sched held at a reset
-  // of the channel ended ABORTED. Returns how many were held.
+  // Every tracked command completed once, and each one that sched held at a
+  // reset of the channel was dropped there: ABORTED without IN_PARITY,
+  // before the next reset, with no LUN operation or staging of its tag after
+  // the reset. Returns how many were held.
   function automatic int ver_drop_judge(string what);
     int held;
     held = 0;
     ver_drop_watching = 0;
     foreach (ver_drop_cmds[i]) begin
       nfc_cmd cmd;
-      bit queued;
+      longint unsigned held_at;
+      longint unsigned next_reset;
+      bit ran_after;
+      bit dropped;
       cmd = ver_drop_cmds[i];
       if (sb.pending.exists(cmd.cid)) begin
         sb.error($sformatf("%s: %s never completed", what, cmd.describe()));
         continue;
       end
-      queued = 0;
-      foreach (ver_reset_start[VER_DROP_CH][r])
-        if (ver_drop_queued(cmd, ver_reset_start[VER_DROP_CH][r])) queued = 1;
+      held_at = 0;
+      next_reset = 0;
+      foreach (ver_reset_start[VER_DROP_CH][r]) begin
+        if (held_at != 0 && next_reset == 0) next_reset = ver_reset_start[VER_DROP_CH][r];
+        if (held_at == 0 && ver_drop_queued(cmd, ver_reset_start[VER_DROP_CH][r]))
+          held_at = ver_reset_start[VER_DROP_CH][r];
+      end
       $display("ver_drop %s: %s tag %0d status %02h IN_PARITY %0d, %s, done %0d", what, cmd.describe(),
-               cmd.got_tag, cmd.got_status, cmd.got_inpar, queued ? "held by sched at a reset" : "not held",
-               cmd.done_cycle);
+               cmd.got_tag, cmd.got_status, cmd.got_inpar,
+               held_at != 0 ? $sformatf("held by sched at the reset at %0d", held_at) : "not held", cmd.done_cycle);
       if (ver_drop_parts.exists(cmd.got_tag)) begin
         int parts;
         parts = 0;
@@ -1575,12 +1584,17 @@
       end
       if (cmd.got_status == ST_ABORTED && cmd.opcode == OP_PROGRAM) model.forget_page(cmd.lun(), cmd.row);
       if (cmd.got_status == ST_ABORTED && cmd.opcode == OP_MOVE) model.forget_page(ver_dest_lun(cmd), cmd.drow);
-      if (!queued) continue;
+      if (held_at == 0) continue;
       held++;
-      sb.check(cmd.got_status == ST_ABORTED,
-               $sformatf("%s: %s was held by sched at the reset and ended %02h, not ABORTED", what, cmd.describe(),
-                         cmd.got_status));
-      if (cmd.opcode == OP_PROGRAM)
+      ran_after = ver_event_in(VER_EVENT_STAGED, cmd.got_tag, held_at, cmd.done_cycle) ||
+                  (cmd.opcode != OP_MOVE && ver_event_in(VER_EVENT_LOP, cmd.got_tag, held_at, cmd.done_cycle));
+      dropped = cmd.got_status == ST_ABORTED && !ran_after && (next_reset == 0 || cmd.done_cycle < next_reset);
+      sb.check(dropped, $sformatf("%s: %s was held by sched at the reset at %0d and ended %02h at %0d%s%s", what,
+                                  cmd.describe(), held_at, cmd.got_status, cmd.done_cycle,
+                                  ran_after ? ", staged or sent to seq after the reset" : "",
+                                  next_reset != 0 && cmd.done_cycle >= next_reset ?
+                                  $sformatf(", after the next reset at %0d", next_reset) : ""));
+      if (dropped && cmd.opcode == OP_PROGRAM)
         sb.check(!cmd.got_inpar, $sformatf("%s: %s dropped by sched with IN_PARITY set", what, cmd.describe()));
     end
     return held;
