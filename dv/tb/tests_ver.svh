@@ -1843,7 +1843,9 @@
     fw.wait_idle(1_000_000);
     ver_ring_watching = 0;
 
-    // Runs while both rings hold unfetched descriptors, from ring 1's first
+    // Runs while both rings hold unfetched descriptors. Ring 0 may make one
+    // fetch of up to 16 before ring 1's doorbell, so its first run may be
+    // 16 longer.
     posted = '{READS, WRITES};
     fetched = '{0, 0};
     longest = '{0, 0};
@@ -1855,15 +1857,29 @@
       int ring;
       ring = ver_token_rings[i];
       if (ring > 1) continue;
-      if (ring == 1) started = 1;
+      if (ring != last && last != -1) started = 1;
       run = ring == last ? run + 1 : 1;
       last = ring;
-      if (started && fetched[0] < posted[0] && fetched[1] < posted[1]) begin
+      if (fetched[0] < posted[0] && fetched[1] < posted[1]) begin
         if (run > longest[ring]) longest[ring] = run;
-        sb.check(run <= limit[ring], $sformatf("ring %0d fetched %0d descriptors in a row with weight %0d",
-                                               ring, run, weight[ring]));
+        sb.check(run <= limit[ring] + (started ? 0 : 16),
+                 $sformatf("ring %0d fetched %0d descriptors in a row with weight %0d", ring, run, weight[ring]));
       end
       fetched[ring]++;
+    end
+    begin
+      string order;
+      int count;
+      order = "";
+      count = 0;
+      foreach (ver_token_rings[i]) begin
+        count++;
+        if (i == ver_token_rings.size() - 1 || ver_token_rings[i + 1] != ver_token_rings[i]) begin
+          order = {order, $sformatf(" %0dx%0d", ver_token_rings[i], count)};
+          count = 0;
+        end
+      end
+      $display("ver_ring_weights: token rings in order (ring x count):%s", order);
     end
     $display("ver_ring_weights: longest runs %0d (ring 0) and %0d (ring 1) while both rings had work", longest[0],
              longest[1]);
