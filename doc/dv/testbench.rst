@@ -1281,6 +1281,20 @@ afterwards. ``program_read``, ``move_channels`` and ``holes_rec_timeout``
 were run again with it and pass. In ``uc3_512`` (seed 333) it does not get
 to report, because ``a_final_has_op`` stops the run first in the same cycle.
 
+The six ``ver_drop_`` tests were run once each (seeds 831 to 836).
+``ver_drop_held_read`` passes: sched drops the two held reads and the
+program between them. The other five fail on the commands that sched keeps
+through the reset (an XOR member, a PROG_PARITY, a MOVE, the writes queued
+behind each of them and the soft read of a recovery), and they are on the
+known-failures list. Every other check of those five passes, including the
+context and parity page checks after the reset. On the build with the new
+wait assertions ``xor_stripe`` (seed 1), ``xor_member_reset`` (1),
+``chan_reset_empty_parity`` (1), ``channel_reset`` (221), ``random_mix``
+(201), ``rr_soft`` (402) and ``ver_fetch_error`` (842) pass with no wait
+bound passed. ``ver_cq_error`` (843) stops on ``f_entry_once`` of
+``mnf_top_chk``, which counts the entry that q sends again after the write
+error as a second completion.
+
 Open failures
 =============
 
