@@ -1290,8 +1290,10 @@ known-failures list. Every other check of those five passes, including the
 context and parity page checks after the reset. On the build with the new
 wait assertions ``xor_stripe`` (seed 1), ``xor_member_reset`` (1),
 ``chan_reset_empty_parity`` (1), ``channel_reset`` (221), ``random_mix``
-(201), ``rr_soft`` (402) and ``ver_fetch_error`` (842) pass with no wait
-bound passed. ``ver_cq_error`` (843) stops on ``f_entry_once`` of
+(201), ``rr_soft`` (402), ``uc3_64`` (331), ``ver_fetch_error`` (842) and
+``ver_ring_weights`` (841) pass with no wait bound passed. In
+``ver_ring_weights`` ring 0 gave 16 tokens, ring 1 all 12 of its own, and
+ring 0 the other 44. ``ver_cq_error`` (843) stops on ``f_entry_once`` of
 ``mnf_top_chk``, which counts the entry that q sends again after the write
 error as a second completion.
 
