@@ -1,4 +1,4 @@
-// Lost soft reads, deadlines, use case 3 reductions, channel resets, parity reads and random groups, included into tb_top
+// Lost soft reads, deadlines, use case 3 reductions, channel resets, parity reads, random groups, queued drops and ring faults, included into tb_top
 
   localparam bit [31:0] VER_RR_SOFT_ONLY = 32'h2;
   localparam int VER_SOFT_ROW = (41 << 8) | 9;
@@ -1432,6 +1432,563 @@
              "no copy-back move reached the dies");
   endtask
 
+  // Channel resets with one kind of command still queued in sched. Each case
+  // holds its LUN with a long first program on the die, queues the command
+  // of the case behind it and resets the channel. Every command that sched
+  // still held at a reset must end ABORTED, once.
+  localparam int VER_DROP_CH = 5;
+  localparam int VER_DROP_TGT = 3;
+  localparam longint VER_DROP_TPROG = 100_000;
+
+  nfc_cmd ver_drop_cmds[$];
+  longint unsigned ver_drop_parts[int][$];
+  bit ver_drop_watching;
+
+  task automatic ver_watch_drop_parts();
+    while (ver_drop_watching) begin
+      @(posedge clk);
+      if (u_dut.prt_sched_valid && u_dut.prt_sched_ready)
+        ver_drop_parts[int'(u_dut.prt_sched_data[`MNF_PRT_TAG])].push_back(cycle);
+    end
+  endtask
+
+  longint unsigned ver_rcv_seen[int];
+
+  longint unsigned ver_rcv_issued[int];
+
+  task automatic ver_watch_rcv();
+    while (ver_drop_watching) begin
+      @(posedge clk);
+      if (u_dut.rcv_valid && u_dut.rcv_ready) ver_rcv_seen[int'(u_dut.rcv_data[`MNF_RCV_LUN])] = cycle;
+      for (int ch = 0; ch < 8; ch++) begin
+        logic [`MNF_LOP_W-1:0] lop;
+        lop = u_dut.lop_data[`MNF_LOP_W*ch+:`MNF_LOP_W];
+        if (u_dut.lop_valid[ch] && u_dut.lop_ready[ch] && lop[`MNF_LOP_PURPOSE] == `MNF_PURP_RCV)
+          ver_rcv_issued[ver_lun_of(ch, int'(lop[`MNF_LOP_TGT]), int'(lop[`MNF_LOP_LUNSEL]))] = cycle;
+      end
+    end
+  endtask
+
+  // Any outcome is allowed to the scoreboard, the judgement comes later.
+  // Called after the post, because the model's prediction at the post sets
+  // the allowed statuses afresh.
+  function automatic void ver_drop_track(nfc_cmd cmd);
+    cmd.status_set[ST_ABORTED] = 1;
+    for (int k = 0; k < 4; k++) cmd.lenient[k] = 1;
+    ver_drop_cmds.push_back(cmd);
+  endfunction
+
+  task automatic ver_drop_post(nfc_cmd cmd, int ring);
+    cmd.ring = ring;
+    fw.post(cmd);
+    ver_drop_track(cmd);
+    fw.doorbell(ring);
+  endtask
+
+  task automatic ver_drop_setup();
+    mnf_nand_pkg::mnf_nand_cfg cfg;
+    mnf_nand_pkg::set_rber(1.0e-3);
+    bring_up();
+    cfg = mnf_nand_pkg::nand_cfg();
+    cfg.t_prog = VER_DROP_TPROG;
+    model.follow_inpar = 1;
+    ver_drop_cmds.delete();
+    ver_drop_parts.delete();
+    ver_rcv_seen.delete();
+    ver_rcv_issued.delete();
+    ver_drop_watching = 1;
+    fork
+      ver_watch_streams();
+      ver_watch_drop_parts();
+      ver_watch_rcv();
+    join_none
+  endtask
+
+  // The long program that holds the LUN, on the die before anything else
+  task automatic ver_drop_hold(int lunsel, int row, output nfc_cmd hold);
+    int waited;
+    hold = make_program(VER_DROP_CH, VER_DROP_TGT, lunsel, row);
+    ver_drop_post(hold, 1);
+    for (waited = 0; waited < 100_000; waited += 100) begin
+      bit taken;
+      fw.wait_cycles(100);
+      taken = 0;
+      foreach (ver_tokens[tag])
+        foreach (ver_tokens[tag][i])
+          if (ver_token_matches(hold, ver_tokens[tag][i].data) && ver_lop_taken.exists(tag)) taken = 1;
+      if (taken) break;
+    end
+    sb.check(waited < 100_000, $sformatf("%s never reached seq", hold.describe()));
+    fw.wait_cycles(500);
+  endtask
+
+  // Set the reset and wait for its end. The channel is in SDR afterwards.
+  task automatic ver_drop_reset();
+    $display("[%0d] ver_drop: reset of channel %0d, %0d commands tracked", cycle, VER_DROP_CH, ver_drop_cmds.size());
+    fw.write_reg(R_CH0 + 16'(16 * VER_DROP_CH), 32'h1);
+    holes_wait_channel_reset(VER_DROP_CH);
+  endtask
+
+  // Held by sched at the reset: token before it, no LUN operation taken or
+  // offered, and no staging started
+  function automatic bit ver_drop_queued(nfc_cmd cmd, longint unsigned reset_at);
+    longint unsigned token_at;
+    token_at = ver_token_cycle(cmd);
+    if (token_at == 0 || token_at >= reset_at) return 0;
+
+    // The source read of a move is a LUN operation of its tag on another
+    // LUN, so only the staging of its program counts for a move
+    if (cmd.opcode == OP_MOVE) return !ver_event_in(VER_EVENT_STAGED, cmd.got_tag, token_at, reset_at - 1);
+    if (ver_event_in(VER_EVENT_LOP, cmd.got_tag, token_at, reset_at - 1)) return 0;
+    if (ver_event_in(VER_EVENT_OFFERED, cmd.got_tag, reset_at, reset_at)) return 0;
+    if (ver_event_in(VER_EVENT_STAGED, cmd.got_tag, token_at, reset_at - 1)) return 0;
+    return 1;
+  endfunction
+
+  // Every tracked command completed once, and each one that sched held at a
+  // reset of the channel was dropped there: ABORTED without IN_PARITY,
+  // before the next reset, with no LUN operation or staging of its tag after
+  // the reset. Returns how many were held.
+  function automatic int ver_drop_judge(string what);
+    int held;
+    held = 0;
+    ver_drop_watching = 0;
+    foreach (ver_drop_cmds[i]) begin
+      nfc_cmd cmd;
+      longint unsigned held_at;
+      longint unsigned next_reset;
+      bit ran_after;
+      bit dropped;
+      cmd = ver_drop_cmds[i];
+      if (sb.pending.exists(cmd.cid)) begin
+        sb.error($sformatf("%s: %s never completed", what, cmd.describe()));
+        continue;
+      end
+      held_at = 0;
+      next_reset = 0;
+      foreach (ver_reset_start[VER_DROP_CH][r]) begin
+        if (held_at != 0 && next_reset == 0) next_reset = ver_reset_start[VER_DROP_CH][r];
+        if (held_at == 0 && ver_drop_queued(cmd, ver_reset_start[VER_DROP_CH][r]))
+          held_at = ver_reset_start[VER_DROP_CH][r];
+      end
+      $display("ver_drop %s: %s tag %0d status %02h IN_PARITY %0d, %s, done %0d", what, cmd.describe(),
+               cmd.got_tag, cmd.got_status, cmd.got_inpar,
+               held_at != 0 ? $sformatf("held by sched at the reset at %0d", held_at) : "not held", cmd.done_cycle);
+      if (ver_drop_parts.exists(cmd.got_tag)) begin
+        int parts;
+        parts = 0;
+        foreach (ver_drop_parts[cmd.got_tag][p])
+          if (ver_drop_parts[cmd.got_tag][p] >= cmd.submit_cycle && ver_drop_parts[cmd.got_tag][p] <= cmd.done_cycle)
+            parts++;
+        sb.check(parts <= 1, $sformatf("%s: %s got %0d ABORTED parts from sched", what, cmd.describe(), parts));
+      end
+      if (cmd.got_status == ST_ABORTED && cmd.opcode == OP_PROGRAM) model.forget_page(cmd.lun(), cmd.row);
+      if (cmd.got_status == ST_ABORTED && cmd.opcode == OP_MOVE) model.forget_page(ver_dest_lun(cmd), cmd.drow);
+      if (held_at == 0) continue;
+      held++;
+      ran_after = ver_event_in(VER_EVENT_STAGED, cmd.got_tag, held_at, cmd.done_cycle) ||
+                  (cmd.opcode != OP_MOVE && ver_event_in(VER_EVENT_LOP, cmd.got_tag, held_at, cmd.done_cycle));
+      dropped = cmd.got_status == ST_ABORTED && !ran_after && (next_reset == 0 || cmd.done_cycle < next_reset);
+      sb.check(dropped, $sformatf("%s: %s was held by sched at the reset at %0d and ended %02h at %0d%s%s", what,
+                                  cmd.describe(), held_at, cmd.got_status, cmd.done_cycle,
+                                  ran_after ? ", staged or sent to seq after the reset" : "",
+                                  next_reset != 0 && cmd.done_cycle >= next_reset ?
+                                  $sformatf(", after the next reset at %0d", next_reset) : ""));
+      if (dropped && cmd.opcode == OP_PROGRAM)
+        sb.check(!cmd.got_inpar, $sformatf("%s: %s dropped by sched with IN_PARITY set", what, cmd.describe()));
+    end
+    return held;
+  endfunction
+
+  // Back to NV-DDR3, then a program and its read on the LUN
+  task automatic ver_drop_after(int lunsel, int row);
+    mnf_nand_pkg::mnf_nand_cfg cfg;
+    nfc_cmd write;
+    nfc_cmd read;
+    cfg = mnf_nand_pkg::nand_cfg();
+    cfg.t_prog = 6_000;
+    fw.wait_idle(1_000_000);
+    holes_retrain(VER_DROP_CH);
+    write = make_program(VER_DROP_CH, VER_DROP_TGT, lunsel, row);
+    fw.post(write);
+    fw.doorbell(1);
+    fw.wait_idle(400_000);
+    read = make_read(VER_DROP_CH, VER_DROP_TGT, lunsel, row, 4'hf);
+    fw.post(read);
+    fw.doorbell(0);
+    fw.wait_idle(400_000);
+    sb.check(write.got_status == ST_OK && read.got_status == ST_OK,
+             $sformatf("after the reset: program %02h, read %02h", write.got_status, read.got_status));
+  endtask
+
+  // (a) An XOR member, with a plain program queued behind it
+  task automatic test_ver_drop_member();
+    localparam int CTX = 1;
+    nfc_cmd hold;
+    nfc_cmd member;
+    nfc_cmd parity;
+    ver_drop_setup();
+    ver_drop_hold(0, 20'h05100, hold);
+    member = make_member(VER_DROP_CH, VER_DROP_TGT, 0, CTX);
+    ver_drop_post(member, 1);
+    ver_drop_post(make_program(VER_DROP_CH, VER_DROP_TGT, 0, 20'h05101), 1);
+    fw.wait_cycles(3_000);
+    ver_drop_reset();
+    fw.wait_idle(1_000_000);
+    sb.check(ver_drop_judge("member") >= 2, "the member and the program behind it were not both held by sched");
+    expect_ctx_free("after the member's end");
+
+    // The stripe's parity page holds exactly what the context took
+    parity = make_parity(0, 6, 1, CTX);
+    fw.post(parity);
+    fw.doorbell(1);
+    fw.wait_idle(400_000);
+    sb.check(parity.got_status == ST_OK, $sformatf("%s: status %02h", parity.describe(), parity.got_status));
+    model.release_ctx(CTX);
+    expect_ctx_free("after the parity page");
+    ver_drop_after(0, 20'h05200);
+  endtask
+
+  // (b) A PROG_PARITY whose members are all in, queued behind the hold
+  task automatic test_ver_drop_parity();
+    localparam int CTX = 2;
+    nfc_cmd hold;
+    nfc_cmd member;
+    nfc_cmd parity;
+    ver_drop_setup();
+    member = make_member(1, 4, 0, CTX);
+    fw.post(member);
+    fw.doorbell(1);
+    fw.wait_idle(400_000);
+    sb.check(member.got_status == ST_OK && member.got_inpar, $sformatf("%s: status %02h IN_PARITY %0d",
+                                                                       member.describe(), member.got_status,
+                                                                       member.got_inpar));
+    ver_drop_hold(1, 20'h05100, hold);
+    parity = make_parity(VER_DROP_CH, VER_DROP_TGT, 1, CTX);
+    ver_drop_post(parity, 1);
+    ver_drop_post(make_program(VER_DROP_CH, VER_DROP_TGT, 1, 20'h05101), 1);
+    fw.wait_cycles(3_000);
+    ver_drop_reset();
+    fw.wait_idle(1_000_000);
+    sb.check(ver_drop_judge("parity") >= 2, "the parity page and the program behind it were not both held by sched");
+    if (parity.got_status == ST_ABORTED) begin
+      model.release_ctx(CTX);
+      expect_ctx_free("after the aborted parity page");
+    end
+    ver_drop_after(1, 20'h05200);
+  endtask
+
+  // (c) A MOVE into the held LUN, its source on another channel
+  task automatic test_ver_drop_move();
+    nfc_cmd hold;
+    nfc_cmd move;
+    nfc_cmd again;
+    ver_drop_setup();
+    void'(model.preload(2, 2, 0, 20'h04a10));
+    void'(model.preload(2, 2, 0, 20'h04a11));
+    ver_drop_hold(0, 20'h05100, hold);
+    move = make_move(move_lun(2, 2, 0), 20'h04a10, move_lun(VER_DROP_CH, VER_DROP_TGT, 0), 20'h05101);
+    ver_drop_post(move, 2);
+    ver_drop_post(make_program(VER_DROP_CH, VER_DROP_TGT, 0, 20'h05102), 1);
+    fw.wait_cycles(20_000);
+    ver_drop_reset();
+    fw.wait_idle(1_000_000);
+    sb.check(ver_drop_judge("move") >= 2, "the move and the program behind it were not both held by sched");
+    if (move.got_status == ST_ABORTED)
+      sb.check(!mnf_nand_pkg::page_programmed(VER_DROP_CH, VER_DROP_TGT, 0, 20'h05101),
+               "the aborted move programmed its destination");
+
+    // The relocation slot is free again
+    ver_drop_after(0, 20'h05200);
+    again = make_move(move_lun(2, 2, 0), 20'h04a11, move_lun(VER_DROP_CH, VER_DROP_TGT, 0), 20'h05300);
+    fw.post(again);
+    fw.doorbell(2);
+    fw.wait_idle(600_000);
+    sb.check(again.got_status == ST_OK, $sformatf("%s after the reset: status %02h", again.describe(),
+                                                 again.got_status));
+  endtask
+
+  // (d) Reads held behind earlier programs of their page, one on the die
+  // and one queued
+  task automatic test_ver_drop_held_read();
+    nfc_cmd hold;
+    ver_drop_setup();
+    ver_drop_hold(0, 20'h05100, hold);
+    ver_drop_post(make_read(VER_DROP_CH, VER_DROP_TGT, 0, 20'h05100, 4'hf), 0);
+    ver_drop_post(make_program(VER_DROP_CH, VER_DROP_TGT, 0, 20'h05101), 1);
+    fw.wait_cycles(1_000);
+    ver_drop_post(make_read(VER_DROP_CH, VER_DROP_TGT, 0, 20'h05101, 4'hf), 0);
+    fw.wait_cycles(3_000);
+    ver_drop_reset();
+    fw.wait_idle(1_000_000);
+    sb.check(ver_drop_judge("held read") >= 3, "the held reads and the queued program were not all held by sched");
+    ver_drop_after(0, 20'h05200);
+  endtask
+
+  // (e) A host read whose soft read waits in sched while a second read of
+  // its LUN is in a long tR. The hold program is not used here, because the
+  // soft read would go to the LUN before the program had been staged.
+  task automatic test_ver_drop_recovery();
+    nfc_cmd read;
+    nfc_cmd other;
+    mnf_nand_pkg::mnf_nand_cfg cfg;
+    int waited;
+    bit handed;
+    ver_drop_setup();
+    cfg = mnf_nand_pkg::nand_cfg();
+    cfg.t_r = 60_000;
+    holes_dead_read(VER_DROP_CH, VER_DROP_TGT, 0, read);
+    void'(model.preload(VER_DROP_CH, VER_DROP_TGT, 0, 20'h03500));
+    other = make_read(VER_DROP_CH, VER_DROP_TGT, 0, 20'h03500, 4'hf);
+    fw.post(read);
+    fw.post(other);
+    ver_drop_track(read);
+    ver_drop_track(other);
+    fw.doorbell(0);
+    handed = 0;
+    for (waited = 0; waited < 400_000 && !handed; waited++) begin
+      @(posedge clk);
+      if (ver_rcv_seen.exists(ver_lun_of(VER_DROP_CH, VER_DROP_TGT, 0))) handed = 1;
+    end
+    sb.check(handed, "no recovery read of the dead page reached sched");
+    fw.wait_cycles(500);
+    sb.check(sb.pending.exists(read.cid), $sformatf("%s completed before the reset", read.describe()));
+    sb.check(!ver_rcv_issued.exists(ver_lun_of(VER_DROP_CH, VER_DROP_TGT, 0)),
+             "the recovery read went to seq before the reset");
+    ver_drop_reset();
+    cfg.t_r = 2_000;
+    fw.wait_idle(1_000_000);
+    void'(ver_drop_judge("recovery"));
+    sb.check(read.got_status == ST_ABORTED,
+             $sformatf("%s: its recovery read was held by sched at the reset, status %02h", read.describe(),
+                       read.got_status));
+    ver_drop_after(0, 20'h05200);
+  endtask
+
+  // (f) A second reset while a write fetched before the first is queued
+  task automatic test_ver_drop_twice();
+    localparam int CTX = 3;
+    nfc_cmd hold;
+    ver_drop_setup();
+    ver_drop_hold(0, 20'h05100, hold);
+    ver_drop_post(make_member(VER_DROP_CH, VER_DROP_TGT, 0, CTX), 1);
+    ver_drop_post(make_program(VER_DROP_CH, VER_DROP_TGT, 0, 20'h05101), 1);
+    ver_drop_post(make_program(VER_DROP_CH, VER_DROP_TGT, 0, 20'h05102), 1);
+    fw.wait_cycles(3_000);
+    ver_drop_reset();
+
+    // In SDR now, more writes for the LUN and the second reset
+    ver_drop_post(make_program(VER_DROP_CH, VER_DROP_TGT, 0, 20'h05103), 1);
+    ver_drop_post(make_program(VER_DROP_CH, VER_DROP_TGT, 0, 20'h05104), 1);
+    fw.wait_cycles(8_000);
+    ver_drop_reset();
+    fw.wait_idle(1_000_000);
+    sb.check(ver_reset_start[VER_DROP_CH].size() == 2, $sformatf("%0d resets of channel %0d seen",
+                                                                 ver_reset_start[VER_DROP_CH].size(), VER_DROP_CH));
+    sb.check(ver_drop_judge("second reset") >= 4, "fewer than four writes were held by sched at the resets");
+    ver_drop_after(0, 20'h05200);
+  endtask
+
+  // Rings 0 and 1 posted together. Each fetch of ring 0 takes up to 16
+  // descriptors whatever its credit, so while ring 1 has descriptors posted
+  // a run of ring 0 tokens may reach SQ_WEIGHT - 1 + 16 but no more.
+  int ver_token_rings[$];
+  bit ver_ring_watching;
+
+  task automatic ver_watch_token_rings();
+    while (ver_ring_watching) begin
+      @(posedge clk);
+      if (u_dut.tok_valid && u_dut.tok_ready) ver_token_rings.push_back(int'(u_dut.tok_data[`MNF_TOK_RING]));
+    end
+  endtask
+
+  task automatic test_ver_ring_weights();
+    localparam int READS = 60;
+    localparam int WRITES = 12;
+    int weight[2];
+    int posted[2];
+    int fetched[2];
+    int limit[2];
+    int run;
+    int last;
+    int longest[2];
+    bit started;
+    nfc_cmd commands[$];
+    bring_up();
+    weight = '{4, 2};
+    for (int r = 0; r < 2; r++) fw.write_reg(sq_reg(r, 'hc), 32'(weight[r]));
+    for (int i = 0; i < READS; i++) begin
+      int ch;
+      int tgt;
+      int lunsel;
+      spread_lun(i, ch, tgt, lunsel);
+      void'(model.preload(ch, tgt, lunsel, 20'h03200 + i));
+      commands.push_back(make_read(ch, tgt, lunsel, 20'h03200 + i, 4'hf));
+    end
+    for (int i = 0; i < WRITES; i++) begin
+      int ch;
+      int tgt;
+      int lunsel;
+      spread_lun(i + 3, ch, tgt, lunsel);
+      commands.push_back(make_program(ch, tgt, 1, 20'h05600 + i));
+    end
+    ver_token_rings.delete();
+    ver_ring_watching = 1;
+    fork
+      ver_watch_token_rings();
+    join_none
+    foreach (commands[i]) fw.post(commands[i]);
+    fw.doorbell(0);
+    fw.doorbell(1);
+    fw.wait_idle(1_000_000);
+    ver_ring_watching = 0;
+
+    // Runs while both rings hold unfetched descriptors. Ring 0 may make one
+    // fetch of up to 16 before ring 1's doorbell, so its first run may be
+    // 16 longer.
+    posted = '{READS, WRITES};
+    fetched = '{0, 0};
+    longest = '{0, 0};
+    foreach (limit[r]) limit[r] = weight[r] - 1 + 16;
+    run = 0;
+    last = -1;
+    started = 0;
+    foreach (ver_token_rings[i]) begin
+      int ring;
+      ring = ver_token_rings[i];
+      if (ring > 1) continue;
+      if (ring != last && last != -1) started = 1;
+      run = ring == last ? run + 1 : 1;
+      last = ring;
+      if (fetched[0] < posted[0] && fetched[1] < posted[1]) begin
+        if (run > longest[ring]) longest[ring] = run;
+        sb.check(run <= limit[ring] + (started ? 0 : 16),
+                 $sformatf("ring %0d fetched %0d descriptors in a row with weight %0d", ring, run, weight[ring]));
+      end
+      fetched[ring]++;
+    end
+    begin
+      string order;
+      int count;
+      order = "";
+      count = 0;
+      foreach (ver_token_rings[i]) begin
+        count++;
+        if (i == ver_token_rings.size() - 1 || ver_token_rings[i + 1] != ver_token_rings[i]) begin
+          order = {order, $sformatf(" %0dx%0d", ver_token_rings[i], count)};
+          count = 0;
+        end
+      end
+      $display("ver_ring_weights: token rings in order (ring x count):%s", order);
+    end
+    $display("ver_ring_weights: longest runs %0d (ring 0) and %0d (ring 1) while both rings had work", longest[0],
+             longest[1]);
+    sb.check(fetched[0] == READS && fetched[1] == WRITES,
+             $sformatf("tokens from ring 0: %0d of %0d, ring 1: %0d of %0d", fetched[0], READS, fetched[1], WRITES));
+    foreach (commands[i])
+      sb.check(commands[i].got_status == ST_OK, $sformatf("%s: status %02h", commands[i].describe(),
+                                                         commands[i].got_status));
+  endtask
+
+  // SLVERR on the third of four descriptors of ring 0. The ring stops with
+  // SQ_HEAD on the bad slot while ring 1 keeps running, and clearing STOPPED
+  // fetches the last two again.
+  task automatic test_ver_fetch_error();
+    nfc_cmd reads[$];
+    nfc_cmd other;
+    bit [31:0] value;
+    int errors_before;
+    int slot;
+    int waited;
+    bring_up();
+    for (int i = 0; i < 4; i++) begin
+      void'(model.preload(i, 1, 0, 20'h03100 + i));
+      reads.push_back(make_read(i, 1, 0, 20'h03100 + i, 4'hf));
+    end
+    slot = (fw.sq_tail[0] + 2) % (1 << fw.sq_log2[0]);
+    axi_config::add_error(fw.sq_base[0] + 64 * slot, 64, 2'b10);
+    errors_before = fw.ring_errors;
+    foreach (reads[i]) fw.post(reads[i]);
+    fw.doorbell(0);
+    fw.wait_cycles(30_000);
+
+    fw.read_reg(sq_reg(0, 'h18), value);
+    sb.check(value[1], "SQ_CTRL.STOPPED of ring 0 clear after a fetch error");
+    fw.read_reg(sq_reg(0, 'h14), value);
+    sb.check(int'(value[11:0]) == slot, $sformatf("SQ_HEAD %0d after the fetch error, bad slot %0d", value[11:0],
+                                                  slot));
+    sb.check(fw.ring_errors > errors_before, "no RING_ERR interrupt after the fetch error");
+    for (int i = 0; i < 4; i++)
+      sb.check(sb.pending.exists(reads[i].cid) == (i >= 2),
+               $sformatf("%s: %s before the restart", reads[i].describe(),
+                         sb.pending.exists(reads[i].cid) ? "not completed" : "completed"));
+
+    // Ring 1 is not stopped
+    other = make_program(5, 2, 1, 20'h05400);
+    fw.post(other);
+    fw.doorbell(1);
+    for (waited = 0; waited < 300_000 && sb.pending.exists(other.cid); waited += 100) fw.wait_cycles(100);
+    sb.check(other.got_status == ST_OK && !sb.pending.exists(other.cid),
+             $sformatf("%s on ring 1 while ring 0 is stopped: status %02h", other.describe(), other.got_status));
+
+    // Restart at the bad descriptor
+    axi_config::clear_errors();
+    fw.write_reg(sq_reg(0, 'h18), 32'h3);
+    fw.wait_idle(400_000);
+    foreach (reads[i])
+      sb.check(reads[i].got_status == ST_OK, $sformatf("%s: status %02h", reads[i].describe(), reads[i].got_status));
+  endtask
+
+  // SLVERR on the completion slot of the next entry. The completion ring
+  // stops with the entry unwritten, and after STOPPED is cleared the entry
+  // is written once to the same slot.
+  task automatic test_ver_cq_error();
+    nfc_cmd first;
+    nfc_cmd second;
+    nfc_cmd third;
+    bit [31:0] value;
+    int errors_before;
+    bring_up();
+    void'(model.preload(3, 4, 1, 20'h03300));
+    first = make_read(3, 4, 1, 20'h03300, 4'hf);
+    fw.post(first);
+    fw.doorbell(0);
+    fw.wait_idle(200_000);
+
+    fw.read_reg(R_CQ_TAIL, value);
+    axi_config::add_error(fw.cq_base + 32 * value[11:0], 32, 2'b10);
+    errors_before = fw.ring_errors;
+    second = make_program(6, 1, 0, 20'h05500);
+    fw.post(second);
+    fw.doorbell(1);
+    fw.wait_cycles(60_000);
+    fw.read_reg(R_CQ_CTRL, value);
+    sb.check(value[2], "CQ_CTRL.STOPPED clear after a completion write error");
+    sb.check(fw.ring_errors > errors_before, "no RING_ERR interrupt after the completion write error");
+    sb.check(sb.pending.exists(second.cid), $sformatf("%s completed through a failed completion write",
+                                                      second.describe()));
+
+    // The register table does not say how STOPPED of CQ_CTRL clears, so we
+    // write it as a one first, as in SQ_CTRL, and then as a zero
+    axi_config::clear_errors();
+    fw.write_reg(R_CQ_CTRL, 32'h5);
+    fw.read_reg(R_CQ_CTRL, value);
+    if (value[2]) begin
+      $display("ver_cq_error: CQ_CTRL.STOPPED stays set after writing 1, writing 0");
+      fw.write_reg(R_CQ_CTRL, 32'h1);
+      fw.read_reg(R_CQ_CTRL, value);
+    end
+    sb.check(!value[2], "CQ_CTRL.STOPPED cannot be cleared");
+    fw.wait_idle(200_000);
+    sb.check(second.got_status == ST_OK, $sformatf("%s: status %02h", second.describe(), second.got_status));
+
+    third = make_read(6, 1, 0, 20'h05500, 4'hf);
+    fw.post(third);
+    fw.doorbell(0);
+    fw.wait_idle(200_000);
+    sb.check(third.got_status == ST_OK, $sformatf("%s: status %02h", third.describe(), third.got_status));
+  endtask
+
   function automatic bit ver_defaults(string name);
     case (name)
       "ver_rcv_soft_timeout", "ver_rcv_soft_fail": max_cycles = 1_000_000;
@@ -1443,6 +2000,9 @@
       "ver_parity_reset_regen": max_cycles = 5_000_000;
       "ver_reset_random": max_cycles = 6_000_000;
       "ver_group_random": max_cycles = 4_000_000;
+      "ver_drop_member", "ver_drop_parity", "ver_drop_move", "ver_drop_held_read", "ver_drop_recovery",
+      "ver_drop_twice": max_cycles = 4_000_000;
+      "ver_ring_weights", "ver_fetch_error", "ver_cq_error": max_cycles = 1_500_000;
       default: return 1'b0;
     endcase
     use_ddr = 1;
@@ -1463,6 +2023,15 @@
       "ver_parity_nocrc": test_ver_parity_nocrc();
       "ver_reset_random": test_ver_reset_random();
       "ver_group_random": test_ver_group_random();
+      "ver_drop_member": test_ver_drop_member();
+      "ver_drop_parity": test_ver_drop_parity();
+      "ver_drop_move": test_ver_drop_move();
+      "ver_drop_held_read": test_ver_drop_held_read();
+      "ver_drop_recovery": test_ver_drop_recovery();
+      "ver_drop_twice": test_ver_drop_twice();
+      "ver_ring_weights": test_ver_ring_weights();
+      "ver_fetch_error": test_ver_fetch_error();
+      "ver_cq_error": test_ver_cq_error();
       default: found = 1'b0;
     endcase
   endtask
