@@ -18,6 +18,9 @@ const
   -- a program that would open a group waits while another LUN of the
   -- channel forms one, instead of going alone
   FORM_RULE: true;
+  -- at most one staging job of the channel holds part of a page, and it gets
+  -- every unit the stager wins until it has its page
+  PART_RULE: true;
 
 type
   lun_t: 0..NLUN-1;
@@ -30,8 +33,8 @@ type
   opqn_t: 0..OPQ;
   grp_t: 0..MAXGRP;
   kind_t: enum {K_READ, K_PROG};
-  -- queued, staging (waiting for units or data), staged and waiting in its
-  -- slot, in the channel queue, in seq, done
+  -- queued, staging (taking its units one at a time), fetching with all its
+  -- units, staged and waiting in its slot, in the channel queue, in seq, done
   cst_t: enum {C_QUEUED, C_STAGING, C_FETCH, C_HELD, C_FLUSH, C_LOP, C_SEQ, C_DONE};
   -- seq context of one LUN
   dst_t: enum {D_IDLE, D_RCMD, D_RBUSY, D_RSTAT, D_RALLOC, D_ROUT, D_RDMA,
@@ -63,9 +66,8 @@ var
   dst: array [lun_t] of dst_t;
   lock: array [lun_t] of boolean;
   members: array [lun_t] of array [grp_t] of tagx_t;
-  -- unit allocator
+  -- unit allocator; turn gives the stager the next contested unit
   free: unit_t;
-  reserve: unit_t;
   turn: boolean;
 
 function other(l: lun_t): lun_t;
@@ -197,6 +199,28 @@ begin
     end;
   end;
   return false;
+end;
+
+function part_set(t: tag_t): boolean;
+begin
+  return cmd[t].st = C_STAGING & cmd[t].units > 0;
+end;
+
+-- The stager may give its next unit to this job
+function stage_pick(t: tag_t): boolean;
+begin
+  if cmd[t].st != C_STAGING then
+    return false;
+  end;
+  if !PART_RULE | cmd[t].units > 0 then
+    return true;
+  end;
+  for o: tag_t do
+    if part_set(o) then
+      return false;
+    end;
+  end;
+  return true;
 end;
 
 function seq_want(): boolean;
@@ -371,14 +395,25 @@ ruleset l: lun_t do
     dst[l] := D_IDLE;
   end;
 
+  -- one codeword goes out, and its unit is freed
   rule "program data in"
-    dst[l] = D_PDATA & bus_ok(l)
+    dst[l] = D_PDATA & bus_ok(l) & cmd[opq[l][0]].units > 1
+  ==>
+  var t: tag_t;
+  begin
+    t := opq[l][0];
+    free := free + 1;
+    cmd[t].units := cmd[t].units - 1;
+  end;
+
+  rule "program data in, last codeword"
+    dst[l] = D_PDATA & bus_ok(l) & cmd[opq[l][0]].units = 1
   ==>
   var t: tag_t;
   var g: grp_t;
   begin
     t := opq[l][0];
-    free := free + cmd[t].units;
+    free := free + 1;
     cmd[t].units := 0;
     g := 0;
     while members[l][g] != NCMD do g := g + 1; end;
@@ -411,16 +446,18 @@ end;
 -- buf: units, data and std
 
 ruleset t: tag_t do
-  rule "stager gets units"
-    cmd[t].st = C_STAGING & free >= PAGE
-    & (!seq_want() | reserve = PAGE | free > PAGE)
+  rule "stager gets a unit"
+    stage_pick(t) & free > 0 & (!seq_want() | turn)
   ==>
   begin
-    free := free - PAGE;
-    cmd[t].units := PAGE;
-    cmd[t].st := C_FETCH;
-    reserve := 0;
-    turn := false;
+    free := free - 1;
+    cmd[t].units := cmd[t].units + 1;
+    if cmd[t].units = PAGE then
+      cmd[t].st := C_FETCH;
+    end;
+    if seq_want() then
+      turn := false;
+    end;
   end;
 
   rule "std"
@@ -451,14 +488,10 @@ ruleset t: tag_t do
   end;
 end;
 
--- Allocator: freed units alternate between a waiting read and the stager,
--- whose share is kept in the reserve until it has a page
+-- Allocator: when a read and the stager both wait, the units alternate
 ruleset l: lun_t do
   rule "seq gets a unit"
-    dst[l] = D_RALLOC & free > reserve
-    & !(stage_want() & free >= PAGE & reserve = PAGE)
-    & !(stage_want() & free > PAGE)
-    & !(stage_want() & turn & reserve < PAGE)
+    dst[l] = D_RALLOC & free > 0 & !(stage_want() & turn)
   ==>
   begin
     free := free - 1;
@@ -468,22 +501,6 @@ ruleset l: lun_t do
       turn := true;
     end;
   end;
-end;
-
-rule "reserve a unit"
-  stage_want() & seq_want() & turn & free > reserve & reserve < PAGE
-  & !(free >= PAGE & (reserve = PAGE | free > PAGE))
-==>
-begin
-  reserve := reserve + 1;
-  turn := false;
-end;
-
-rule "stager stops waiting"
-  !stage_want() & reserve != 0
-==>
-begin
-  reserve := 0;
 end;
 
 procedure init();
@@ -519,7 +536,6 @@ begin
   end;
   fifo_n := 0;
   free := UNITS;
-  reserve := 0;
   turn := false;
 end;
 
@@ -550,6 +566,11 @@ invariant "the other LUN of a forming group holds no unit"
     (paired(l) & lock[l] & program_group(l)) ->
       forall t: tag_t do (cmd[t].lun = other(l) & cmd[t].st != C_DONE) -> cmd[t].units = 0 end
   end;
+
+invariant "one staging job holds part of a page"
+  !PART_RULE | forall t: tag_t do forall o: tag_t do
+    (t != o & part_set(t)) -> !part_set(o)
+  end end;
 
 invariant "one LUN of a target waits at a time"
   !(pwait[0] & pwait[1]);
