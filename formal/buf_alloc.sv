@@ -28,7 +28,7 @@ module mnf_buf_alloc_fv (
   wire [NCH-1:0] ualloc_ready;
   wire [NCH*ADDR_W-1:0] ualloc_addr;
   wire [NCH-1:0] stage_grant;
-  wire [NCH*4*UNIT_W-1:0] stage_unit;
+  wire [NCH*UNIT_W-1:0] stage_unit;
 
   mnf_buf_alloc dut (
       .clk             (clk),
@@ -73,7 +73,6 @@ module mnf_buf_alloc_fv (
   reg [ALL-1:0] stage_freed;
   reg [ALL-1:0] channel_all;
   reg [NCH-1:0] seq_addr_ok;
-  reg [NCH-1:0] stage_distinct;
   integer c;
   integer u;
   integer k;
@@ -88,7 +87,6 @@ module mnf_buf_alloc_fv (
     stage_freed    = {ALL{1'b0}};
     channel_all    = {ALL{1'b0}};
     seq_addr_ok    = {NCH{1'b0}};
-    stage_distinct = {NCH{1'b1}};
     for (c = 0; c < NCH; c = c + 1) begin
       for (u = 0; u < UNITS; u = u + 1) begin
         if (ualloc_valid[c] && ualloc_ready[c] &&
@@ -118,12 +116,7 @@ module mnf_buf_alloc_fv (
         end
         if (free_all[c]) channel_all[c*UNITS+u] = 1'b1;
       end
-      if (stage_grant[c]) begin
-        for (k = 0; k < 4; k = k + 1) begin
-          if (stage_taken[c*UNITS+stage_unit[(c*4+k)*UNIT_W+:UNIT_W]]) stage_distinct[c] = 1'b0;
-          stage_taken[c*UNITS+stage_unit[(c*4+k)*UNIT_W+:UNIT_W]] = 1'b1;
-        end
-      end
+      if (stage_grant[c]) stage_taken[c*UNITS+stage_unit[c*UNIT_W+:UNIT_W]] = 1'b1;
     end
   end
 
@@ -168,11 +161,33 @@ module mnf_buf_alloc_fv (
     end
   end
 
-  // Grants: only units nobody holds, each to one owner, none while held
+  // Last contested grant of each channel went to the stager. Seq wins the
+  // first one after a reset.
+  reg [NCH-1:0] stager_won_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stager_won_reg <= {NCH{1'b1}};
+    end else begin
+      for (c = 0; c < NCH; c = c + 1) begin
+        if (free_all[c]) stager_won_reg[c] <= 1'b1;
+        else if (ualloc_valid[c] && stage_req[c] && (ualloc_ready[c] || stage_grant[c]))
+          stager_won_reg[c] <= stage_grant[c];
+      end
+    end
+  end
+
+  // Grants: only units nobody holds, each to one owner, one a cycle, none
+  // while held. A unit is never left free while one side wants it, and when
+  // both wait the grants alternate, so neither waits more than one grant of
+  // its channel for the other.
   always @(posedge clk) begin
     if (checking) begin
       p_seq_addr : assert ((ualloc_valid & ualloc_ready & ~seq_addr_ok) == {NCH{1'b0}});
-      p_stage_distinct : assert (stage_distinct == {NCH{1'b1}});
+      p_one_grant : assert ((ualloc_ready & stage_grant) == {NCH{1'b0}});
+      p_alternate :
+      assert ((ualloc_valid & stage_req & ~stager_won_reg & ualloc_ready) == {NCH{1'b0}} &&
+          (ualloc_valid & stage_req & stager_won_reg & stage_grant) == {NCH{1'b0}});
       p_exclusive :
       assert ((granted & (owned_reg | pending_reg)) == {ALL{1'b0}} &&
           (seq_grant & stage_taken) == {ALL{1'b0}});
@@ -193,6 +208,7 @@ module mnf_buf_alloc_fv (
     if (checking) begin
       c_regrant : cover (dma_freed_reg && seq_grant[0] && stage_req[0]);
       c_drop : cover (|seq_dropped);
+      c_alternate : cover (stager_won_reg[0] && ualloc_valid[0] && stage_req[0] && ualloc_ready[0]);
     end
   end
 
@@ -211,7 +227,10 @@ module mnf_buf_alloc_fv (
           p_free_unowned :
           assert ((free_mask & owned) == {UNITS{1'b0}} && (owned & pending) == {UNITS{1'b0}});
           p_pending : assert (dut.g_chan[ch].freed == (pending | stage_freed[ch*UNITS+:UNITS]));
-          p_reserve : assert (dut.g_chan[ch].reserve_reg <= 3'd4);
+          p_turn : assert (dut.g_chan[ch].turn_reg == !stager_won_reg[ch]);
+          p_no_idle :
+          assert (hold[ch] || free_mask == {UNITS{1'b0}} ||
+              !(ualloc_valid[ch] || stage_req[ch]) || ualloc_ready[ch] || stage_grant[ch]);
         end
       end
     end

@@ -190,7 +190,7 @@ module mnf_buf_alloc_chk (
     input logic [              `MNF_NCH-1:0] ufree_valid,
     input logic [ `MNF_NCH*`MNF_BADDR_W-1:0] ufree_addr,
     input logic [              `MNF_NCH-1:0] stage_grant,
-    input logic [`MNF_NCH*4*`MNF_UNIT_W-1:0] stage_unit,
+    input logic [  `MNF_NCH*`MNF_UNIT_W-1:0] stage_unit,
     input logic                              stage_free_valid,
     input logic [             `MNF_CH_W-1:0] stage_free_chan,
     input logic [         `MNF_UNITS_CH-1:0] stage_free_mask,
@@ -244,11 +244,9 @@ module mnf_buf_alloc_chk (
         end
       end
       if (stage_grant[c]) begin
-        for (int k = 0; k < 4; k++) begin
-          unit = c * UNITS + int'(stage_unit[(c*4+k)*`MNF_UNIT_W+:`MNF_UNIT_W]);
-          if (taken[unit] || grant_now[unit]) grant_of_taken = 1'b1;
-          grant_now[unit] = 1'b1;
-        end
+        unit = c * UNITS + int'(stage_unit[c*`MNF_UNIT_W+:`MNF_UNIT_W]);
+        if (taken[unit] || grant_now[unit]) grant_of_taken = 1'b1;
+        grant_now[unit] = 1'b1;
       end
       if (ufree_valid[c]) begin
         unit = unit_of(ufree_addr[c*AW+:AW]);
@@ -307,12 +305,6 @@ module mnf_buf_alloc_chk (
   assert property (!free_of_free);
 
   for (genvar c = 0; c < NCH; c++) begin : g_chan
-    a_stage_four :
-    assert property (stage_grant[c] |-> $countones(
-        {stage_unit[(c*4+0)*`MNF_UNIT_W+:`MNF_UNIT_W] == stage_unit[(c*4+1)*`MNF_UNIT_W+:`MNF_UNIT_W],
-         stage_unit[(c*4+1)*`MNF_UNIT_W+:`MNF_UNIT_W] == stage_unit[(c*4+2)*`MNF_UNIT_W+:`MNF_UNIT_W],
-         stage_unit[(c*4+2)*`MNF_UNIT_W+:`MNF_UNIT_W] == stage_unit[(c*4+3)*`MNF_UNIT_W+:`MNF_UNIT_W]}
-    ) == 0);
     a_seq_or_stage :
     assert property (!(stage_grant[c] && ualloc_ready[c]));
   end

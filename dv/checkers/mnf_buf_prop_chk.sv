@@ -12,7 +12,7 @@ module mnf_buf_alloc_prop_chk (
     input logic [              `MNF_NCH-1:0] udrop_valid,
     input logic [           `MNF_NCH*56-1:0] udrop_addr,
     input logic [              `MNF_NCH-1:0] stage_grant,
-    input logic [`MNF_NCH*4*`MNF_UNIT_W-1:0] stage_unit,
+    input logic [  `MNF_NCH*`MNF_UNIT_W-1:0] stage_unit,
     input logic                              stage_free_valid,
     input logic [             `MNF_CH_W-1:0] stage_free_chan,
     input logic [         `MNF_UNITS_CH-1:0] stage_free_mask,
@@ -82,11 +82,9 @@ module mnf_buf_alloc_prop_chk (
         if (free_all[c]) channel_all[c*UNITS+u] = 1'b1;
       end
       if (stage_grant[c]) begin
-        for (int k = 0; k < 4; k++) begin
-          unit = c * UNITS + int'(stage_unit[(c*4+k)*`MNF_UNIT_W+:`MNF_UNIT_W]);
-          if (stage_taken[unit]) stage_distinct = 1'b0;
-          stage_taken[unit] = 1'b1;
-        end
+        unit = c * UNITS + int'(stage_unit[c*`MNF_UNIT_W+:`MNF_UNIT_W]);
+        if (stage_taken[unit]) stage_distinct = 1'b0;
+        stage_taken[unit] = 1'b1;
       end
     end
     if ((addr_freed & stage_freed) != '0) distinct = 1'b0;

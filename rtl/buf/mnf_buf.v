@@ -3,8 +3,9 @@
 // mnf_buf joins the banked buffer and its crossbar with the channel gearboxes,
 // the unit allocator, the program stager, DMA out and the AXI4 manager. It
 // also runs the buffer's share of a channel soft reset. The channel's
-// gearboxes are flushed, its staging jobs and DMA-out codewords are let
-// finish, and then every unit of the channel is freed except those of staged
+// gearboxes are flushed, its staging jobs that hold all four units and its
+// DMA-out codewords are let finish, the jobs still waiting for units are
+// aborted, and then every unit of the channel is freed except those of staged
 // programs that have not yet reached seq.
 `include "mnf_defs.vh"
 
@@ -312,7 +313,9 @@ module mnf_buf (
   // Unit allocator
   wire [              NCH-1:0] stage_req;
   wire [              NCH-1:0] stage_grant;
-  wire [NCH*4*`MNF_UNIT_W-1:0] stage_unit;
+  wire [  NCH*`MNF_UNIT_W-1:0] stage_unit;
+  wire                         std_push;
+  wire [       `MNF_STD_W-1:0] std_push_data;
   wire                         stage_free_valid;
   wire [        `MNF_CH_W-1:0] stage_free_chan;
   wire [    `MNF_UNITS_CH-1:0] stage_free_mask;
@@ -420,6 +423,8 @@ module mnf_buf (
       .std_valid       (std_valid),
       .std_ready       (std_ready),
       .std_data        (std_data),
+      .std_push        (std_push),
+      .std_push_data   (std_push_data),
       .prt_valid       (stage_prt_valid),
       .prt_ready       (stage_prt_ready),
       .prt_data        (stage_prt_data),
@@ -615,9 +620,8 @@ module mnf_buf (
       .stage_grant      (stage_grant),
       .stage_unit       (stage_unit),
       .unit_freed       (unit_freed),
-      .std_valid        (std_valid),
-      .std_ready        (std_ready),
-      .std_data         (std_data),
+      .std_push         (std_push),
+      .std_push_data    (std_push_data),
       .lop_valid        (lop_valid),
       .lop_ready        (lop_ready),
       .lop_data         (lop_data),

@@ -1,11 +1,11 @@
 // Channel unit allocator
 //
-// Each channel hands out its eight codeword units from a free mask, one at a
-// time to seq and four at once to the stager. When both wait, the freed units
-// alternate between them, the stager's share being held back in a reserve
-// count until it reaches four. Units come back from seq, from the stager after
-// a staging error, from DMA out (address matched against the 64 unit bases
-// one cycle after the event) and all at once at the end of a channel reset.
+// Each channel hands out its eight codeword units from a free mask, one unit
+// a cycle, either to seq or to the stager. When both wait, the contested
+// grants alternate between them. Units come back from seq, from the stager
+// after a staging error, from DMA out (address matched against the 64 unit
+// bases one cycle after the event) and all at once at the end of a channel
+// reset.
 `include "mnf_defs.vh"
 
 module mnf_buf_alloc (
@@ -20,10 +20,10 @@ module mnf_buf_alloc (
     input  wire [           `MNF_NCH*56-1:0] udrop_addr,
     input  wire [              `MNF_NCH-1:0] ufree_valid,
     input  wire [ `MNF_NCH*`MNF_BADDR_W-1:0] ufree_addr,
-    // Stager requests, four units at a time
+    // Stager requests, one unit at a time
     input  wire [              `MNF_NCH-1:0] stage_req,
     output wire [              `MNF_NCH-1:0] stage_grant,
-    output wire [`MNF_NCH*4*`MNF_UNIT_W-1:0] stage_unit,
+    output wire [  `MNF_NCH*`MNF_UNIT_W-1:0] stage_unit,
     input  wire                              stage_free_valid,
     input  wire [             `MNF_CH_W-1:0] stage_free_chan,
     input  wire [         `MNF_UNITS_CH-1:0] stage_free_mask,
@@ -43,7 +43,6 @@ module mnf_buf_alloc (
   localparam ADDR_W = `MNF_BADDR_W;
   localparam CHAN_WORDS = `MNF_REG_CHAN_SIZE;
   localparam UNIT_WORDS = `MNF_CW_WORDS;
-  localparam STAGE_UNITS = 4;
 
   function [UNIT_W-1:0] lowest;
     input [UNITS-1:0] mask;
@@ -52,17 +51,6 @@ module mnf_buf_alloc (
       lowest = {UNIT_W{1'b0}};
       for (bit_index = UNITS - 1; bit_index >= 0; bit_index = bit_index - 1) begin
         if (mask[bit_index]) lowest = bit_index[UNIT_W-1:0];
-      end
-    end
-  endfunction
-
-  function [3:0] popcount;
-    input [UNITS-1:0] mask;
-    integer bit_index;
-    begin
-      popcount = 4'd0;
-      for (bit_index = 0; bit_index < UNITS; bit_index = bit_index + 1) begin
-        popcount = popcount + {3'd0, mask[bit_index]};
       end
     end
   endfunction
@@ -98,7 +86,6 @@ module mnf_buf_alloc (
   generate
     for (c = 0; c < NCH; c = c + 1) begin : g_chan
       reg  [UNITS-1:0] free_reg;
-      reg  [      2:0] reserve_reg;
       reg              turn_reg;
       wire [UNITS-1:0] freed;
 
@@ -115,53 +102,32 @@ module mnf_buf_alloc (
       end
 
       // Take decisions
-      wire [3:0] free_count = popcount(free_reg);
       wire seq_want = ualloc_valid[c] && !hold[c];
       wire stage_want = stage_req[c] && !hold[c];
-      wire spare = free_count > {1'b0, reserve_reg};
-      wire               stage_take = stage_want && (free_count >= STAGE_UNITS) &&
-          (!seq_want || (reserve_reg == STAGE_UNITS) || (free_count > STAGE_UNITS));
-      wire               reserve_add = stage_want && seq_want && !stage_take && turn_reg &&
-          spare && (reserve_reg < STAGE_UNITS);
-      wire               seq_take = seq_want && !stage_take && spare &&
-          !(stage_want && turn_reg && (reserve_reg < STAGE_UNITS));
+      wire any_free = |free_reg;
+      wire contested = seq_want && stage_want;
+      wire stage_take = stage_want && any_free && (!seq_want || turn_reg);
+      wire seq_take = seq_want && any_free && (!stage_want || !turn_reg);
 
-      wire [UNIT_W-1:0] seq_unit = lowest(free_reg);
-      wire [UNITS-1:0] mask1 = free_reg & (free_reg - 1'b1);
-      wire [UNITS-1:0] mask2 = mask1 & (mask1 - 1'b1);
-      wire [UNITS-1:0] mask3 = mask2 & (mask2 - 1'b1);
-      wire [UNITS-1:0] mask4 = mask3 & (mask3 - 1'b1);
-      wire [UNITS-1:0] seq_taken = {{(UNITS - 1) {1'b0}}, seq_take} << seq_unit;
-      wire [UNITS-1:0] stage_taken = stage_take ? (free_reg & ~mask4) : {UNITS{1'b0}};
+      wire [UNIT_W-1:0] next_unit = lowest(free_reg);
+      wire [UNITS-1:0] taken = {{(UNITS - 1) {1'b0}}, seq_take || stage_take} << next_unit;
 
       always @(posedge clk) begin
         if (!rst_n || free_all[c]) begin
-          free_reg    <= {UNITS{1'b1}};
-          reserve_reg <= 3'd0;
-          turn_reg    <= 1'b0;
+          free_reg <= {UNITS{1'b1}};
+          turn_reg <= 1'b0;
         end else begin
-          free_reg <= (free_reg & ~seq_taken & ~stage_taken) | freed;
-          if (stage_take || !stage_want) begin
-            reserve_reg <= 3'd0;
-          end else if (reserve_add) begin
-            reserve_reg <= reserve_reg + 3'd1;
-          end
-          if (stage_take || reserve_add) begin
-            turn_reg <= 1'b0;
-          end else if (seq_take && stage_want) begin
-            turn_reg <= 1'b1;
-          end
+          free_reg <= (free_reg & ~taken) | freed;
+          if (contested && any_free) turn_reg <= !turn_reg;
         end
       end
 
       assign unit_freed[c*UNITS+:UNITS] = freed | {UNITS{free_all[c]}};
       assign ualloc_ready[c] = seq_take;
       assign ualloc_addr[c*ADDR_W+:ADDR_W] = c * CHAN_WORDS +
-          {4'd0, seq_unit, 7'd0} + {7'd0, seq_unit, 4'd0};
+          {4'd0, next_unit, 7'd0} + {7'd0, next_unit, 4'd0};
       assign stage_grant[c] = stage_take;
-      assign stage_unit[c*4*UNIT_W+:4*UNIT_W] = {
-        lowest(mask3), lowest(mask2), lowest(mask1), seq_unit
-      };
+      assign stage_unit[c*UNIT_W+:UNIT_W] = next_unit;
     end
   endgenerate
 

@@ -1,7 +1,8 @@
 // Channel soft reset and channel unit ownership
 //
 // We follow every channel unit from its grant to its free, and mark the
-// units of a staged program from its std until seq takes its LUN operation.
+// units of a staged program from the moment the stager pushes its std into
+// its output slice until seq takes its LUN operation.
 // On a channel reset the gearboxes are flushed and the channel's staging
 // jobs, DMA-out codewords and decoder jobs are let finish. Then every unit
 // that is still held is freed, except the units of staged programs that sched
@@ -30,15 +31,17 @@ module mnf_buf_reset (
     input wire [              `MNF_NCH-1:0] ualloc_ready,
     input wire [ `MNF_NCH*`MNF_BADDR_W-1:0] ualloc_addr,
     input wire [              `MNF_NCH-1:0] stage_grant,
-    input wire [`MNF_NCH*4*`MNF_UNIT_W-1:0] stage_unit,
+    input wire [  `MNF_NCH*`MNF_UNIT_W-1:0] stage_unit,
     input wire [`MNF_NCH*`MNF_UNITS_CH-1:0] unit_freed,
 
-    // Staged programs on their way to seq
-    input wire                           std_valid,
-    input wire                           std_ready,
+    // Staged programs on their way to seq. The mark is taken at the std
+    // push, not at the handshake with sched, because a std of the reset
+    // channel can wait in the stager's output slice behind a full LUN
+    // operation queue after its slot has gone idle.
+    input wire                           std_push,
     // Only ERR, STAGED, the opcode and the codeword addresses are looked at
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [         `MNF_STD_W-1:0] std_data,
+    input wire [         `MNF_STD_W-1:0] std_push_data,
     input wire [           `MNF_NCH-1:0] lop_valid,
     input wire [           `MNF_NCH-1:0] lop_ready,
     input wire [`MNF_NCH*`MNF_LOP_W-1:0] lop_data,
@@ -79,9 +82,10 @@ module mnf_buf_reset (
 
   always @(posedge clk) begin
     if (!rst_n) std_take_reg <= 1'b0;
-    else std_take_reg <= std_valid && std_ready && !std_data[`MNF_STD_ERR];
+    else std_take_reg <= std_push && !std_push_data[`MNF_STD_ERR];
     std_cw_reg <= {
-      std_data[`MNF_STD_CW3], std_data[`MNF_STD_CW2], std_data[`MNF_STD_CW1], std_data[`MNF_STD_CW0]
+      std_push_data[`MNF_STD_CW3], std_push_data[`MNF_STD_CW2], std_push_data[`MNF_STD_CW1],
+      std_push_data[`MNF_STD_CW0]
     };
   end
 
@@ -117,17 +121,15 @@ module mnf_buf_reset (
     for (c = 0; c < NCH; c = c + 1) begin : g_unit_chan
       for (u = 0; u < UNITS; u = u + 1) begin : g_unit
         localparam [ADDR_W-1:0] BASE = c * CHAN_WORDS + u * UNIT_WORDS;
-        wire [3:0] stage_hit;
         wire [3:0] std_hit;
         wire [3:0] lop_hit;
         for (k = 0; k < 4; k = k + 1) begin : g_cw
-          assign stage_hit[k] = stage_unit[(c*4+k)*UNIT_W+:UNIT_W] == u;
           assign std_hit[k]   = std_cw_reg[k*ADDR_W+:ADDR_W] == BASE;
           assign lop_hit[k]   = lop_cw_reg[(c*4+k)*ADDR_W+:ADDR_W] == BASE;
         end
         assign granted[c*UNITS+u] = (ualloc_valid[c] && ualloc_ready[c] &&
                                      (ualloc_addr[c*ADDR_W+:ADDR_W] == BASE)) ||
-                                    (stage_grant[c] && (|stage_hit));
+                                    (stage_grant[c] && (stage_unit[c*UNIT_W+:UNIT_W] == u));
         assign staged_set[c*UNITS+u] = std_take_reg && (|std_hit);
         assign staged_clear[c*UNITS+u] = lop_take_reg[c] && (|lop_hit);
       end

@@ -1,10 +1,11 @@
 // Program stager
 //
-// Sixteen job slots run staging jobs side by side. A host job takes four units
-// of its channel, looks up its descriptor, reads the four scatter entries and
-// the page's 512 metadata bytes into the units, and when all 528 words are in
-// the buffer without error runs the encode job and then, with XEN, the XOR
-// accumulation before std goes to sched. A relocation job encodes its slot in
+// Sixteen job slots run staging jobs side by side. A host job takes the four
+// units of its channel one at a time as they free, looks up its descriptor,
+// reads each scatter entry as soon as its unit is in and the page's 512
+// metadata bytes once all four are, and when all 528 words are in the buffer
+// without error runs the encode job and then, with XEN, the XOR accumulation
+// before std goes to sched. A relocation job encodes its slot in
 // place, and an XOR-context job copies the context into four units and encodes
 // it. Every shared output (lookup, AR, ej, xj, part, std, unit free) is given
 // to one of the slots that want it at a time.
@@ -27,6 +28,9 @@ module mnf_buf_stager #(
     output wire                              std_valid,
     input  wire                              std_ready,
     output wire [            `MNF_STD_W-1:0] std_data,
+    // std entering the output slice
+    output wire                              std_push,
+    output wire [            `MNF_STD_W-1:0] std_push_data,
     // Parts to q
     output wire                              prt_valid,
     input  wire                              prt_ready,
@@ -49,7 +53,7 @@ module mnf_buf_stager #(
     // Unit allocator
     output wire [              `MNF_NCH-1:0] stage_req,
     input  wire [              `MNF_NCH-1:0] stage_grant,
-    input  wire [`MNF_NCH*4*`MNF_UNIT_W-1:0] stage_unit,
+    input  wire [  `MNF_NCH*`MNF_UNIT_W-1:0] stage_unit,
     output wire                              stage_free_valid,
     output wire [             `MNF_CH_W-1:0] stage_free_chan,
     output wire [         `MNF_UNITS_CH-1:0] stage_free_mask,
@@ -105,6 +109,7 @@ module mnf_buf_stager #(
   localparam [3:0] ST_PART = 4'd11;
   localparam [3:0] ST_DONE = 4'd12;
   localparam [3:0] ST_XWAIT = 4'd13;
+  localparam [3:0] ST_DRAIN = 4'd14;
 
   // Slot state
   reg [         3:0] state_reg [  0:SLOTS-1];
@@ -119,6 +124,8 @@ module mnf_buf_stager #(
   reg [   SLOTS-1:0] half_reg;
   reg [         2:0] entry_reg [  0:SLOTS-1];
   reg [         9:0] beats_reg [  0:SLOTS-1];
+  reg [         9:0] issued_reg[  0:SLOTS-1];
+  reg [         2:0] count_reg [  0:SLOTS-1];
   reg [   UNITS-1:0] units_reg [  0:SLOTS-1];
   reg [ADDR_W*4-1:0] base_reg  [  0:SLOTS-1];
   reg [        63:0] sg_reg    [0:SLOTS*4-1];
@@ -146,7 +153,6 @@ module mnf_buf_stager #(
   end
 
   // State views
-  reg [SLOTS-1:0] in_alloc;
   reg [SLOTS-1:0] in_lookup;
   reg [SLOTS-1:0] in_fetch;
   reg [SLOTS-1:0] in_enc;
@@ -155,6 +161,9 @@ module mnf_buf_stager #(
   reg [SLOTS-1:0] in_part;
   reg [SLOTS-1:0] in_done;
   reg [SLOTS-1:0] idle_slot;
+  reg [SLOTS-1:0] want_unit;
+  reg [SLOTS-1:0] partial;
+  reg [SLOTS-1:0] cut_short;
   reg [SLOTS-1:0] ejd_hit;
   reg [SLOTS-1:0] xjd_hit;
   reg [  NCH-1:0] busy_chan;
@@ -163,9 +172,14 @@ module mnf_buf_stager #(
     integer s;
     busy_chan = {NCH{1'b0}};
     for (s = 0; s < SLOTS; s = s + 1) begin
-      in_alloc[s] = state_reg[s] == ST_ALLOC;
       in_lookup[s] = state_reg[s] == ST_LOOKUP;
-      in_fetch[s] = state_reg[s] == ST_FETCH;
+      want_unit[s] = (count_reg[s] != 3'd4) && ((state_reg[s] == ST_ALLOC) ||
+          (state_reg[s] == ST_LOOKUP) || (state_reg[s] == ST_LOOKUP_WAIT) ||
+          (state_reg[s] == ST_FETCH));
+      partial[s] = want_unit[s] && (count_reg[s] != 3'd0);
+      cut_short[s] = partial[s] && ch_reset_req[chan_reg[s]];
+      in_fetch[s] = (state_reg[s] == ST_FETCH) && !cut_short[s] &&
+          ((count_reg[s] == 3'd4) || (entry_reg[s] < count_reg[s]));
       in_enc[s] = state_reg[s] == ST_ENC;
       in_xor[s] = state_reg[s] == ST_XOR;
       in_free[s] = state_reg[s] == ST_FREE;
@@ -203,10 +217,12 @@ module mnf_buf_stager #(
 
   // Unit grants
   //
-  // Each channel grants its waiting slots in turn, starting above the slot it
-  // granted last. A fixed lowest-slot-first order let new jobs, which take
-  // the lowest idle slot, pass a job in a higher slot for good under steady
-  // program traffic.
+  // A slot that holds part of its four units gets every unit of its channel
+  // until it has all four, so at most one job per channel holds a part set.
+  // Two part sets could otherwise hold every unit between them while each
+  // waits for the other. New jobs start in turn, above the slot that started
+  // last, because a fixed lowest-slot-first order let new jobs, which take
+  // the lowest idle slot, pass a job in a higher slot for good.
   reg [SLOTS-1:0] alloc_hit;
   reg [  NCH-1:0] alloc_req;
   reg [SLOTS-1:0] chan_alloc [0:NCH-1];
@@ -220,14 +236,16 @@ module mnf_buf_stager #(
     integer s;
     reg [SLOTS-1:0] upper;
     reg [SLOTS-1:0] pool;
+    reg [SLOTS-1:0] filling;
     for (c = 0; c < NCH; c = c + 1) begin
       for (s = 0; s < SLOTS; s = s + 1) begin
-        chan_alloc[c][s] = in_alloc[s] && (chan_reg[s] == c[2:0]);
+        chan_alloc[c][s] = want_unit[s] && (count_reg[s] == 3'd0) && (chan_reg[s] == c[2:0]);
+        filling[s] = partial[s] && (chan_reg[s] == c[2:0]);
       end
       upper = chan_alloc[c] & alloc_above[c];
-      pool = (|upper) ? upper : chan_alloc[c];
+      pool = (|filling) ? filling : (|upper) ? upper : chan_alloc[c];
       chan_pick[c] = pool & ~(pool - 1'b1);
-      alloc_req[c] = (|chan_alloc[c]) && !ch_reset_req[c];
+      alloc_req[c] = (|pool) && !ch_reset_req[c];
     end
   end
 
@@ -244,7 +262,7 @@ module mnf_buf_stager #(
     for (c = 0; c < NCH; c = c + 1) begin
       if (!rst_n) begin
         alloc_above[c] <= {SLOTS{1'b1}};
-      end else if (stage_grant[c] && !ch_reset_req[c] && (|chan_alloc[c])) begin
+      end else if (stage_grant[c] && !ch_reset_req[c] && (|(chan_pick[c] & chan_alloc[c]))) begin
         alloc_above[c] <= ~(chan_pick[c] | (chan_pick[c] - 1'b1));
       end
     end
@@ -323,6 +341,16 @@ module mnf_buf_stager #(
       if (fetch_grant[s]) fetch_index = s[SLOT_W-1:0];
     end
     if ((fetch_step_reg == F_SEND) && ar_ready) fetch_take[fetch_slot_reg] = 1'b1;
+  end
+
+  // The burst engine holds its slot from the pick to the send
+  reg [SLOTS-1:0] fetch_busy;
+
+  always @(*) begin : fetch_hold
+    integer s;
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      fetch_busy[s] = (fetch_step_reg != F_PICK) && (fetch_slot_reg == s[SLOT_W-1:0]);
+    end
   end
 
   wire [2:0] load_entry = entry_reg[fetch_slot_reg];
@@ -595,6 +623,9 @@ module mnf_buf_stager #(
     if (|in_free) free_take[free_index] = 1'b1;
   end
 
+  assign std_push = std_slice_ready && (|in_done);
+  assign std_push_data = std_pick;
+
   assign stage_free_valid = |in_free;
   assign stage_free_chan  = chan_reg[free_index];
   assign stage_free_mask  = units_reg[free_index];
@@ -624,19 +655,28 @@ module mnf_buf_stager #(
           end
           ST_ALLOC: begin
             if (ch_reset_req[chan_reg[s]]) begin
-              state_reg[s] <= stripe_member[s] ? ST_XOR : ST_PART;
+              state_reg[s] <= partial[s] ? ST_FREE : stripe_member[s] ? ST_XOR : ST_PART;
             end else if (alloc_hit[s]) begin
-              state_reg[s] <= (src_reg[s] == `MNF_SRC_XOR) ? ST_XOR : ST_LOOKUP;
+              if (src_reg[s] != `MNF_SRC_XOR) state_reg[s] <= ST_LOOKUP;
+              else if (count_reg[s] == 3'd3) state_reg[s] <= ST_XOR;
             end
           end
           ST_LOOKUP: begin
             if (lookup_take[s]) state_reg[s] <= ST_LOOKUP_WAIT;
+            else if (cut_short[s]) state_reg[s] <= ST_FREE;
           end
           ST_LOOKUP_WAIT: begin
             if (lkr_valid && (lkr_slot == s[SLOT_W-1:0])) state_reg[s] <= ST_FETCH;
           end
           ST_FETCH: begin
-            if (fetch_take[s] && burst_final_reg) state_reg[s] <= ST_LAND;
+            if (fetch_take[s] && burst_final_reg) begin
+              state_reg[s] <= ST_LAND;
+            end else if (cut_short[s] && !fetch_busy[s]) begin
+              state_reg[s] <= ST_DRAIN;
+            end
+          end
+          ST_DRAIN: begin
+            if (beats_reg[s] == issued_reg[s]) state_reg[s] <= ST_FREE;
           end
           ST_LAND: begin
             if (beats_reg[s] == PAGE_BEATS) state_reg[s] <= err_reg[s] ? ST_FREE : ST_ENC;
@@ -684,19 +724,19 @@ module mnf_buf_stager #(
         ctx_reg[s]   <= stg_data[`MNF_STG_XCTX];
         xen_reg[s]   <= stg_data[`MNF_STG_XEN];
         nocrc_reg[s] <= stg_data[`MNF_STG_NOCRC];
+        count_reg[s] <= 3'd0;
+        units_reg[s] <= {UNITS{1'b0}};
         for (k = 0; k < 4; k = k + 1) begin
           base_reg[s][k*ADDR_W+:ADDR_W] <= RELOC_BASE + (stg_rslot ? RELOC_SIZE : {ADDR_W{1'b0}}) +
               k[1:0] * CW_WORDS;
         end
       end
       if (alloc_hit[s]) begin
-        units_reg[s] <= {UNITS{1'b0}};
-        for (k = 0; k < 4; k = k + 1) begin
-          base_reg[s][k*ADDR_W+:ADDR_W] <= unit_base(
-              chan_reg[s], stage_unit[(chan_reg[s]*4+k)*UNIT_W+:UNIT_W]
-          );
-          units_reg[s][stage_unit[(chan_reg[s]*4+k)*UNIT_W+:UNIT_W]] <= 1'b1;
-        end
+        count_reg[s] <= count_reg[s] + 3'd1;
+        base_reg[s][count_reg[s][1:0]*ADDR_W+:ADDR_W] <= unit_base(
+            chan_reg[s], stage_unit[chan_reg[s]*UNIT_W+:UNIT_W]
+        );
+        units_reg[s][stage_unit[chan_reg[s]*UNIT_W+:UNIT_W]] <= 1'b1;
       end
       if (lkr_valid && (lkr_slot == s[SLOT_W-1:0]) && (state_reg[s] == ST_LOOKUP_WAIT)) begin
         sg_reg[s*4+0] <= lkr_data[`MNF_DSC_SG0];
@@ -723,11 +763,17 @@ module mnf_buf_stager #(
     integer s;
     for (s = 0; s < SLOTS; s = s + 1) begin
       if (stg_take && (new_slot == s[SLOT_W-1:0])) begin
-        beats_reg[s] <= 10'd0;
-        err_reg[s]   <= 1'b0;
-        abort_reg[s] <= 1'b0;
+        beats_reg[s]  <= 10'd0;
+        issued_reg[s] <= 10'd0;
+        err_reg[s]    <= 1'b0;
+        abort_reg[s]  <= 1'b0;
       end else begin
         if (beat_valid && (beat_slot == s[SLOT_W-1:0])) beats_reg[s] <= beats_reg[s] + 10'd1;
+        if (fetch_take[s]) issued_reg[s] <= issued_reg[s] + {2'd0, burst_len_reg} + 10'd1;
+        if (cut_short[s]) begin
+          err_reg[s]   <= 1'b1;
+          abort_reg[s] <= 1'b1;
+        end
         if (err_valid && (err_slot == s[SLOT_W-1:0])) err_reg[s] <= 1'b1;
         if (((state_reg[s] == ST_ALLOC) || (state_reg[s] == ST_XWAIT)) && ch_reset_req[chan_reg[s]]) begin
           err_reg[s]   <= 1'b1;
