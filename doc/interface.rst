@@ -701,8 +701,8 @@ target is in one mode for the FFh. A LUN operation that sched has sent but
 seq has not yet taken waits as well and is issued after the reset. A program
 whose data is staged in channel units but not yet taken by seq keeps those
 units through the reset and is programmed after it, so it completes
-normally. A program whose staging is still waiting for units completes
-ABORTED without IN_PARITY, and a program that seq aborts completes ABORTED
+normally. A program whose staging is still waiting for units, including one
+that holds some of its four units, completes ABORTED without IN_PARITY, and a program that seq aborts completes ABORTED
 with IN_PARITY as accumulated. A PROG_PARITY completes ABORTED in both cases
 as well. When seq had taken it, its context reads free in ``XOR_CTX_FREE``
 again by the end of the reset. When it was still waiting for its members or
@@ -873,7 +873,8 @@ Staging
 -------
 
 sched sends a staging job only when the LUN can take the page at once. buf
-allocates four channel units (or, for a move, uses the relocation slot),
+allocates four channel units one at a time (or, for a move, uses the
+relocation slot),
 fetches the four scatter entries and the page's metadata, and when every beat
 has arrived without error runs the encode job and then, with ``XEN``, the XOR
 job, which so accumulates the metadata with its CRCs. When both are done it
@@ -1064,9 +1065,13 @@ of a page, codeword ``k`` at ``+132k``.
 
 A channel unit is taken by seq for read data or by buf's stager for program
 data and is freed when its codeword has gone to the NAND (seq signals it) or
-its last AXI ``W`` beat was accepted, or it was dropped. When a read and a
-staging job of one channel both wait for units, freed units alternate between
-them.
+its last AXI ``W`` beat was accepted, or it was dropped. Units are granted
+one at a time. When a read and a staging job of one channel both wait for
+units, the grants alternate between them. A staging job takes its four units
+one at a time as they free and fetches each codeword as soon as its unit is
+in. At most one staging job per channel holds some but not all of its four
+units, and it gets the stager's units until it has all four, because two
+such jobs could otherwise hold every unit of the channel between them.
 
 Channel-buffer ports
 --------------------

@@ -122,14 +122,26 @@ Channel   Unit 0  Unit 1  Unit 2  Unit 3  Unit 4  Unit 5  Unit 6  Unit 7
 c         1152c   +144    +288    +432    +576    +720    +864    +1008
 ========= ======= ======= ======= ======= ======= ======= ======= =======
 
-The allocator keeps a free mask per channel. seq takes the lowest free unit
-through ``ualloc``, and ``ualloc_addr`` is its base in the handshake cycle.
-The stager takes the four lowest free units at once. When both wait, freed
-units alternate between them. A unit that falls to the stager's turn is
-counted in a reserve that seq cannot take, and the stager takes its four
-units when the reserve reaches four or when enough units are free for both.
-With eight units held and both waiting, the next eight frees therefore give
+The allocator keeps a free mask per channel and grants one unit per channel
+and cycle, always the lowest free one. seq takes it through ``ualloc``, and
+``ualloc_addr`` is its base in the handshake cycle. The stager takes it
+through ``stage_req`` and ``stage_grant``, with the unit number on
+``stage_unit``. When both wait, the units alternate between them, seq first
+after a reset, so neither waits longer than one grant of its channel for the
+other. With eight units held and both waiting, the next eight frees give
 four units to seq and four to the stager.
+
+A staging job takes its four units one at a time, as they free, and starts
+work on the first. At most one job per channel holds part of its four units
+(a part set), and it is given every unit that the stager wins on its channel
+until it has all four. Only then does the next job of the channel get a
+unit. The rule avoids a deadlock in which two part sets and a staged member
+that waits for one of them hold every unit of the channel. The Murphi model
+``model/mnf_sched_units.m`` finds that deadlock with ``PART_RULE`` false,
+and with the rule it finds none, with reads of the channel sharing the units
+(``make model``). A part set can always finish, because the units it lacks
+are held by reads, which give them back after DMA out, or by staged
+programs, which give them back codeword by codeword as seq sends them.
 
 Units come back on ``ufree``, on ``udrop`` (all four units of a staged
 program that seq answered LUN_FAILED), on the last accepted ``W`` beat of a
@@ -160,9 +172,12 @@ follow the job.
 =============== =============================================================
 State           Work
 =============== =============================================================
-ALLOC           wait for four units of the channel
+ALLOC           wait for the first unit of the channel
 LOOKUP          descriptor lookup through ``lkp``, result on ``lkr``
-FETCH           issue the read bursts through the shared burst engine
+FETCH           issue the read bursts through the shared burst engine, each
+                once its unit is granted
+DRAIN           after a channel reset cut the job short, wait for the beats
+                of the bursts already issued
 LAND            wait until all 528 words are written into the buffer
 ENC             send ``ej``, wait for ``ejd`` with the job's tag
 XOR             with ``XEN``, send ``xj`` (mode ACC), wait for ``xjd``
@@ -170,19 +185,23 @@ PART            send the INPAR part (count 0) or the HOST_BUS part (count 1)
 DONE            send ``std`` with the four unit addresses
 =============== =============================================================
 
-A host job (``SRC_HOST``) reads each scatter entry into data words 0 to 127
-of its unit. An entry aligned to 4 KiB is one burst of 128 beats. An entry
+The units are granted in ALLOC, LOOKUP and FETCH, and the ``k``-th unit
+granted becomes codeword ``k``. A host job (``SRC_HOST``) reads each scatter
+entry into data words 0 to 127 of its unit, as soon as that unit is in. The
+next member of a group therefore fetches its first codewords while the
+member before it is still sending its last ones on the bus. An entry aligned to 4 KiB is one burst of 128 beats. An entry
 at offset ``o`` beats into its page is split into ``128 - o`` beats up to the
 boundary and ``o`` beats after it. The page's 512 metadata bytes are read as
 one burst of 16 beats (or two, split the same way, when the pointer is within
 512 bytes of a 4 KiB boundary). Metadata beat ``b`` goes to word ``128 + (b
-mod 4)`` of unit ``b / 4``. Encoding starts only when the DMA-in port has
+mod 4)`` of unit ``b / 4``, so the metadata burst waits for all four units.
+Encoding starts only when the DMA-in port has
 written every one of the 528 words, so the encoder never reads a word that is
 still on its way.
 
 A relocation job (``SRC_RELOC``) skips allocation and fetching. Its four
 codewords are at ``9216 + 576 * RSLOT + 144 * k``, and it goes straight to
-ENC. An XOR-context job (``SRC_XOR``) takes four units, sends ``xj`` with mode
+ENC. An XOR-context job (``SRC_XOR``) takes four units in ALLOC, sends ``xj`` with mode
 COPY first and then ``ej``, and ends with ``std`` without a part. ``NOCRC``
 of the staging job is passed to the encoder unchanged.
 
@@ -300,19 +319,27 @@ data on its way in), and the phase would never end. A unit freed while a
 decoder still held it would be freed again by its ``dmo``.
 
 ``mnf_buf_reset`` follows every channel unit from its grant to its free.
-It also marks the four units of a staged program from its ``std`` until seq
-takes the program's LUN operation, which it sees on the ``lop`` streams.
+It also marks the four units of a staged program from the cycle the stager
+pushes its ``std`` into its output slice until seq takes the program's LUN
+operation, which it sees on the ``lop`` streams. The mark is taken at the
+push and not at the ``std`` handshake, because sched takes a ``std`` only
+with room in the channel's LUN operation queue. During a reset that queue
+can stay full, and a later ``std`` of the channel then waits in the slice
+after its slot has gone idle. Its units must not be freed.
 When the request of a channel rises, these steps follow:
 
 1. The gearboxes are flushed (beats in them are dropped and read data still
    in flight is discarded) and the allocator stops granting the channel's
    units.
 2. A staging job of the channel that is still waiting for units (or, for a
-   PROG_PARITY, for its members) ends. It sends CANCEL to ``mnf_xor`` if it
-   is a stripe member, then the ABORTED part (count 1, no ``INPAR``) and
-   ``std`` with ``ERR``. Staging jobs past allocation run to their end, and
-   DMA-out codewords in the channel's units are counted until their last W
-   beat.
+   PROG_PARITY, for its members) ends. A job with a part set first waits in
+   DRAIN for the beats of its issued bursts and frees its units. The job
+   then sends CANCEL to ``mnf_xor`` if it is a stripe member, the ABORTED
+   part (count 1, no ``INPAR``) and ``std`` with ``ERR``. Staging jobs that
+   hold all four units run to their end, and DMA-out codewords in the
+   channel's units are counted until their last W beat. A part set cannot
+   wait for its other units here, because the units of aborted reads come
+   back only at step 4.
 3. When the gearboxes are idle and nothing of the channel is left, we wait
    four cycles for the last frees to reach the allocator.
 4. Every unit that is still held is freed in one mask free, except the units
