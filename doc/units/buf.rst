@@ -211,6 +211,13 @@ read side, one step per cycle, so a burst leaves at most every four cycles.
 A page needs five to ten bursts for its 528 beats, so the engine keeps far
 ahead of the R channel.
 
+With units granted codeword by codeword, ``make uc2`` at seed 301 gives
+7.22 GB/s, against 6.89 GB/s when a job took its four units at once. Program
+data fills 65.5 % of the bus window, up from 60.0 %. A member still waits
+10.7 us on average from its staging job to its fourth unit, and 5.8 us from
+there to its ``std``, because the metadata burst, the encode job and the XOR
+accumulation all wait for the fourth unit. Seed 302 was not run.
+
 Sixteen slots match the eight channels' sixteen page-sized shares of units,
 and they keep the AXI read side busy when each page waits several
 microseconds for its data.
