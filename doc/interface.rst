@@ -962,10 +962,11 @@ Recovery slots and the soft decoder
 
 Recovery context ``c`` (0 to 3) owns the recovery slot at
 ``MNF_REG_RCV_BASE + 144 * c``, and ladder reads land there. The three soft
-reads land in the soft staging region, read ``n`` at ``MNF_REG_SOFT_BASE +
-144 * n``, which belongs to one context at a time. A codeword that passes a
-recovery decode goes to buf with ``dmo`` from its slot (or from read 0 of the
-soft staging region) like any other codeword, and buf pulses ``slot_free``
+reads land in one of two soft staging regions, read ``n`` at
+``MNF_REG_SOFT_BASE + 144 * n`` or ``MNF_REG_SOFT1_BASE + 144 * n``, and a
+region belongs to one context at a time. A codeword that passes a recovery
+decode goes to buf with ``dmo`` from its slot (or from read 0 of its soft
+staging region) like any other codeword, and buf pulses ``slot_free``
 with the codeword's address when its last ``W`` beat has been accepted. rr
 reuses the slot only after that pulse.
 
@@ -982,7 +983,7 @@ off.
 A source codeword of a move that fails its first decode takes the same
 steps, with the move's tag. Its ladder reads land at its own place in the
 relocation slot (``CW0`` of the ``rcv``), a passing soft read is copied from
-read 0 of the soft staging region into that place, and a rebuild
+read 0 of its soft staging region into that place, and a rebuild
 accumulates there instead of at ``MNF_REG_RBLD_BASE``. Nothing goes to buf
 with ``dmo``. When every failed codeword has passed a step, the move programs
 its destination as usual. When one fails every step, the move completes
@@ -991,8 +992,8 @@ nothing is programmed. When a recovery read of the move ends without data,
 the part has that read's status (TIMEOUT, ABORTED, LUN_FAILED, or
 RBLD_ABORT for a member read) and no ``UNC`` bit.
 
-``msj`` and ``msr`` connect rr to ``mnf_ms``, whose job address is always
-``MNF_REG_SOFT_BASE``. ``mnf_ms`` reads and writes the buffer through the
+``msj`` and ``msr`` connect rr to ``mnf_ms``, whose job address is the base
+of the context's soft region. ``mnf_ms`` reads and writes the buffer through the
 ``ms`` client port of buf.
 
 Completion parts
@@ -1055,8 +1056,8 @@ channel units             8 x 1,152      ``1152 * c``, unit ``u`` at ``+144u``
 relocation slots          2 x 576        9,216
 XOR contexts              8 x 528        10,368, context ``x`` at ``+528x``
 recovery slots            4 x 144        14,592
-soft staging              3 x 144        15,168
-rebuild                   2 x 144        15,600
+soft staging              2 x 432        15,168, region ``r`` at ``+432r``
+rebuild                   2 x 144        16,032
 ========================= ============== =======================================
 
 An XOR context holds the 132 information words of each of the four codewords

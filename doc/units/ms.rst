@@ -13,7 +13,8 @@ corrected information words back over read 0 while checking the sector CRCs.
 The decoder holds one job at a time. It serves only the soft-read step of
 recovery, at most one codeword per recovery context, and a 20-iteration decode
 takes far longer than its load and write-back, so overlapping jobs would buy
-little. Within a job we overlap instead: decoding starts behind the load, and
+little. rr keeps it busy instead by landing the next codeword's soft reads in
+a second staging region while it decodes. Within a job we overlap instead: decoding starts behind the load, and
 when the last iteration is known in advance the write-back trails it.
 
 The rules below are the contract with the C reference model
@@ -56,8 +57,9 @@ Soft input
 ==========
 
 The job address names the first word of three copies of the codeword, one per
-read, 144 words apart. In the soft staging region this is
-``MNF_REG_SOFT_BASE``, and read ``n`` of word ``w`` is at ``base + 144n + w``.
+read, 144 words apart. rr gives the base of one of its two soft staging
+regions (``MNF_REG_SOFT_BASE`` or ``MNF_REG_SOFT1_BASE``), and read ``n`` of
+word ``w`` is at ``base + 144n + w``.
 Read 0 is the read at the default offset, reads 1 and 2 are at the lower and
 the upper soft offset. Bit ``k`` of word ``w`` has the read index
 

@@ -160,7 +160,8 @@ module mnf_rr_chk (
                                                 rcv_data[`MNF_RCV_ADDR] < `MNF_REG_RBLD_BASE)) &&
                    rcv_data[`MNF_RCV_LEVEL] != 4'd0);
   a_msj_soft_base :
-  assert property (msj_valid |-> msj_data[`MNF_DJ_ADDR] == `MNF_REG_SOFT_BASE);
+  assert property (msj_valid |-> msj_data[`MNF_DJ_ADDR] == `MNF_REG_SOFT_BASE ||
+                                 msj_data[`MNF_DJ_ADDR] == `MNF_REG_SOFT1_BASE);
   a_quiet_recovery_in_reset :
   assert property (disable iff (1'b0) !rst_n |-> !rcv_valid && !msj_valid && !msr_ready);
   a_raw_not_dropped :
@@ -189,9 +190,11 @@ module mnf_rr_chk (
   wire [`MNF_BADDR_W-1:0] regen_base = `MNF_BADDR_W'(`MNF_REG_XOR_BASE + 528 * int'(regen_ctx));
   wire regen_addr = regen_held && rr_req_addr >= regen_base && rr_req_addr < regen_base + 14'd528;
   wire reloc_addr = rr_req_addr >= `MNF_REG_RELOC_BASE && rr_req_addr < `MNF_REG_RELOC_BASE + 14'd1152;
-  // a move's soft-read codeword is copied out of read 0 of the soft region
-  wire soft_copy_addr = !rr_req_we && rr_req_addr >= `MNF_REG_SOFT_BASE &&
-                        rr_req_addr < `MNF_REG_SOFT_BASE + `MNF_INFO_COLS;
+  // a move's soft-read codeword is copied out of read 0 of its soft region
+  wire soft_copy_addr = !rr_req_we && ((rr_req_addr >= `MNF_REG_SOFT_BASE &&
+                                        rr_req_addr < `MNF_REG_SOFT_BASE + `MNF_INFO_COLS) ||
+                                       (rr_req_addr >= `MNF_REG_SOFT1_BASE &&
+                                        rr_req_addr < `MNF_REG_SOFT1_BASE + `MNF_INFO_COLS));
 
   a_regen_part_fields :
   assert property (prt_valid && regen_tag[prt_data[`MNF_PRT_TAG]] |->

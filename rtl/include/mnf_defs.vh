@@ -42,7 +42,8 @@
 `define MNF_REG_XOR_SIZE   528
 `define MNF_REG_RCV_BASE   14'd14592
 `define MNF_REG_SOFT_BASE  14'd15168
-`define MNF_REG_RBLD_BASE  14'd15600
+`define MNF_REG_SOFT1_BASE 14'd15600
+`define MNF_REG_RBLD_BASE  14'd16032
 
 // LDPC code
 `define MNF_CIRC           256

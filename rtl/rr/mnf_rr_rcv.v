@@ -7,8 +7,9 @@
 // that find the table full, or others ahead of them, wait in a spill FIFO
 // in RAM deep enough for every codeword of every tag. The
 // context then walks the retry ladder, one offset read per step through
-// sched, and if every level fails takes the soft staging region for three
-// soft reads and a min-sum decode. After that it may take the rebuild region,
+// sched, and if every level fails takes one of two soft staging regions for
+// three soft reads, then waits its turn at the single min-sum decoder. After
+// that it may take the rebuild region,
 // read the same codeword of every other page of the stripe into its slot and
 // XOR them together. A passing step leaves the context holding its slot (or
 // region) until buf reports that the codeword has gone to the host.
@@ -136,6 +137,7 @@ module mnf_rr_rcv (
   localparam ROW_W = `MNF_ROW_W;
   localparam ADDR_W = `MNF_BADDR_W;
   localparam SOFT_READS = 3;
+  localparam REGIONS = 2;
   localparam DIES = 64;
   localparam DIE_W = 6;
   localparam [ADDR_W-1:0] CW_WORDS = `MNF_CW_WORDS;
@@ -209,8 +211,15 @@ module mnf_rr_rcv (
   reg  [   ADDR_W-1:0] move_addr_reg    [0:CONTEXTS-1];
   reg  [          7:0] lost_status_reg  [0:CONTEXTS-1];
   reg  [          1:0] flight_reg       [0:CONTEXTS-1];
+  reg  [ CONTEXTS-1:0] region_reg;
+
+  // Min-sum decoder, held from its job to its result
   reg                  owner_valid_reg;
   reg  [          1:0] owner_reg;
+
+  // Soft staging regions
+  reg  [  REGIONS-1:0] region_valid_reg;
+  reg  [          1:0] region_owner_reg [0:REGIONS-1];
 
   // Rebuild region, held by one context at a time
   reg                  rb_valid_reg;
@@ -231,7 +240,8 @@ module mnf_rr_rcv (
 
   wire [ CONTEXTS-1:0] context_free;
   wire [ CONTEXTS-1:0] context_req;
-  wire [ CONTEXTS-1:0] context_wait_soft;
+  wire [ CONTEXTS-1:0] context_wait_region;
+  wire [ CONTEXTS-1:0] context_wait_ms;
   wire [ CONTEXTS-1:0] context_wait_rbld;
   wire [ CONTEXTS-1:0] context_wait_copy;
   wire [CONTEXTS-1:0] find_match;
@@ -257,7 +267,10 @@ module mnf_rr_rcv (
       end
       assign lun_conflict[g] = |other_read;
       assign context_req[g] = (state_reg[g] == C_REQ) && !lun_conflict[g];
-      assign context_wait_soft[g] = (state_reg[g] == C_SOFT_WAIT);
+      // C_SOFT_WAIT waits for a region, or with the region held and all three
+      // reads landed, for the decoder
+      assign context_wait_region[g] = (state_reg[g] == C_SOFT_WAIT) && !soft_reg[g] && !lun_conflict[g];
+      assign context_wait_ms[g] = (state_reg[g] == C_SOFT_WAIT) && soft_reg[g];
       assign context_wait_rbld[g] = (state_reg[g] == C_RB_WAIT) || (state_reg[g] == C_CP_WAIT);
       assign context_wait_copy[g] = (state_reg[g] == C_CP_WAIT);
       assign find_match[g] = (state_reg[g] == C_LAND) && (read_lun_reg[g] == find_lun);
@@ -280,11 +293,15 @@ module mnf_rr_rcv (
     endcase
   endfunction
 
-  function automatic [ADDR_W-1:0] soft_base(input [1:0] index);
+  function automatic [ADDR_W-1:0] region_base(input region);
+    region_base = region ? `MNF_REG_SOFT1_BASE : `MNF_REG_SOFT_BASE;
+  endfunction
+
+  function automatic [ADDR_W-1:0] soft_base(input region, input [1:0] index);
     case (index)
-      2'd0: soft_base = `MNF_REG_SOFT_BASE;
-      2'd1: soft_base = `MNF_REG_SOFT_BASE + CW_WORDS;
-      default: soft_base = `MNF_REG_SOFT_BASE + 2 * CW_WORDS;
+      2'd0: soft_base = region_base(region);
+      2'd1: soft_base = region_base(region) + CW_WORDS;
+      default: soft_base = region_base(region) + 2 * CW_WORDS;
     endcase
   endfunction
 
@@ -419,7 +436,7 @@ module mnf_rr_rcv (
     rcv_word[`MNF_RCV_ROW]    = row_reg[req_context];
     rcv_word[`MNF_RCV_CWIDX]  = cwidx_reg[req_context];
     rcv_word[`MNF_RCV_LEVEL]  = req_soft ? `MNF_RCV_SOFT_LEVEL : req_rbld ? 4'd1 : req_level + 4'd1;
-    rcv_word[`MNF_RCV_ADDR]   = req_soft ? soft_base(req_read) :
+    rcv_word[`MNF_RCV_ADDR]   = req_soft ? soft_base(region_reg[req_context], req_read) :
                                 (move_reg[req_context] && !req_rbld) ? move_addr_reg[req_context] :
                                 slot_base(req_context);
     rcv_word[`MNF_RCV_FADDR]  = cfg_rr[`MNF_RRCFG_FADDR];
@@ -462,23 +479,48 @@ module mnf_rr_rcv (
   assign step_tag      = tag_reg[step_index];
   assign step_cwidx    = cwidx_reg[step_index];
   assign step_iter_max = iter_max;
-  assign step_addr     = step_soft ? `MNF_REG_SOFT_BASE : slot_base(step_index);
+  assign step_addr     = step_soft ? region_base(region_reg[step_index]) : slot_base(step_index);
   assign soft_context  = owner_reg;
   assign step_move     = move_reg[step_index];
 
-  // Soft region claim, lowest waiting context first
-  wire [CONTEXTS-1:0] soft_pick = context_wait_soft & ~(context_wait_soft - 1'b1);
-  wire soft_claim = !owner_valid_reg && (|context_wait_soft);
+  // Soft region claim, round-robin over the waiting contexts, so every
+  // context waits behind at most three others
+  wire [CONTEXTS-1:0] region_grant;
+  wire region_free = !(&region_valid_reg);
+  wire free_region = region_valid_reg[0];
+  wire region_claim = region_free && (|context_wait_region);
+
+  mnf_rr_arb #(
+      .N(CONTEXTS)
+  ) u_region_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (context_wait_region),
+      .advance(region_claim),
+      .grant  (region_grant)
+  );
+
+  reg [1:0] region_index;
+  always @* begin
+    region_index = 2'd0;
+    for (i = 0; i < CONTEXTS; i = i + 1) if (region_grant[i]) region_index = i[1:0];
+  end
+
+  // Decoder claim. Only the holders of the two regions can wait here, and a
+  // context that has just had its result is not among them, so each waits
+  // for one decode at most.
+  wire [CONTEXTS-1:0] soft_pick = context_wait_ms & ~(context_wait_ms - 1'b1);
+  wire soft_claim = !owner_valid_reg && (|context_wait_ms);
   reg [1:0] soft_index;
   always @* begin
     soft_index = 2'd0;
     for (i = 0; i < CONTEXTS; i = i + 1) if (soft_pick[i]) soft_index = i[1:0];
   end
 
-  // Min-sum job of the region owner
+  // Min-sum job of the decoder owner
   assign msj_valid = rst_n && owner_valid_reg && (state_reg[owner_reg] == C_MS_JOB);
   assign msj_data = {
-    {(`MNF_DJ_W - 19) {1'b0}}, {2'b00, owner_reg}, !nocrc_reg[owner_reg], `MNF_REG_SOFT_BASE
+    {(`MNF_DJ_W - 19) {1'b0}}, {2'b00, owner_reg}, !nocrc_reg[owner_reg], region_base(region_reg[owner_reg])
   };
   wire msj_fire = msj_valid && msj_ready;
 
@@ -509,11 +551,22 @@ module mnf_rr_rcv (
   assign drop_addr   = move_addr_reg[drop_index];
   wire drop_fire = drop_valid && drop_ready;
 
-  // Owner's codeword gone to the host
-  wire soft_freed = owner_valid_reg && (state_reg[owner_reg] == C_DMA) && slot_free_valid &&
-                    (slot_free_addr == `MNF_REG_SOFT_BASE);
-  wire soft_release = soft_freed || (step_valid && step_soft && !step_pass) ||
-                      (drop_fire && owner_valid_reg && (owner_reg == drop_index));
+  // A region is given back when its codeword has gone to the host, when the
+  // decode fails, or when its context ends on a lost read or a move's copy
+  wire [REGIONS-1:0] region_release;
+  wire [REGIONS-1:0] region_freed;
+  generate
+    for (g = 0; g < REGIONS; g = g + 1) begin : g_region_release
+      wire [1:0] holder = region_owner_reg[g];
+      wire freed = (state_reg[holder] == C_DMA) && slot_free_valid && (slot_free_addr == region_base(g));
+      wire failed = step_valid && step_soft && !step_pass && (owner_reg == holder);
+      wire dropped = drop_fire && (drop_index == holder);
+      assign region_release[g] = region_valid_reg[g] && (freed || failed || dropped);
+      assign region_freed[g] = region_valid_reg[g] && freed;
+    end
+  endgenerate
+
+  wire ms_release = step_valid && step_soft;
 
   // Rebuild region claim, lowest waiting context first
   wire [CONTEXTS-1:0] rb_pick = context_wait_rbld & ~(context_wait_rbld - 1'b1);
@@ -580,7 +633,7 @@ module mnf_rr_rcv (
       .start_acc   (acc_start || copy_start),
       .start_check (rb_check && !rb_regen),
       .first       (rb_first_reg || copy_start),
-      .src_addr    (copy_start ? `MNF_REG_SOFT_BASE : slot_base(step_index)),
+      .src_addr    (copy_start ? region_base(region_reg[rb_owner_reg]) : slot_base(step_index)),
       .acc_addr    (rb_regen ? regen_acc : rb_move ? move_addr_reg[rb_owner_reg] : `MNF_REG_RBLD_BASE),
       .done        (acc_done),
       .crc_ok      (acc_crc_ok),
@@ -645,6 +698,9 @@ module mnf_rr_rcv (
       parity_read_reg  <= {CONTEXTS{1'b0}};
       owner_valid_reg  <= 1'b0;
       owner_reg        <= 2'd0;
+      region_valid_reg <= {REGIONS{1'b0}};
+      region_owner_reg[0] <= 2'd0;
+      region_owner_reg[1] <= 2'd0;
       rb_valid_reg     <= 1'b0;
       rb_owner_reg     <= 2'd0;
       rb_look_sent_reg <= 1'b0;
@@ -682,7 +738,7 @@ module mnf_rr_rcv (
       if (rcv_fire) state_reg[req_context] <= C_LAND;
 
       if (soft_landed && find_hit) begin
-        state_reg[find_index] <= (read_reg[find_index] == SOFT_READS - 1) ? C_MS_JOB : C_REQ;
+        state_reg[find_index] <= (read_reg[find_index] == SOFT_READS - 1) ? C_SOFT_WAIT : C_REQ;
       end
 
       if (step_valid) begin
@@ -696,11 +752,18 @@ module mnf_rr_rcv (
         else state_reg[step_index] <= step_move ? C_LOST : C_IDLE;
       end
 
+      if (region_claim) begin
+        region_valid_reg[free_region] <= 1'b1;
+        region_owner_reg[free_region] <= region_index;
+        region_reg[region_index] <= free_region;
+        soft_reg[region_index] <= 1'b1;
+        state_reg[region_index] <= C_REQ;
+      end
+
       if (soft_claim) begin
         owner_valid_reg <= 1'b1;
         owner_reg <= soft_index;
-        soft_reg[soft_index] <= 1'b1;
-        state_reg[soft_index] <= C_REQ;
+        state_reg[soft_index] <= C_MS_JOB;
       end
 
       if (msj_fire) state_reg[owner_reg] <= C_MS_RUN;
@@ -750,7 +813,9 @@ module mnf_rr_rcv (
             (slot_free_addr == slot_base(i[1:0])))
           state_reg[i] <= C_IDLE;
       end
-      if (soft_freed) state_reg[owner_reg] <= C_IDLE;
+      for (i = 0; i < REGIONS; i = i + 1) begin
+        if (region_freed[i]) state_reg[region_owner_reg[i]] <= C_IDLE;
+      end
       if (rb_freed) state_reg[rb_owner_reg] <= C_IDLE;
       for (i = 0; i < CONTEXTS; i = i + 1) begin
         if (lost_match[i]) state_reg[i] <= C_LOST;
@@ -760,7 +825,13 @@ module mnf_rr_rcv (
           flight_reg[i] <= flight_reg[i] - 2'd1;
       end
       if (drop_fire) state_reg[drop_index] <= C_IDLE;
-      if (soft_release) owner_valid_reg <= 1'b0;
+      if (ms_release) owner_valid_reg <= 1'b0;
+      for (i = 0; i < REGIONS; i = i + 1) begin
+        if (region_release[i]) begin
+          region_valid_reg[i] <= 1'b0;
+          soft_reg[region_owner_reg[i]] <= 1'b0;
+        end
+      end
       if (rb_release) rb_valid_reg <= 1'b0;
     end
   end
@@ -796,7 +867,7 @@ module mnf_rr_rcv (
       iter_reg[step_index] <= iter_max;
       if (ladder_more) level_reg[step_index] <= level_reg[step_index] + 4'd1;
     end
-    if (soft_claim) read_reg[soft_index] <= 2'd0;
+    if (region_claim) read_reg[region_index] <= 2'd0;
     for (i = 0; i < CONTEXTS; i = i + 1) begin
       if (lost_match[i]) lost_status_reg[i] <= lost_status;
     end
