@@ -103,6 +103,7 @@
   `include "tests_susp.svh"
   `include "tests_xor.svh"
   `include "tests_rr.svh"
+  `include "tests_rr2.svh"
   `include "tests_mp.svh"
   `include "tests_chan.svh"
   `include "tests_move.svh"
@@ -131,6 +132,7 @@
     if (susp_defaults(test_name)) return;
     if (xor_defaults(test_name)) return;
     if (rr_defaults(test_name)) return;
+    if (rr2_defaults(test_name)) return;
     if (mp_defaults(test_name)) return;
     if (chan_defaults(test_name)) return;
     if (move_defaults(test_name)) return;
@@ -165,6 +167,8 @@
     xor_run(test_name, found);
     if (found) return;
     rr_run(test_name, found);
+    if (found) return;
+    rr2_run(test_name, found);
     if (found) return;
     mp_run(test_name, found);
     if (found) return;
