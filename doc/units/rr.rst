@@ -195,18 +195,19 @@ ended:
    purpose ``RCV``, is matched to its context by LUN, and is decoded by BF
    like any other job. A recovery read that matches no context is dropped,
    which the bound checker flags. The first pass ends the recovery.
-2. Soft read, with ``RR_CTRL.SOFT`` set. The context waits until it owns the
-   soft staging region, which one context holds at a time, and sends three
-   ``rcv`` with ``LEVEL`` 15, ``FDATA`` from ``RR_SOFTn`` and ``ADDR`` soft read
-   ``n``. The landed reads are only counted. After the third the context
-   hands ``MNF_REG_SOFT_BASE`` to ``mnf_ms``, which combines the reads through
-   the LLR table itself and writes the corrected information over read 0.
+2. Soft read, with ``RR_CTRL.SOFT`` set. The context waits for one of the
+   two soft staging regions (see `Soft regions`_) and sends three ``rcv``
+   with ``LEVEL`` 15, ``FDATA`` from ``RR_SOFTn`` and ``ADDR`` soft read ``n``
+   of its region. The landed reads are only counted. After the third the
+   context waits for ``mnf_ms`` and hands it the region's base. The decoder
+   combines the reads through the LLR table itself and writes the corrected
+   information over read 0.
 
 3. Rebuild, with ``RR_CTRL.REBUILD`` set. See `Rebuild`_.
 
 A step that passes sends ``dmo`` from the slot, and the context stays busy
 until buf pulses ``slot_free`` for that address, so the slot is not read
-again before the host has its data. The soft region is released the same way,
+again before the host has its data. A soft region is released the same way,
 or at once when the min-sum decode fails. When the last step fails the
 context sends the ``UNCORR`` part and is free again.
 
@@ -214,6 +215,73 @@ Example: with ``RR_LEVELS`` 2 and ``SOFT`` set, a codeword that fails
 everything costs its first decode, two ladder reads with their BF decodes,
 three soft reads and one min-sum decode. That is five recovery LUN
 operations, each holding the LUN for two LUN Set Features and a page read.
+
+Soft regions
+============
+
+The buffer has two soft staging regions of three reads each, region 0 at
+``MNF_REG_SOFT_BASE`` (15,168) and region 1 at ``MNF_REG_SOFT1_BASE``
+(15,600). ``mnf_ms`` decodes one job at a time and is held only from its
+job to its result, apart from the regions. While one context's codeword is
+being decoded in its region, another context can land its three soft reads
+in the other region.
+
+A context in ``C_SOFT_WAIT`` without a region asks for one only when no
+other context has a read in flight on its LUN, so its first soft read can go
+to sched at once. Free regions are granted one per cycle, region 0 first,
+and waiting contexts are served round-robin. When the third soft read has
+landed the context stays in ``C_SOFT_WAIT`` with its region, now waiting for
+the decoder, and the lower context wins if both holders wait. A context
+gives its region back when its codeword has gone to the host
+(``slot_free`` for the region's base), at once when the min-sum decode
+fails, when a recovery read is lost, or after a move's copy into its
+relocation slot.
+
+Every wait is bounded:
+
+==================== =========================================================
+Wait                 Bound
+==================== =========================================================
+decoder              one decode of the other region's holder, because the
+                     context that has just had its result is not waiting
+region               three holds of other contexts, by the round-robin over
+                     four contexts
+hold of a region     three recovery reads, one decoder wait, one decode of at
+                     most ``MS_MAX_ITER`` iterations, and then the host
+                     transfer of a passing codeword, or for a move the
+                     rebuild region wait and a 132-word copy
+==================== =========================================================
+
+A hold is made of steps that the specification bounds (recovery read,
+min-sum decode job and DMA-out job in its Wait bounds), so none of these
+waits lasts until host traffic ends.
+
+For example, ``random_mix`` (seed 204) reads erased pages on purpose with a
+zero LLR table, so each of its 97 failing codewords takes a full soft step.
+We measured the steps of ``make top-one-random_mix:204`` on the revision with
+one region, through a temporary probe in a copy of ``mnf_rr_rcv``:
+
+============================== ================== ====================
+Part of a soft step            Host traffic on    LUNs idle
+============================== ================== ====================
+wait for the region            23,900             14,400
+read 0, ``rcv`` to landing     8,500              4,070
+read 1                         7,400              4,700
+read 2                         5,500              4,700
+wait for the decoder           1                  1
+min-sum decode                 990                970
+============================== ================== ====================
+
+The figures are average cycles over the 11 steps that ended before cycle
+300,000 and the 41 that ended between cycles 300,000 and 900,000, where the
+run was stopped with 54 of the 97 steps done. The decoder stops after one iteration, because a zero table makes
+every bit a weak 0, and the CRC check then fails. The reads are 93 % of a
+step with the LUNs idle, so the decoder was idle most of the time and a
+second region nearly halves the time per codeword. The probe also showed
+that with lowest-first grants only contexts 0 and 1 ever took the region,
+while contexts 2 and 3 kept their codewords waiting from before cycle 100,000 to
+the end of the run. The
+round-robin grant now bounds that wait.
 
 Rebuild
 =======
@@ -344,7 +412,7 @@ steps with these changes:
 * ladder reads land at the codeword's address in the relocation slot, so
   BF corrects it in place;
 * after a passing soft read the context claims the rebuild region and
-  copies the 132 information words from read 0 of the soft region to the
+  copies the 132 information words from read 0 of its soft region to the
   slot with ``mnf_rr_rbld`` (a copy is an accumulate pass of a first
   member);
 * a rebuild accumulates into the slot, reading the stripe of a MOVE from
@@ -380,14 +448,9 @@ Known gaps
   the PROG_PARITY reads the erased page, and the codeword ends
   uncorrectable. ``rec_rebuild_busy`` covers only the case where the
   parity program is already running.
-* The soft region serves one context at a time, and the context keeps it
-  while each of its three soft reads waits for the LUN. On
-  ``make top-one-random_mix:204`` the progress line of the checker showed 92
-  first-pass failures by cycle 200,000 against 5 min-sum results, about one
-  every 33,000 cycles. Once host traffic has ended it is one every 14,000
-  cycles, and the run meets the watchdog at cycle 1,500,000 with 88 of its
-  97 failures recovered at cycle 1,400,000. The test reads unwritten pages on purpose, and
-  with a zero LLR table every such codeword costs a full soft step.
+* Soft reads take 93 % of a soft step (see `Soft regions`_), and with two
+  regions only two of the four contexts can read at once. A third region
+  does not fit, because 64 words are left above the rebuild region.
 * A stripe member that fails its BF decode ends the rebuild. The ladder and
   the soft read are not run on members.
 * Member reads go one at a time, so a rebuild of a 32-die stripe takes about
@@ -398,8 +461,8 @@ Known gaps
 Tests
 =====
 
-The top-level tests of recovery are in ``dv/tb/tests_rec.svh`` and
-``dv/tb/tests_rr.svh``. Each posts reads of pages whose error rates are set
+The top-level tests of recovery are in ``dv/tb/tests_rec.svh``,
+``dv/tb/tests_rr.svh`` and ``dv/tb/tests_rr2.svh``. Each posts reads of pages whose error rates are set
 in the die model and compares every completion with the reference model,
 which runs the C decoders on what the die returns at each step's offset and,
 for a rebuild, on the other pages of the stripe.
@@ -418,6 +481,9 @@ Test                        What it shows
                             at level 0 (-6) and pass at level 1 (+6)
 ``rr_soft``                 noisy pages fail every hard read and pass the soft
                             read
+``rr_soft_parallel``        noisy pages on eight LUNs of different channels,
+                            soft read only, so several contexts read at once
+                            and both regions are held while the decoder works
 ``rec_rebuild``             a dead page in a stripe is rebuilt, and two dead
                             pages in one stripe end uncorrectable
 ``rec_rebuild_busy``        the rebuild starts while the parity page is
