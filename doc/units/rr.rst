@@ -283,6 +283,16 @@ while contexts 2 and 3 kept their codewords waiting from before cycle 100,000 to
 the end of the run. The
 round-robin grant now bounds that wait.
 
+With two regions, ``make top-one-rr_soft_parallel:412`` recovers 30
+codewords of eight LUNs in 246,303 cycles. Both regions are held for
+237,985 of those cycles, and the decoder works during 61,398 of them.
+``make top-one-random_mix:204`` passes in 963,023 cycles with 111 first-pass
+failures, and between cycles 400,000 and 800,000, after host traffic, it
+gives one min-sum result every 7,400 cycles against 14,400 with one region.
+That run was made on the revision just before the soft read index was
+cleared at the region grant instead of at the decoder grant, which changes
+only the first soft step of each context.
+
 Rebuild
 =======
 
