@@ -159,8 +159,8 @@ channel units          9,216   0              allocator
 relocation slots       1,152   9,216          sched (``RSLOT``)
 XOR contexts           4,224   10,368         mnf_xor
 recovery slots         576     14,592         rr
-soft staging           432     15,168         rr
-rebuild                288     15,600         rr
+soft staging           864     15,168         rr
+rebuild                288     16,032         rr
 ====================== ======= ============== ==========================
 
 Program staging
