@@ -2,7 +2,8 @@
 -- rows 0 and 1 in block 0 and row 2 in block 1, one hazard entry per LUN.
 -- A move is represented by its source read, which waits for a relocation
 -- slot and then sits in the recovery table of its LUN. One channel reset may
--- come at any point of a run.
+-- come at any point of a run, and it drops every command queued before it,
+-- moves included.
 
 const
   NLUN: 2;
@@ -764,7 +765,7 @@ end;
 
 ruleset t: tag_t do
   rule "move slot granted"
-    slot_wait[t] & !rcv[cmd[t].lun].v
+    slot_wait[t] & !rcv[cmd[t].lun].v & !rst_on
   ==>
   begin
     slot_wait[t] := false;
@@ -780,13 +781,15 @@ end;
 
 -- Channel reset. seq goes on answering the operations it holds, as
 -- ABORTED in the design, which makes no difference here. The reset ends
--- once no list head of the older epoch is left and no drop or such token is
--- in the pipeline.
+-- once no list head of the older epoch is left, no dispatch, drop or such
+-- token is in the pipeline and no move of the older epoch waits for a slot or sits
+-- in the recovery table. A move source read is not loaded while the reset
+-- runs, so a move fetched during it waits for the end.
 
--- Only a reset with a command in the lists is explored, and one per run,
--- to keep the state space within reach.
+-- Only a reset with a command queued is explored, and one per run, to keep
+-- the state space within reach.
 rule "channel reset starts"
-  !rst_on & !rst_used & exists t: tag_t do cmd[t].st = C_QUEUED & cmd[t].kind != K_MOVE end
+  !rst_on & !rst_used & exists t: tag_t do cmd[t].st = C_QUEUED end
 ==>
 begin
   rst_on := true;
@@ -794,15 +797,43 @@ begin
   epoch := !epoch;
 end;
 
+-- Recovery table entries of the channel and moves of the older epoch that
+-- wait for a slot end ABORTED at once, outside the pipeline
+
+ruleset l: lun_t do
+  rule "recovery entry dropped"
+    rst_on & rcv[l].v
+  ==>
+  begin
+    check_drop(l, rcv[l].tag);
+    cmd[rcv[l].tag].st := C_DONE;
+    undefine rcv[l];
+    rcv[l].v := false;
+    rcv_held[l] := false;
+  end;
+end;
+
+ruleset t: tag_t do
+  rule "move without a slot dropped"
+    rst_on & slot_wait[t] & op[t].ep != epoch
+  ==>
+  begin
+    check_drop(cmd[t].lun, t);
+    slot_wait[t] := false;
+    cmd[t].st := C_DONE;
+  end;
+end;
+
 rule "channel reset ends"
   rst_on
-  & !(s1.v & ((s1.ev = EV_DISP & s1.ab) | (s1.ev = EV_TOK & s1.ep != epoch)))
-  & !(s2.v & ((s2.ev = EV_DISP & s2.ab) | (s2.ev = EV_TOK & s2.ep != epoch)))
-  & forall l: lun_t do !(rd_ne[l] & rd_ep[l] != epoch) & !(wr_ne[l] & wr_ep[l] != epoch) end
+  & !(s1.v & (s1.ev = EV_DISP | (s1.ev = EV_TOK & s1.ep != epoch)))
+  & !(s2.v & (s2.ev = EV_DISP | (s2.ev = EV_TOK & s2.ep != epoch)))
+  & forall l: lun_t do !(rd_ne[l] & rd_ep[l] != epoch) & !(wr_ne[l] & wr_ep[l] != epoch) & !rcv[l].v end
+  & forall t: tag_t do !(slot_wait[t] & op[t].ep != epoch) end
 ==>
 begin
   for t: tag_t do
-    if t < nfetched & cmd[t].kind != K_MOVE then
+    if t < nfetched then
       assert cmd[t].st != C_QUEUED | op[t].ep = epoch "command fetched before the reset still queued";
     end;
   end;
