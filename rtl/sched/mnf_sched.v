@@ -70,7 +70,11 @@ module mnf_sched (
     // completions of the commands dropped at a channel reset
     output wire                  prt_valid,
     input  wire                  prt_ready,
-    output wire [`MNF_PRT_W-1:0] prt_data
+    output wire [`MNF_PRT_W-1:0] prt_data,
+
+    // XOR member dropped at a channel reset, no ready
+    output wire       xcn_valid,
+    output wire [2:0] xcn_ctx
 );
 
   localparam NCH = `MNF_NCH;
@@ -248,13 +252,17 @@ module mnf_sched (
   wire [`MNF_STG_W-1:0] stg_pipe_data;
   wire disp_abort;
   wire [NLUN*3-1:0] lun_head_epoch;
-  wire [NLUN-1:0] lun_wkeep;
   wire [NCH-1:0] ch_old_flight;
   wire [1:0] abort_flight;
   wire abort_push;
   wire [`MNF_TAG_W-1:0] abort_tag;
   wire [2:0] abort_parts;
   reg [NCH-1:0] epoch_reg;
+  reg [NCH-1:0] reset_seen_reg;
+  wire [NCH-1:0] reset_start = ch_reset_req & ~reset_seen_reg;
+  wire pipe_rcv_end_valid;
+  wire [LUN_W-1:0] pipe_rcv_end_lun;
+  wire [`MNF_EVT_W-1:0] pipe_rcv_end_evt;
 
   mnf_sched_pipe u_pipe (
       .clk              (clk),
@@ -322,12 +330,13 @@ module mnf_sched (
       .ch_quiet         (ch_quiet),
       .init_busy        (init_busy),
       .lun_head_epoch   (lun_head_epoch),
-      .lun_wkeep        (lun_wkeep),
       .ch_old_flight    (ch_old_flight),
       .abort_flight     (abort_flight),
       .abort_push       (abort_push),
       .abort_tag        (abort_tag),
       .abort_parts      (abort_parts),
+      .xcn_valid        (xcn_valid),
+      .xcn_ctx          (xcn_ctx),
       .fin_valid        (fin_valid),
       .fin_write        (fin_write),
       .fin_lun          (fin_lun),
@@ -339,9 +348,9 @@ module mnf_sched (
       .ans_lun          (ans_lun),
       .conf_valid       (conf_valid),
       .conf_lun         (conf_lun),
-      .rcv_end_valid    (rcv_end_valid),
-      .rcv_end_lun      (rcv_end_lun),
-      .rcv_end_evt      (rcv_end_evt),
+      .rcv_end_valid    (pipe_rcv_end_valid),
+      .rcv_end_lun      (pipe_rcv_end_lun),
+      .rcv_end_evt      (pipe_rcv_end_evt),
       .rcv_query_lun    (rcv_query_lun),
       .rcv_found        (rcv_found),
       .rcv_marked       (rcv_marked),
@@ -656,13 +665,59 @@ module mnf_sched (
 
   assign disp_rcv = rcv_out;
 
+  // Entries of a channel in reset
+  //
+  // They leave the table one a cycle without going to seq. rr hears ABORTED
+  // for a recovery read, as if seq had aborted it, and a move source read
+  // ends its move the same way. A final event's rcv_end goes first, because
+  // the port has no ready.
+  wire [RCV_ENTRIES-1:0] rcv_reset;
+  wire [RCV_ENTRIES*CH_W-1:0] rcv_ch;
+  reg [NCH-1:0] rcv_left;
+  reg [LUN_W-1:0] rcv_drop_lun;
+  reg [`MNF_TAG_W-1:0] rcv_drop_tag;
+  reg rcv_drop_move;
+
+  generate
+    for (gc = 0; gc < RCV_ENTRIES; gc = gc + 1) begin : g_rcv_reset
+      /* verilator lint_off UNUSEDSIGNAL */
+      // only the channel bits
+      wire [LUN_W-1:0] lun = rcv_entry_reg[gc][`MNF_RCV_LUN];
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign rcv_ch[gc*CH_W+:CH_W] = lun[LUN_W-1-:CH_W];
+      assign rcv_reset[gc] = rcv_busy_reg[gc] && ch_reset_req[rcv_ch[gc*CH_W+:CH_W]];
+    end
+  endgenerate
+
+  wire [RCV_ENTRIES-1:0] rcv_drop_pick = rcv_reset & ~(rcv_reset - 1'b1);
+  wire rcv_drop = (|rcv_reset) && !pipe_rcv_end_valid;
+
+  always @* begin
+    rcv_drop_lun = {LUN_W{1'b0}};
+    rcv_drop_tag = {`MNF_TAG_W{1'b0}};
+    rcv_drop_move = 1'b0;
+    rcv_left = {NCH{1'b0}};
+    for (i = 0; i < RCV_ENTRIES; i = i + 1) begin
+      if (rcv_drop_pick[i]) begin
+        rcv_drop_lun = rcv_entry_reg[i][`MNF_RCV_LUN];
+        rcv_drop_tag = rcv_entry_reg[i][`MNF_RCV_TAG];
+        rcv_drop_move = rcv_move[i];
+      end
+      if (rcv_busy_reg[i]) rcv_left[rcv_ch[i*CH_W+:CH_W]] = 1'b1;
+    end
+  end
+
+  assign rcv_end_valid = pipe_rcv_end_valid || (rcv_drop && !rcv_drop_move);
+  assign rcv_end_lun = pipe_rcv_end_valid ? pipe_rcv_end_lun : rcv_drop_lun;
+  assign rcv_end_evt = pipe_rcv_end_valid ? pipe_rcv_end_evt : `MNF_EVT_ABORTED;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       rcv_busy_reg   <= {RCV_ENTRIES{1'b0}};
       rcv_marked_reg <= {RCV_ENTRIES{1'b0}};
     end else begin
       rcv_busy_reg <= (rcv_busy_reg | (((rcv_valid && rcv_ready) || move_load) ? rcv_pick : {RCV_ENTRIES{1'b0}})) &
-                      ~(rcv_take ? rcv_hit : {RCV_ENTRIES{1'b0}});
+                      ~(rcv_take ? rcv_hit : {RCV_ENTRIES{1'b0}}) & ~(rcv_drop ? rcv_drop_pick : {RCV_ENTRIES{1'b0}});
       for (i = 0; i < RCV_ENTRIES; i = i + 1) begin
         if (((rcv_valid && rcv_ready) || move_load) && rcv_pick[i]) rcv_marked_reg[i] <= 1'b0;
         if (rcv_mark_valid && rcv_query_hit[i]) rcv_marked_reg[i] <= 1'b1;
@@ -695,6 +750,7 @@ module mnf_sched (
   wire move_drop_slot;
   wire [`MNF_TAG_W-1:0] move_drop_tag;
   wire [7:0] move_drop_status;
+  wire [NCH-1:0] move_left;
 
   wire tok_regen = (tok_s_data[`MNF_TOK_OPCODE] == `MNF_OP_REGEN_PAR);
 
@@ -746,7 +802,12 @@ module mnf_sched (
       .lop_op(lop_push_data[`MNF_LOP_OP]),
       .lop_purpose(lop_push_data[`MNF_LOP_PURPOSE]),
       .lop_copyback(lop_copyback),
-      .ch_reset_req(ch_reset_req)
+      .ch_reset_req(ch_reset_req),
+      .ch_reset_start(reset_start),
+      .ch_epoch(epoch_reg),
+      .read_abort(rcv_drop && rcv_drop_move),
+      .read_abort_tag(rcv_drop_tag),
+      .ch_move_left(move_left)
   );
 
   // The drop reaches rr two cycles on, when stage 2 takes the program out of
@@ -818,15 +879,13 @@ module mnf_sched (
   // operation, and its ABORTED part goes to q. Commands fetched during the
   // reset wait behind them.
 
-  reg [NCH-1:0] reset_seen_reg;
-
   always @(posedge clk) begin
     if (!rst_n) begin
       reset_seen_reg <= {NCH{1'b0}};
       epoch_reg <= {NCH{1'b0}};
     end else begin
       reset_seen_reg <= ch_reset_req;
-      epoch_reg <= epoch_reg ^ (ch_reset_req & ~reset_seen_reg);
+      epoch_reg <= epoch_reg ^ reset_start;
     end
   end
 
@@ -841,12 +900,13 @@ module mnf_sched (
     for (gl = 0; gl < NLUN; gl = gl + 1) begin : g_old
       localparam CH = gl / LUNS_CH;
       assign old_read[gl] = lun_ne[gl*2] && (lun_head_epoch[gl*3] != epoch_reg[CH]);
-      assign old_write[gl] = lun_ne[gl*2+1] && (lun_head_epoch[gl*3+1] != epoch_reg[CH]) && !lun_wkeep[gl];
+      assign old_write[gl] = lun_ne[gl*2+1] && (lun_head_epoch[gl*3+1] != epoch_reg[CH]);
       assign old_other[gl] = lun_rdy[gl*3+2] && (lun_head_epoch[gl*3+2] != epoch_reg[CH]);
     end
     for (gc = 0; gc < NCH; gc = gc + 1) begin : g_old_ch
       assign old_left[gc] = |(old_read[gc*LUNS_CH+:LUNS_CH] | old_write[gc*LUNS_CH+:LUNS_CH] |
-                              old_other[gc*LUNS_CH+:LUNS_CH]) || ch_old_flight[gc];
+                              old_other[gc*LUNS_CH+:LUNS_CH]) || ch_old_flight[gc] || rcv_left[gc] ||
+                            move_left[gc];
     end
   endgenerate
 
@@ -935,8 +995,10 @@ module mnf_sched (
                         !lun_cache[gl] && !in_scope[gl] && !other_wait[gl] && !lun_ne[gl*2] &&
                         lun_wprog[gl] && lun_wmore[gl];
       // a move program waits at the head until its slot is decoded
-      // a write without a hazard entry claims one before it is dropped
-      assign elig_write[gl] = (drop && old_write[gl] && lun_rdy[gl*3+1]) ||
+      // A write without a hazard entry claims one before it is dropped, and
+      // a move waits for its source read to end, because rr may still be
+      // filling its slot.
+      assign elig_write[gl] = (drop && old_write[gl] && lun_rdy[gl*3+1] && (!lun_wmove[gl] || move_drop[gl])) ||
                               (base && (!lun_wprog[gl] || stg_room) &&
                                (!lun_wmove[gl] || move_go[gl] || move_drop[gl]) &&
                                (grp_write ? lun_ne[gl*2+1] :

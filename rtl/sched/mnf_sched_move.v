@@ -12,7 +12,10 @@
 // takes nothing else from the source read to the program. rr sends a first
 // verdict with fail set when a source codeword goes into recovery, which ends
 // the hold and turns the copy-back into an ordinary program, and the final
-// verdict once recovery is over.
+// verdict once recovery is over. A move fetched before a reset of its source
+// or destination channel is doomed: its source read ends ABORTED unless it
+// has already left, and the program is dropped with ABORTED once the read
+// has ended.
 module mnf_sched_move #(
     parameter DEPTH = 32,
     parameter CNT_W = 6
@@ -68,7 +71,16 @@ module mnf_sched_move #(
     input  wire [              1:0] lop_purpose,
     output wire                     lop_copyback,
 
-    input wire [`MNF_NCH-1:0] ch_reset_req
+    input wire [`MNF_NCH-1:0] ch_reset_req,
+    input wire [`MNF_NCH-1:0] ch_reset_start,
+    input wire [`MNF_NCH-1:0] ch_epoch,
+
+    // a loaded source read dropped from the recovery table at a reset
+    input wire                  read_abort,
+    input wire [`MNF_TAG_W-1:0] read_abort_tag,
+
+    // a doomed source read not yet ended, per source channel
+    output reg [`MNF_NCH-1:0] ch_move_left
 );
 
   localparam TAG_W = `MNF_TAG_W;
@@ -76,7 +88,7 @@ module mnf_sched_move #(
   localparam ROW_W = `MNF_ROW_W;
   localparam NLUN = `MNF_NLUN;
   localparam CH_W = `MNF_CH_W;
-  localparam WAIT_W = TAG_W + LUN_W + ROW_W + LUN_W + ROW_W;
+  localparam WAIT_W = 2 + TAG_W + LUN_W + ROW_W + LUN_W + ROW_W;
   localparam [`MNF_BADDR_W-1:0] SLOT_SIZE = 14'd576;
 
   integer              i;
@@ -99,7 +111,15 @@ module mnf_sched_move #(
       .rst_n  (rst_n),
       .s_valid(push_valid),
       .s_ready(push_ready),
-      .s_data ({push_tag, push_src_lun, push_src_row, push_dst_lun, push_dst_row}),
+      .s_data ({
+        ch_epoch[push_src_lun[LUN_W-1-:CH_W]],
+        ch_epoch[push_dst_lun[LUN_W-1-:CH_W]],
+        push_tag,
+        push_src_lun,
+        push_src_row,
+        push_dst_lun,
+        push_dst_row
+      }),
       .m_valid(wait_valid),
       .m_ready(wait_pop),
       .m_data (wait_head),
@@ -117,6 +137,8 @@ module mnf_sched_move #(
   reg  [      1:0] staged_reg;
   reg  [      1:0] copyback_reg;
   reg  [      1:0] recover_reg;
+  reg  [      1:0] doom_src_reg;
+  reg  [      1:0] doom_dst_reg;
   reg  [      1:0] settle_reg                              [0:1];
   // entry 1 was granted before entry 0
   reg              second_first_reg;
@@ -137,6 +159,32 @@ module mnf_sched_move #(
   // Source channel in reset
   wire [1:0] src_reset = {ch_reset_req[src_reg[1][LUN_W-1-:CH_W]], ch_reset_req[src_reg[0][LUN_W-1-:CH_W]]};
 
+  // Doomed by a reset that starts now, or by one that started while the
+  // move waited for its slot (its fetch epoch differs)
+  wire [CH_W-1:0] wait_src_ch = wait_head[ROW_W+LUN_W+ROW_W+LUN_W-1-:CH_W];
+  wire [CH_W-1:0] wait_dst_ch = wait_head[ROW_W+LUN_W-1-:CH_W];
+  wire wait_src_epoch = wait_head[WAIT_W-1];
+  wire wait_dst_epoch = wait_head[WAIT_W-2];
+  wire grant_doom_src = ch_reset_start[wait_src_ch] || (wait_src_epoch != ch_epoch[wait_src_ch]);
+  wire grant_doom_dst = ch_reset_start[wait_dst_ch] || (wait_dst_epoch != ch_epoch[wait_dst_ch]);
+  reg [1:0] start_src;
+  reg [1:0] start_dst;
+  reg [1:0] doom_src;
+  reg [1:0] doom_dst;
+  reg [1:0] read_cut;
+
+  always @* begin
+    ch_move_left = {`MNF_NCH{1'b0}};
+    for (e = 0; e < 2; e = e + 1) begin
+      start_src[e] = valid_reg[e] && !staged_reg[e] && ch_reset_start[src_reg[e][LUN_W-1-:CH_W]];
+      start_dst[e] = valid_reg[e] && !staged_reg[e] && ch_reset_start[dst_reg[e][LUN_W-1-:CH_W]];
+      doom_src[e] = doom_src_reg[e] || start_src[e];
+      doom_dst[e] = doom_dst_reg[e] || start_dst[e];
+      read_cut[e] = valid_reg[e] && read_wait_reg[e] && (doom_src[e] || doom_dst[e]);
+      if (read_cut[e]) ch_move_left[src_reg[e][LUN_W-1-:CH_W]] = 1'b1;
+    end
+  end
+
   // Source reads
   reg  [1:0] read_hit;
   reg  [1:0] read_pick;
@@ -146,13 +194,16 @@ module mnf_sched_move #(
   always @* begin
     lun_read = {NLUN{1'b0}};
     for (e = 0; e < 2; e = e + 1) begin
-      if (valid_reg[e] && read_wait_reg[e] && (settle_reg[e] == 2'd0)) lun_read[src_reg[e]] = 1'b1;
+      if (valid_reg[e] && read_wait_reg[e] && (settle_reg[e] == 2'd0) && !src_reset[e] && !doom_src[e] &&
+          !doom_dst[e])
+        lun_read[src_reg[e]] = 1'b1;
     end
   end
 
   always @* begin
     for (e = 0; e < 2; e = e + 1) begin
-      read_hit[e] = valid_reg[e] && read_wait_reg[e] && (settle_reg[e] == 2'd0) && (src_reg[e] == read_lun);
+      read_hit[e] = valid_reg[e] && read_wait_reg[e] && (settle_reg[e] == 2'd0) && !src_reset[e] &&
+                    !doom_src[e] && !doom_dst[e] && (src_reg[e] == read_lun);
     end
     read_pick = (&read_hit) ? older : read_hit;
     read_word = {`MNF_RCV_W{1'b0}};
@@ -185,8 +236,8 @@ module mnf_sched_move #(
     for (e = 0; e < 2; e = e + 1) begin
       // an older pending move of the same LUN goes first
       if (pending[e] && !(pending[1-e] && (dst_reg[1-e] == dst_reg[e]) && older[1-e])) begin
-        if (ready[e] && good[e]) lun_go[dst_reg[e]] = 1'b1;
-        if (ready[e] && !good[e]) lun_drop[dst_reg[e]] = 1'b1;
+        if (ready[e] && good[e] && !doom_dst_reg[e]) lun_go[dst_reg[e]] = 1'b1;
+        if (ready[e] && (!good[e] || doom_dst_reg[e])) lun_drop[dst_reg[e]] = 1'b1;
       end
     end
   end
@@ -229,10 +280,11 @@ module mnf_sched_move #(
 
   // A failed read is reported with its own status, a bad decode as UNCORR
   wire drop_entry = write_pick[1];
-  assign drop_valid = write_take && |(write_pick & ~good);
+  assign drop_valid = write_take && |(write_pick & (~good | doom_dst_reg));
   assign drop_slot = drop_entry;
   assign drop_tag = tag_reg[drop_entry];
-  assign drop_status = read_ok_reg[drop_entry] ? `MNF_ST_UNCORR : status_reg[drop_entry];
+  assign drop_status = doom_dst_reg[drop_entry] ? `MNF_ST_ABORTED :
+                       read_ok_reg[drop_entry] ? `MNF_ST_UNCORR : status_reg[drop_entry];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -246,6 +298,8 @@ module mnf_sched_move #(
       staged_reg       <= 2'b00;
       copyback_reg     <= 2'b00;
       recover_reg      <= 2'b00;
+      doom_src_reg     <= 2'b00;
+      doom_dst_reg     <= 2'b00;
       settle_reg[0]    <= 2'd0;
       settle_reg[1]    <= 2'd0;
       second_first_reg <= 1'b0;
@@ -262,6 +316,20 @@ module mnf_sched_move #(
         // The reset's FFh ends the die's copy-back state, so the program
         // must go as 80h-10h with the whole slot.
         if (src_reset[i]) copyback_reg[i] <= 1'b0;
+
+        if (start_src[i]) doom_src_reg[i] <= 1'b1;
+        if (start_dst[i]) doom_dst_reg[i] <= 1'b1;
+
+        // A doomed read that never left, or one dropped from the recovery
+        // table, ends as if seq had aborted it
+        if (read_cut[i] || (read_abort && valid_reg[i] && read_run_reg[i] && (read_abort_tag == tag_reg[i]))) begin
+          read_wait_reg[i] <= 1'b0;
+          read_run_reg[i]  <= 1'b0;
+          read_done_reg[i] <= 1'b1;
+          read_ok_reg[i]   <= 1'b0;
+          verdict_reg[i]   <= 1'b1;
+          status_reg[i]    <= `MNF_ST_ABORTED;
+        end
 
         if (final_valid && valid_reg[i] && (final_tag == tag_reg[i])) begin
           if (read_run_reg[i] && (final_lun == src_reg[i])) begin
@@ -291,7 +359,7 @@ module mnf_sched_move #(
         end
 
         if (write_take && write_pick[i]) begin
-          if (good[i]) staged_reg[i] <= 1'b1;
+          if (good[i] && !doom_dst_reg[i]) staged_reg[i] <= 1'b1;
           else valid_reg[i] <= 1'b0;
         end
       end
@@ -307,6 +375,8 @@ module mnf_sched_move #(
         staged_reg[grant_slot]     <= 1'b0;
         copyback_reg[grant_slot]   <= 1'b0;
         recover_reg[grant_slot]    <= 1'b0;
+        doom_src_reg[grant_slot]   <= grant_doom_src;
+        doom_dst_reg[grant_slot]   <= grant_doom_dst;
         // The token's program reaches the write list three cycles after the
         // token, and copy-back is decided at the source read, so a new entry
         // waits that long first.
@@ -319,7 +389,7 @@ module mnf_sched_move #(
   always @(posedge clk) begin
     if (grant_any) begin
       {tag_reg[grant_slot], src_reg[grant_slot], row_reg[grant_slot], dst_reg[grant_slot],
-       dst_row_reg[grant_slot]} <= wait_head;
+       dst_row_reg[grant_slot]} <= wait_head[WAIT_W-3:0];
     end
   end
 

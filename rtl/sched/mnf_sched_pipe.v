@@ -101,12 +101,14 @@ module mnf_sched_pipe (
 
     // commands dropped at a channel reset
     output wire [`MNF_NLUN*3-1:0] lun_head_epoch,
-    output wire [  `MNF_NLUN-1:0] lun_wkeep,
     output wire [   `MNF_NCH-1:0] ch_old_flight,
     output wire [            1:0] abort_flight,
     output wire                   abort_push,
     output wire [ `MNF_TAG_W-1:0] abort_tag,
     output wire [            2:0] abort_parts,
+    // XOR member dropped, taken off its context's count
+    output reg                    xcn_valid,
+    output reg  [            2:0] xcn_ctx,
 
     // suspend bookkeeping
     output wire fin_valid,
@@ -215,8 +217,7 @@ module mnf_sched_pipe (
   localparam LS_REPOCH = LS_WMOVE + 1;
   localparam LS_WEPOCH = LS_REPOCH + 1;
   localparam LS_OEPOCH = LS_WEPOCH + 1;
-  localparam LS_WKEEP = LS_OEPOCH + 1;
-  localparam LS_W = LS_WKEEP + 1;
+  localparam LS_W = LS_OEPOCH + 1;
 
   // Link word: next tag and the fields of the next command
   localparam LK_NEXT = 0;
@@ -229,8 +230,7 @@ module mnf_sched_pipe (
   localparam LK_NMARK = LK_NSTAMP + STAMP_W;
   localparam LK_NMOVE = LK_NMARK + MARK_W;
   localparam LK_NEPOCH = LK_NMOVE + 1;
-  localparam LK_NKEEP = LK_NEPOCH + 1;
-  localparam LK_W = LK_NKEEP + 1;
+  localparam LK_W = LK_NEPOCH + 1;
   // read lists keep the write mark where write lists keep the fetch time
   localparam LK_NSEQ = LK_NSTAMP;
 
@@ -281,7 +281,6 @@ module mnf_sched_pipe (
   reg [NLUN-1:0] rcv_held_reg;
   reg [NLUN-1:0] cprog_last_reg;
   reg [2:0] head_epoch_reg[0:NLUN-1];
-  reg [NLUN-1:0] wkeep_reg;
 
   generate
     for (gc = 0; gc < NLUN; gc = gc + 1) begin : g_lun_out
@@ -310,7 +309,6 @@ module mnf_sched_pipe (
   assign lun_pair_wait = pair_wait_reg;
   assign lun_form_wait = form_wait_reg;
   assign lun_rcv_held = rcv_held_reg;
-  assign lun_wkeep = wkeep_reg;
 
   // ---------------------------------------------------------------------
   // Stage registers
@@ -682,8 +680,9 @@ module mnf_sched_pipe (
       lun0 = disp_lun;
       tag0 = (disp_ctl && (disp_cls == CTL_RECOVERY)) ? disp_rcv[`MNF_RCV_TAG] : disp_tag;
       cls0 = disp_cls;
-      // A head dropped at a channel reset leaves its list like a dropped move
-      abort0 = !disp_ctl && (disp_cls != CLS_CLAIM) && disp_abort;
+      // A head dropped at a channel reset leaves its list like a dropped move.
+      // A move itself is completed by rr, so it sends no part here.
+      abort0 = !disp_ctl && (disp_cls != CLS_CLAIM) && disp_abort && !((disp_cls == CLS_WRITE) && disp_drop);
       drop0 = !disp_ctl && (disp_cls == CLS_WRITE) && (disp_drop || abort0);
       mk_stg0 = !disp_ctl && (disp_cls == CLS_WRITE) && wprog_reg[disp_lun] && !drop0;
       mk_lop0 = disp_ctl || ((disp_cls != CLS_CLAIM) && !mk_stg0 && !drop0 && !abort0);
@@ -846,10 +845,6 @@ module mnf_sched_pipe (
   wire form_defer;
   wire ev_disp_go = ev_disp && !pair_defer && !form_defer;
 
-  // A channel reset drops no XOR member, parity page or move from sched,
-  // because their contexts and slots are released elsewhere.
-  wire tok_keep = s2_opf_reg[OP_XEN] || (s2_opf_reg[OP_SRC+:2] != `MNF_SRC_HOST);
-
   // Lists
   reg [LS_W-1:0] mid;
   reg tok_noent;
@@ -898,7 +893,6 @@ module mnf_sched_pipe (
             mid[LS_WAGED] = 1'b0;
             mid[LS_WMOVE] = (s2_opf_reg[OP_SRC+:2] == `MNF_SRC_RELOC);
             mid[LS_WEPOCH] = s2_opf_reg[OP_EPOCH];
-            mid[LS_WKEEP] = tok_keep;
           end else begin
             link_we = 1'b1;
             link_waddr = cur_tail_write;
@@ -909,7 +903,6 @@ module mnf_sched_pipe (
             link_wdata[LK_NSTAMP+:STAMP_W] = now;
             link_wdata[LK_NMOVE] = (s2_opf_reg[OP_SRC+:2] == `MNF_SRC_RELOC);
             link_wdata[LK_NEPOCH] = s2_opf_reg[OP_EPOCH];
-            link_wdata[LK_NKEEP] = tok_keep;
           end
           mid[LS_WTAIL+:TAG_W] = s2_tag_reg;
           mid[LS_WNE] = 1'b1;
@@ -959,12 +952,10 @@ module mnf_sched_pipe (
           mid[LS_WAGED] = 1'b0;
           mid[LS_WMOVE] = link2[LK_NMOVE];
           mid[LS_WEPOCH] = link2[LK_NEPOCH];
-          mid[LS_WKEEP] = link2[LK_NKEEP];
           if (pop_last) begin
             mid[LS_WNE] = 1'b0;
             mid[LS_WNOENT] = 1'b0;
             mid[LS_WMOVE] = 1'b0;
-            mid[LS_WKEEP] = 1'b0;
           end
         end
         default: begin
@@ -1245,6 +1236,12 @@ module mnf_sched_pipe (
                        {2'b00, abort_mask[0]} + {2'b00, abort_mask[1]} + {2'b00, abort_mask[2]} + {2'b00, abort_mask[3]};
   assign abort_flight = {1'b0, s1_valid_reg && s1_abort_reg} + {1'b0, s2_valid_reg && s2_abort_reg};
 
+  always @(posedge clk) begin
+    if (!rst_n) xcn_valid <= 1'b0;
+    else xcn_valid <= abort_push && (s2_cls_reg == CLS_WRITE) && opd[OP_XEN];
+    xcn_ctx <= opd[OP_XCTX+:3];
+  end
+
   reg [NCH-1:0] old_flight;
 
   always @* begin
@@ -1459,7 +1456,6 @@ module mnf_sched_pipe (
         ne_reg[i] <= 2'b00;
         head_epoch_reg[i] <= 3'b000;
       end
-      wkeep_reg <= {NLUN{1'b0}};
       grp_reg <= {NLUN{1'b0}};
       stg_reg <= {NLUN{1'b0}};
       sel_reg <= {NLUN{1'b0}};
@@ -1498,7 +1494,6 @@ module mnf_sched_pipe (
         aged_reg[s2_lun_reg] <= write_first;
         rcv_held_reg[s2_lun_reg] <= rcv_held;
         head_epoch_reg[s2_lun_reg] <= {mid[LS_OEPOCH], mid[LS_WEPOCH], mid[LS_REPOCH]};
-        wkeep_reg[s2_lun_reg] <= mid_ne_write && mid[LS_WKEEP];
       end
       if (ev_disp || ev_claim || ev_ctl) sel_reg[s2_lun_reg] <= 1'b0;
       // SUSPEND and RESUME get an answer, not a final event

@@ -288,6 +288,8 @@ module mnf_top (
   wire [               2:0] xmb_ctx;
   wire                      xdrop_valid;
   wire [               2:0] xdrop_ctx;
+  wire                      xcn_valid;
+  wire [               2:0] xcn_ctx;
   wire [`MNF_NCH*`MNF_UNITS_CH-1:0] unit_freed;
   wire                      rr_req_valid;
   wire                      rr_req_ready;
@@ -474,7 +476,9 @@ module mnf_top (
       .ch_reset_done(ch_reset_done_sched),
       .prt_valid    (prt_sched_valid),
       .prt_ready    (prt_sched_ready),
-      .prt_data     (prt_sched_data)
+      .prt_data     (prt_sched_data),
+      .xcn_valid    (xcn_valid),
+      .xcn_ctx      (xcn_ctx)
   );
 
   // Channels
@@ -797,7 +801,9 @@ module mnf_top (
       .xrg_end_fill    (xrg_end_fill),
       .xrg_end_ctx     (xrg_end_ctx),
       .xdrop_valid     (xdrop_valid),
-      .xdrop_ctx       (xdrop_ctx)
+      .xdrop_ctx       (xdrop_ctx),
+      .xcn_valid       (xcn_valid),
+      .xcn_ctx         (xcn_ctx)
   );
 
   // Bit-flipping decoders

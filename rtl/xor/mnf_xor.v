@@ -8,8 +8,10 @@
 // the source port and the context on the read port in the same cycle, so every
 // mode runs at one word per cycle. A COPY job writes the context out to the
 // parity page's units (zeros for a context that no member ever reached), and
-// the context is released once the channel has freed those units. Each context also counts the members q has fetched for it and
-// that are not yet accumulated or cancelled. REGEN_PARITY fills a context
+// the context is released once the channel has freed those units. Each
+// context also counts the members q has fetched for it and that are not yet
+// accumulated or cancelled (by the stager, or by sched when a channel reset
+// drops a member still queued there). REGEN_PARITY fills a context
 // from rr's port, and the context then opens as if its members had been
 // accumulated.
 module mnf_xor (
@@ -52,7 +54,10 @@ module mnf_xor (
     input  wire [                           2:0] xrg_end_ctx,
     // From q, a context whose parity page ended before its COPY
     input  wire                                  xdrop_valid,
-    input  wire [                           2:0] xdrop_ctx
+    input  wire [                           2:0] xdrop_ctx,
+    // From sched, a member dropped from its queue by a channel reset
+    input  wire                                  xcn_valid,
+    input  wire [                           2:0] xcn_ctx
 );
 
   localparam ADDR_W = `MNF_BADDR_W;
@@ -162,13 +167,9 @@ module mnf_xor (
       if (!rst_n) begin
         count_reg[x] <= {COUNT_W{1'b0}};
       end else begin
-        case ({
-          xmb_valid && (xmb_ctx == x[2:0]), member_done && (job_ctx == x[2:0])
-        })
-          2'b10:   count_reg[x] <= count_reg[x] + 1'b1;
-          2'b01:   count_reg[x] <= count_reg[x] - 1'b1;
-          default: count_reg[x] <= count_reg[x];
-        endcase
+        count_reg[x] <= count_reg[x] + {{(COUNT_W - 1) {1'b0}}, xmb_valid && (xmb_ctx == x[2:0])} -
+                        {{(COUNT_W - 1) {1'b0}}, member_done && (job_ctx == x[2:0])} -
+                        {{(COUNT_W - 1) {1'b0}}, xcn_valid && (xcn_ctx == x[2:0])};
       end
     end
   end
