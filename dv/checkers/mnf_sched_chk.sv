@@ -46,6 +46,7 @@ module mnf_sched_chk (
     input logic [          `MNF_NLUN-1:0] program_group,
     input logic                           pipe_tok_take,
     input logic                           pipe_tok_known,
+    input logic [         `MNF_TOK_W-1:0] pipe_tok_data,
     input logic                           pipe_std_take,
     input logic                           pipe_std_hit,
     input logic                           pipe_lev_take,
@@ -57,7 +58,9 @@ module mnf_sched_chk (
     input logic [                    2:0] abort_count,
     input logic                           prt_valid,
     input logic                           prt_ready,
-    input logic [         `MNF_PRT_W-1:0] prt_data
+    input logic [         `MNF_PRT_W-1:0] prt_data,
+    input logic                           mvx_valid,
+    input logic [         `MNF_TAG_W-1:0] mvx_tag
 );
 
   default clocking cb @(posedge clk);
@@ -109,6 +112,63 @@ module mnf_sched_chk (
   assert property (abort_push |-> !lop_push && !stg_push);
   a_abort_status :
   assert property (prt_valid |-> prt_data[`MNF_PRT_STATUS] == `MNF_ST_ABORTED);
+
+  // Nothing fetched before a channel reset is queued when it is done
+  //
+  // Each token taken by the pipeline is stamped with its channel's reset
+  // count, which steps after the first cycle of every request, as the epoch
+  // bit does. A command leaves the queues with its LUN operation, staging
+  // job, dropped part or move drop. The source read of a move carries the
+  // move's tag but leaves the program queued, so it does not count.
+  localparam int NTAG = 1 << `MNF_TAG_W;
+  int unsigned reset_count[`MNF_NCH];
+  bit queued[NTAG];
+  bit queued_move[NTAG];
+  int unsigned queued_stamp[NTAG];
+  int queued_ch[NTAG];
+  logic [`MNF_NCH-1:0] req_prev;
+  logic [`MNF_NCH-1:0] done_prev;
+
+  wire [`MNF_TAG_W-1:0] pipe_tok_tag = pipe_tok_data[`MNF_TOK_TAG];
+  wire pipe_tok_move = (pipe_tok_data[`MNF_TOK_OPCODE] == `MNF_OP_MOVE);
+  wire [`MNF_CH_W-1:0] pipe_tok_ch = pipe_tok_move ? pipe_tok_data[`MNF_TOK_DCH] : pipe_tok_data[`MNF_TOK_CH];
+  wire [`MNF_TAG_W-1:0] push_tag = lop_push_data[`MNF_LOP_TAG];
+  wire push_move_read = (lop_push_data[`MNF_LOP_PURPOSE] == `MNF_PURP_MOVE);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int t = 0; t < NTAG; t++) queued[t] <= 1'b0;
+      for (int x = 0; x < `MNF_NCH; x++) reset_count[x] <= 0;
+      req_prev  <= '0;
+      done_prev <= '0;
+    end else begin
+      if (pipe_tok_take && pipe_tok_known) begin
+        queued[pipe_tok_tag] <= 1'b1;
+        queued_move[pipe_tok_tag] <= pipe_tok_move;
+        queued_stamp[pipe_tok_tag] <= reset_count[pipe_tok_ch];
+        queued_ch[pipe_tok_tag] <= int'(pipe_tok_ch);
+      end
+      if (lop_push && !(queued_move[push_tag] && push_move_read)) queued[push_tag] <= 1'b0;
+      if (stg_push) queued[stg_push_data[`MNF_STG_TAG]] <= 1'b0;
+      if (prt_valid && prt_ready) queued[prt_data[`MNF_PRT_TAG]] <= 1'b0;
+      if (mvx_valid) queued[mvx_tag] <= 1'b0;
+
+      for (int x = 0; x < `MNF_NCH; x++) begin
+        if (ch_reset_req[x] && !req_prev[x]) reset_count[x] <= reset_count[x] + 1;
+        if (ch_reset_done[x] && !done_prev[x]) begin
+          int stale;
+          stale = -1;
+          for (int t = 0; t < NTAG; t++)
+            if (queued[t] && queued_ch[t] == x && queued_stamp[t] != reset_count[x]) stale = t;
+          a_reset_done_clean :
+          assert (stale < 0)
+          else $error("ch_reset_done[%0d] with tag %0d fetched before the reset still queued", x, stale);
+        end
+      end
+      req_prev  <= ch_reset_req;
+      done_prev <= ch_reset_done;
+    end
+  end
 
   // Nothing is taken while the LUN table is being cleared
   a_init_quiet :
@@ -265,6 +325,7 @@ bind mnf_sched mnf_sched_chk u_mnf_sched_chk (
     .program_group (program_group),
     .pipe_tok_take (u_pipe.take_tok),
     .pipe_tok_known(u_pipe.tok_known),
+    .pipe_tok_data (u_pipe.tok_data),
     .pipe_std_take (u_pipe.take_std),
     .pipe_std_hit  (u_pipe.std_hit),
     .pipe_lev_take (u_pipe.take_lev),
@@ -276,7 +337,9 @@ bind mnf_sched mnf_sched_chk u_mnf_sched_chk (
     .abort_count   (abort_count),
     .prt_valid     (prt_valid),
     .prt_ready     (prt_ready),
-    .prt_data      (prt_data)
+    .prt_data      (prt_data),
+    .mvx_valid     (mvx_valid),
+    .mvx_tag       (mvx_tag)
 );
 
 // Suspend minimum time, against cycle counts kept here

@@ -27,6 +27,8 @@ module mnf_xor_chk (
     input logic [             7:0] xor_ctx_release,
     input logic                    xmb_valid,
     input logic [             2:0] xmb_ctx,
+    input logic                    xcn_valid,
+    input logic [             2:0] xcn_ctx,
     input logic                    member_done,
     input logic                    srcq_ready,
     input logic                    srcq_pop,
@@ -167,7 +169,8 @@ module mnf_xor_chk (
     end else begin
       for (int x = 0; x < 8; x++) begin
         members[x] <= members[x] + ((xmb_valid && xmb_ctx == 3'(x)) ? 1 : 0) -
-            ((member_done && xj_data[`MNF_XJ_CTX] == 3'(x)) ? 1 : 0);
+            ((member_done && xj_data[`MNF_XJ_CTX] == 3'(x)) ? 1 : 0) -
+            ((xcn_valid && xcn_ctx == 3'(x)) ? 1 : 0);
       end
     end
   end
@@ -175,6 +178,9 @@ module mnf_xor_chk (
   a_member_owed :
   assert property (member_done |-> members[xj_data[`MNF_XJ_CTX]] > 0 ||
                    (xmb_valid && xmb_ctx == xj_data[`MNF_XJ_CTX]));
+  a_cancel_owed :
+  assert property (xcn_valid |-> members[xcn_ctx] > ((member_done && xj_data[`MNF_XJ_CTX] == xcn_ctx) ? 1 : 0) ||
+                   (xmb_valid && xmb_ctx == xcn_ctx));
   a_pending_matches :
   assert property (xor_ctx_pending == {members[7] != 0, members[6] != 0, members[5] != 0,
                                        members[4] != 0, members[3] != 0, members[2] != 0,
@@ -253,6 +259,8 @@ bind mnf_xor mnf_xor_chk u_mnf_xor_chk (
     .xor_ctx_release (xor_ctx_release),
     .xmb_valid       (xmb_valid),
     .xmb_ctx         (xmb_ctx),
+    .xcn_valid       (xcn_valid),
+    .xcn_ctx         (xcn_ctx),
     .member_done     (member_done),
     .srcq_ready      (srcq_ready),
     .srcq_pop        (srcq_pop),

@@ -57,6 +57,8 @@ module tb_sched;
   wire prt_valid;
   logic prt_ready = 1'b0;
   wire [`MNF_PRT_W-1:0] prt_data;
+  wire xcn_valid;
+  wire [2:0] xcn_ctx;
 
   mnf_sched u_dut (
       .clk          (clk),
@@ -82,7 +84,9 @@ module tb_sched;
       .ch_reset_done(ch_reset_done),
       .prt_valid    (prt_valid),
       .prt_ready    (prt_ready),
-      .prt_data     (prt_data)
+      .prt_data     (prt_data),
+      .xcn_valid    (xcn_valid),
+      .xcn_ctx      (xcn_ctx)
   );
 
   // Commands by tag
@@ -777,20 +781,10 @@ module tb_sched;
       end
   endfunction
 
-  // XOR members, parity pages and moves stay queued through a reset, and so
-  // do the writes behind them
-  function automatic bit kept(int tag);
-    int l = cmd[tag].lun;
-    if (cmd[tag].cls != CLS_WRITE) return 0;
-    foreach (lunq[l][i]) begin
-      int u = lunq[l][i];
-      if (cmd[u].cls == CLS_WRITE && cmd[u].state == ST_QUEUED &&
-          (cmd[u].flags[`MNF_FLAG_XOR] || cmd[u].opcode == `MNF_OP_PROG_PARITY || cmd[u].opcode == `MNF_OP_MOVE))
-        return 1;
-      if (u == tag) return 0;
-    end
-    return 0;
-  endfunction
+  // An XOR member dropped at a reset is owed one cancel of its context
+  int xcn_owed[8];
+  int xcn_seen[8];
+  int n_xcn;
 
   // Part of a command dropped at a channel reset
   function automatic void take_part(bit [`MNF_PRT_W-1:0] w);
@@ -808,7 +802,7 @@ module tb_sched;
     if (!ch_reset_req[c]) fail($sformatf("tag %0d dropped with no reset of channel %0d", tag, c));
     if (cmd[tag].t_fetch > t_req_rise[c])
       fail($sformatf("tag %0d fetched at %0d dropped by the reset of %0d", tag, cmd[tag].t_fetch, t_req_rise[c]));
-    if (kept(tag)) fail($sformatf("tag %0d dropped behind a kept write", tag));
+    if (cmd[tag].opcode == `MNF_OP_PROGRAM && cmd[tag].flags[`MNF_FLAG_XOR]) xcn_owed[cmd[tag].xctx]++;
     n_drop++;
     retire(tag);
     update_free(cmd[tag].lun);
@@ -817,7 +811,7 @@ module tb_sched;
   // Once the reset is done, nothing fetched before it is left in the lists
   function automatic void check_dropped(int c);
     for (int t = 0; t < NTAG; t++)
-      if (cmd[t].state == ST_QUEUED && cmd[t].lun / 16 == c && cmd[t].t_fetch + MARGIN < t_req_rise[c] && !kept(t))
+      if (cmd[t].state == ST_QUEUED && cmd[t].lun / 16 == c && cmd[t].t_fetch + MARGIN < t_req_rise[c])
         fail($sformatf("tag %0d LUN %0d fetched at %0d still queued after the reset of %0d", t, cmd[t].lun,
                        cmd[t].t_fetch, t_req_rise[c]));
   endfunction
@@ -1071,6 +1065,11 @@ module tb_sched;
       for (int c = 0; c < NCH; c++)
         if (lop_valid[c] && lop_ready[c]) take_lop(c, lop_data[c*LOPW+:LOPW]);
       if (prt_valid && prt_ready) take_part(prt_data);
+      if (xcn_valid) begin
+        if (ch_reset_req == '0) fail($sformatf("XOR cancel of context %0d with no reset", xcn_ctx));
+        xcn_seen[xcn_ctx]++;
+        n_xcn++;
+      end
       if (stg_valid && stg_ready) begin
         automatic bit [`MNF_STG_W-1:0] s = stg_data;
         automatic int tag = int'(s[`MNF_STG_TAG]);
@@ -1289,6 +1288,11 @@ module tb_sched;
     reports = 0;
     {n_tok, n_lop, n_stg, n_err, n_group, n_susp, n_resume, n_first, n_fair, n_noentry, n_abort, n_late} = '0;
     n_drop = 0;
+    n_xcn = 0;
+    for (int x = 0; x < 8; x++) begin
+      xcn_owed[x] = 0;
+      xcn_seen[x] = 0;
+    end
     defaults();
     ch_reset_req <= '0;
     unit_reset(8);
@@ -1331,7 +1335,10 @@ module tb_sched;
              n_tok, n_lop, n_stg, n_err, n_group, n_susp, n_resume, n_abort);
     $display("    read-first checks %0d fairness watches %0d writes without entry %0d late commands %0d",
              n_first, n_fair, n_noentry, n_late);
-    $display("    dropped at a channel reset %0d", n_drop);
+    $display("    dropped at a channel reset %0d, XOR members among them %0d", n_drop, n_xcn);
+    for (int x = 0; x < 8; x++)
+      if (xcn_seen[x] != xcn_owed[x])
+        fail($sformatf("context %0d: %0d XOR cancels for %0d dropped members", x, xcn_seen[x], xcn_owed[x]));
     if (test_errors == 0) begin
       passed++;
       $display("[%0d] PASS %s", now, name);
@@ -1688,6 +1695,34 @@ module tb_sched;
     channel_reset(0, 300);
     drain(40000);
     end_test("r1_channel_reset");
+  endtask
+
+  // XOR members, a parity page and the writes behind them are dropped like
+  // any other queued command, and each member cancels once in its context
+  task automatic test_r3();
+    int n_before;
+    begin_test("r3_channel_reset_xor", 43);
+    prog_min = 4000;
+    prog_max = 4000;
+    for (int l = 0; l < 3; l++) begin
+      void'(send(`MNF_OP_PROGRAM, l, 20'h09000 + (l << 8)));
+      void'(send(`MNF_OP_PROGRAM, l, 20'h09001 + (l << 8), 4'hf, 1, 3));
+      void'(send(`MNF_OP_PROGRAM, l, 20'h09002 + (l << 8)));
+      void'(send(`MNF_OP_PROG_PARITY, l, 20'h0a000 + (l << 8), 4'hf, 0, 3));
+      void'(send(`MNF_OP_PROGRAM, l, 20'h09003 + (l << 8), 4'hf, 1, 5));
+      void'(send(`MNF_OP_READ, l, 20'h09001 + (l << 8)));
+    end
+    wait_cycles(1500);
+    n_before = n_drop;
+    channel_reset(0, 300);
+    drain(40000);
+    if (n_drop - n_before != 15)
+      fail($sformatf("R3: %0d commands dropped, expected the fifteen queued behind the first programs",
+                     n_drop - n_before));
+    if (xcn_owed[3] != 3 || xcn_owed[5] != 3)
+      fail($sformatf("R3: %0d and %0d members dropped in contexts 3 and 5, expected three each",
+                     xcn_owed[3], xcn_owed[5]));
+    end_test("r3_channel_reset_xor");
   endtask
 
   task automatic test_r2();
@@ -2165,6 +2200,7 @@ module tb_sched;
     if (want("a1b")) test_a1(1);
     if (want("r1")) test_r1();
     if (want("r2")) test_r2();
+    if (want("r3")) test_r3();
     if (want("u1")) suspend_case("u1_suspend_resume", 0);
     if (want("u2")) suspend_case("u2_done_before_suspended", 1);
     if (want("u3")) test_u3();
