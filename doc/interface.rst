@@ -680,10 +680,10 @@ Channel soft reset
 ==================
 
 Writing 1 to ``CH_CTRL.RESET`` aborts every command of the channel that has
-not finished its NAND phase, apart from the queued commands listed at the
-end of this section. Commands past their NAND phase complete normally.
-Commands still queued in sched when the reset starts complete ABORTED at
-once, without ``IN_PARITY``. Units finish the current step of an aborted
+not finished its NAND phase. Commands past their NAND phase complete
+normally. Commands still queued in sched when the reset starts complete
+ABORTED at once, without ``IN_PARITY``, and each of them completes exactly
+once. Units finish the current step of an aborted
 command's parts and drop the rest, and the ABORTED completion is written
 once, when the last part has been dropped. Outstanding AXI reads of the
 channel are drained. The channel's buffer units are then freed, a Reset
@@ -713,13 +713,22 @@ REGEN_PARITY. A move whose source read is a copy-back (35h) read is
 programmed after the reset with 80h-10h, because the FFh ends the die's
 copy-back state.
 
-A few queued commands are not aborted by the reset and run after it like
-the commands fetched during it: a PROGRAM with the XOR flag, a PROG_PARITY
-and a MOVE that are still queued for their LUN, every PROGRAM and ERASE
-queued behind one of them on the same LUN, and the recovery reads and move
-source reads that rr has handed to sched. For example, with an erase, an XOR
-member and a plain program queued on one LUN in that order, the reset aborts
-the erase, and the member and the program run after it.
+The queued commands include XOR members, parity pages and moves. A PROGRAM
+with the XOR flag that is dropped this way is taken off its context's member
+count, so the context's PROG_PARITY does not wait for it. A PROG_PARITY
+dropped in sched is handled like one that waited in the stager: its context
+reads free once every member fetched before it has been accumulated or
+dropped. A MOVE belongs to the channel of its destination, where its
+program is queued, and to the channel of its source while its source read
+has not yet ended. A reset of either channel completes it ABORTED and frees
+its relocation slot. When the source read is already running on another
+channel, the move completes after that read and its decode have ended. A
+recovery read that rr has handed to sched and that is still queued there
+when its channel is reset ends ABORTED, and rr completes its command with
+the status of a lost recovery read (ABORTED). For example, with an erase,
+an XOR member of context 2 and a plain program queued on one LUN in that
+order, the reset completes all three ABORTED, and context 2 counts one
+member less.
 
 Units and internal streams
 ==========================
@@ -761,6 +770,8 @@ Stream           From          To             Payload (``mnf_defs.vh`` prefix)
 ``rgn``          sched         rr             REGEN_PARITY command
 ``xrg``          rr            xor            context taken and filled by a
                                               REGEN_PARITY, no ready
+``xcn``          sched         xor            context of an XOR member dropped
+                                              at a channel reset, no ready
 ================ ============= ============== =================================
 
 Command token

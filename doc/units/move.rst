@@ -123,9 +123,23 @@ mark is cleared, so the program goes as 80h-10h with the whole slot, which
 its staging job fetches in both cases. The LUN operations that wait in
 sched's output queue of that channel when the reset runs leave it without
 ``COPYBACK``, so a copy-back read that seq had not yet taken goes as 00h-30h
-and a copy-back program that had been pushed goes as 80h-10h. We keep the
-move rather than abort it, because its slot is already decoded and, like
-any staged program, it is programmed after the reset.
+and a copy-back program that had been pushed goes as 80h-10h. A move whose
+program has been staged is kept, because its slot is already decoded and,
+like any staged program, it is programmed after the reset.
+
+A move whose program is still queued in sched when a reset of its source or
+destination channel starts is aborted instead. We mark its slot entry
+doomed, and a move granted a slot later finds itself doomed when the
+channel epochs stored at its fetch no longer match. A doomed source read
+that has not left for seq ends at once as ABORTED, without touching the
+die, and one already with seq ends as seq reports it. Once the read and its
+verdict are in, the program is dropped like a failed move, with status
+ABORTED on ``mvx``, so rr completes the move and its slot is free again. For
+example, a move from LUN 3 of channel 1 to LUN 7 of channel 5, with its
+source read still waiting in sched's recovery entries, ends ABORTED a few
+cycles into a reset of either channel and never reads or programs a page.
+A move fetched while its source channel is in reset waits for the end of
+the reset before its source read is loaded.
 
 Ordering
 ========
@@ -202,7 +216,10 @@ channel reset during a copy-back hold     the reset clears the copy-back mark
                                           and the program goes as 80h-10h
                                           (``ver_reset_copyback``, seed 806,
                                           passes)
-channel reset during a move               not tested
+channel reset during a move               dropped as described above; run in
+                                          the tb_sched unit bench only for
+                                          writes, not for moves, and not yet
+                                          at the top level
 ========================================= =====================================
 
 Tests

@@ -127,7 +127,7 @@ reset the LUN table is cleared in 128 cycles, during which no event is taken.
 Per-LUN state
 =============
 
-LUN table row (128 rows of 593 bits). The field names are the ``LS_``
+LUN table row (128 rows of 592 bits). The field names are the ``LS_``
 localparams of ``mnf_sched_pipe``, and the link fields are its ``LK_``
 localparams.
 
@@ -158,7 +158,6 @@ write head time     16    fetch time of the write at the head, in units of
 write head aged     1     the write at the head has waited past the limit
 write head move     1     the write at the head is a move
 head epochs x3      3     channel epoch at the fetch of each list head
-write head kept     1     the write at the head stays through a channel reset
 =================== ===== =====================================================
 
 Hazard entry (48 bits):
@@ -175,9 +174,9 @@ programs        9     fetched, uncompleted programs of the block
 erases          9     fetched, uncompleted erases of the block
 =============== ===== =========================================================
 
-Link word (512 x 63 bits): next tag, and the next command's row, erase bit,
-no-entry bit, barrier bits, fetch time, overflow mark, move bit, epoch and
-kept bit, so that popping a
+Link word (512 x 62 bits): next tag, and the next command's row, erase bit,
+no-entry bit, barrier bits, fetch time, overflow mark, move bit and epoch,
+so that popping a
 head also yields the new head's fields without a second RAM read. In the
 read lists the fetch time field holds the read's writes-fetched mark
 instead. Operation word (512 x 83 bits): the
@@ -468,15 +467,35 @@ and the erase from the write list, four drop events in all, while seq
 aborts the running program. Commands fetched after the first cycle of the
 request carry the new bit and wait for the end of the reset.
 
-A PROGRAM with the XOR flag, a PROG_PARITY and a MOVE are kept (the kept bit
-of the write head), and so is every write queued behind one of them on its
-LUN, because only the head of a list can leave it. An XOR member that never
-reaches the stager would leave its context's member count up, and a move's
-relocation slot may still be filled by its source read, so these need
-parts of buf, xor and rr that a drop in sched does not reach. Recovery reads
-and move source reads waiting in sched's recovery entries are not dropped
-either. They go after the reset, so rr keeps their context and hears the end
-of each of them as usual.
+Every kind of write is dropped, including XOR members, parity pages and
+moves, so nothing of the old epoch stays behind a kept head. A dropped XOR
+member also sends its context on ``xcn`` a cycle later, and mnf_xor takes it
+off the member count, because the member will never reach the stager. A
+dropped PROG_PARITY needs nothing more. Its ABORTED completion makes q send
+``xdrop`` for its closing context, as for a parity page that waited in the
+stager.
+
+A move leaves through its own path. mnf_sched_move marks a slot entry doomed
+when a reset of its source or destination channel starts, or, for a move
+that waited in the slot queue, when the channel epochs stored with it at
+fetch differ from the current ones at its grant. A doomed entry whose source
+read has not been loaded ends the read at once as ABORTED. A loaded read
+leaves with the recovery entries (below), and a read already with seq ends
+with seq's own abort or, on another channel, normally. Once the read and
+its verdict are in, the program head is dropped like a failed move, with
+status ABORTED on ``mvx``, and rr completes it. The part queue is not used
+for a move, so it is completed once. The destination channel's reset waits
+for this, because the head keeps its old bit until it leaves. A move
+fetched during a reset of its source channel is not loaded until the
+reset ends.
+
+The recovery entries of a channel in reset leave the table one a cycle
+without going to seq. A recovery read sends ``rcv_end`` with ``ABORTED`` for
+its LUN, as if seq had aborted it, and rr ends its recovery with that
+status. The port has no ready, so a final event's ``rcv_end`` from stage 2
+goes first and the drop waits a cycle. A move source read tells
+mnf_sched_move that the read ended ABORTED. Entries that rr hands over
+during the reset are dropped the same way.
 
 A dropped head that was the next member of a forming program group ends the
 group. The member still at buf loses its more flag, so it becomes the last,
@@ -487,9 +506,15 @@ group flag.
 ``ch_reset_done`` is raised from the second cycle of the request once no
 staging job of the channel is outstanding at buf, no event that sends a LUN
 operation or staging job of the channel is in the pipeline, no list head of
-the channel has the old bit (apart from kept writes), no token with the old
-bit is in stage 1 or 2, and the part queue is empty. Final events from seq
-(``ABORTED``) are taken as usual.
+the channel has the old bit, no token with the old bit is in stage 1 or 2,
+the part queue is empty, no recovery entry of the channel is left and no
+doomed move source read of the channel is still waiting. Final events from
+seq (``ABORTED``) are taken as usual. Because every command fetched before
+the reset has left by then, a second reset of the channel cannot meet a
+command whose bit equals the channel's bit again. The one exception is a
+move that waits in the slot queue through two resets of its source channel
+while its program is listed on another channel. It is granted with matching
+epochs and runs.
 
 Staged data is not dropped. A ``std`` that returns during the reset is
 handled as usual, and a group member waiting in its slot keeps waiting. The
@@ -686,9 +711,7 @@ count of a write token without an entry and the claim compare of
 Not built yet
 =============
 
-The following are not built: REGEN_PARITY tokens (dropped, and the checker
-fails on them), and the drop at a channel reset of queued XOR members,
-parity pages, moves and the writes behind them (see `Channel soft reset`_).
+REGEN_PARITY tokens are not built (dropped, and the checker fails on them).
 
 Trace
 =====

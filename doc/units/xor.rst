@@ -90,6 +90,11 @@ DROP          the context becomes empty, nothing is read or written
 CANCEL        the member count drops by one, nothing is read or written
 ============= ================================================================
 
+sched can also lower a count without a job. When a channel reset drops a
+member that is still queued in sched, it sends the member's context on
+``xcn`` (no ready) and the count drops by one in the next cycle. A count can
+take an ``xmb``, a CANCEL or ACC and an ``xcn`` in one cycle.
+
 The context's state is taken when the job is accepted, so an ACC straight
 after the first member of the same context already accumulates. For example,
 a stripe of three data pages and one parity page runs ACC (fill), ACC, ACC,
@@ -137,17 +142,19 @@ are clear the context is emptied and ``xor_ctx_release`` pulses. A unit is
 freed when seq has sent its codeword to the NAND, so XOR_CTX_FREE shows the
 context free before the parity page's tPROG ends.
 
-A channel reset can end a parity page in three places. Once seq has taken
+A channel reset can end a parity page in four places. Once seq has taken
 it, the reset frees its units, which releases the context as above. A parity
 page that is staged but not yet taken by seq keeps its units through the
-reset and is programmed after it. A parity page still waiting in the stager
-for its members or for units completes ABORTED without a COPY, so no unit
-free will ever release its context. For that case q keeps the tag of the
-PROG_PARITY that closed each context, and when that tag completes while the
-context is still closing, q pulses ``xdrop``. The context then waits until
-its count is zero and no job is running, and is emptied and released like
-any other. Members fetched before the parity page are still accumulated
-meanwhile and complete with IN_PARITY. Waiting for running jobs keeps a late
+reset and is programmed after it. A parity page still queued in sched, or
+still waiting in the stager for its members or for units, completes ABORTED
+without a COPY, so no unit free will ever release its context. For that
+case q keeps the tag of the PROG_PARITY that closed each context, and when
+that tag completes while the context is still closing, q pulses ``xdrop``.
+The context then waits until its count is zero and no job is running, and
+is emptied and released like any other. Members fetched before the parity
+page are still accumulated meanwhile and complete with IN_PARITY, apart
+from those queued in sched on the reset channel, which are dropped and
+cancelled. Waiting for running jobs keeps a late
 ACC write from landing in a context that rr has meanwhile taken for a
 regeneration. In every case firmware sees the ABORTED completion and
 regenerates the parity with REGEN_PARITY.
@@ -253,7 +260,7 @@ after reset, a read response exactly 4 cycles after each grant on both read
 ports, no overflow of the attribute, write, source and done queues, the
 credit bound on both queues, the job bound, ACC opening and DROP and release
 freeing the named context, no release of a context with pending members,
-every ACC or CANCEL owed by a fetched member, and ``xor_ctx_pending``
+every ACC, CANCEL or ``xcn`` owed by a fetched member, and ``xor_ctx_pending``
 matching a count kept by the checker. It also counts the writes owed by
 granted reads per address and asserts that no read on either port is
 granted while a write to its address is owed, and that every write was owed.
