@@ -1725,6 +1725,39 @@ module tb_sched;
     end_test("r3_channel_reset_xor");
   endtask
 
+  // The top-level reset_queued case: on four LUNs a long program, a read of
+  // its page, a second program, an erase and a read of the second page, with
+  // the top level's scheduler settings (cache read and program, multi-plane)
+  task automatic test_r4();
+    bit [`MNF_SCFG_W-1:0] s;
+    int n_before;
+    begin_test("r4_channel_reset_held_reads", 44);
+    s = cfg_sched;
+    s[`MNF_SCFG_CACHE_RD] = 1'b1;
+    s[`MNF_SCFG_CACHE_PG] = 1'b1;
+    s[`MNF_SCFG_MPLANE] = 1'b1;
+    cfg_sched <= s;
+    prog_min = 8000;
+    prog_max = 8000;
+    for (int t = 0; t < 4; t++) begin
+      int l = 48 + 2 * t;
+      int row = 20'h05000 + (t << 8);
+      void'(send(`MNF_OP_PROGRAM, l, row));
+      void'(send(`MNF_OP_READ, l, row));
+      void'(send(`MNF_OP_PROGRAM, l, row + 1));
+      void'(send(`MNF_OP_ERASE, l, 20'h07000 + (t << 8)));
+      void'(send(`MNF_OP_READ, l, row + 1));
+    end
+    wait_cycles(3000);
+    n_before = n_drop;
+    channel_reset(3, 300);
+    drain(60000);
+    if (n_drop - n_before != 16)
+      fail($sformatf("R4: %0d commands dropped, expected the sixteen queued behind the first programs",
+                     n_drop - n_before));
+    end_test("r4_channel_reset_held_reads");
+  endtask
+
   task automatic test_r2();
     int t[4];
     begin_test("r2_channel_reset_group", 42);
@@ -2201,6 +2234,7 @@ module tb_sched;
     if (want("r1")) test_r1();
     if (want("r2")) test_r2();
     if (want("r3")) test_r3();
+    if (want("r4")) test_r4();
     if (want("u1")) suspend_case("u1_suspend_resume", 0);
     if (want("u2")) suspend_case("u2_done_before_suspended", 1);
     if (want("u3")) test_u3();
