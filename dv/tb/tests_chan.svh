@@ -167,6 +167,13 @@
         tag_history[u_dut.tok_data[8:0]].delete();
       end
       if (stage_channel < 0) continue;
+
+      // Snapshot before this cycle's events, because sched drops what it
+      // holds of the channel in the first cycle of the request
+      if (!stage_snapshot_taken && u_dut.ch_reset_req[stage_channel]) begin
+        stage_count(stage_held);
+        stage_snapshot_taken = 1;
+      end
       trace_tags();
 
       if (u_dut.lop_valid[stage_channel] && u_dut.lop_ready[stage_channel]) begin
@@ -233,11 +240,6 @@
         if (u_dut.xjd_valid && u_dut.xjd_ready)
           $display("[%0d] xjd tag %0d err %0d", cycle, u_dut.xjd_data[8:0], u_dut.xjd_data[9]);
         if (u_dut.xmb_valid) $display("[%0d] xmb ctx %0d", cycle, u_dut.xmb_ctx);
-      end
-
-      if (!stage_snapshot_taken && u_dut.ch_reset_req[stage_channel]) begin
-        stage_count(stage_held);
-        stage_snapshot_taken = 1;
       end
 
       // Unit grants and frees of the channel from the reset on, to find a
