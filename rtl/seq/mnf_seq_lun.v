@@ -173,6 +173,7 @@ module mnf_seq_lun #(
   wire suspended;
   wire [1:0] susp_step;
   wire [31:0] saved_elapsed;
+  wire [31:0] resume_wait;
   wire rep_next;
   wire susp_enter = (susp_step == `MNF_SUSP_ENTER);
   wire susp_leave = (susp_step == `MNF_SUSP_LEAVE);
@@ -241,6 +242,7 @@ module mnf_seq_lun #(
       .cache_step     (cache_step),
       .cprog_pend     (cprog_pend),
       .cprog_left     (cprog_left),
+      .resume_wait    (resume_wait),
       .abort          (abort),
       .failed         (failed),
       .tim            (tim),
@@ -582,6 +584,7 @@ module mnf_seq_lun #(
       .op_last          (op_last),
       .cache_page       (cache_page),
       .cprog_pend       (cprog_pend),
+      .head_erase       (head_data[`MNF_LOP_OP] == `MNF_LOPC_ERASE),
       .take_resume      (take_resume),
       .release_suspended(release_suspended),
       .stat_timeout     (stat_timeout),
@@ -592,10 +595,14 @@ module mnf_seq_lun #(
       .abort            (abort),
       .abort_now        (abort_now),
       .elapsed          (elapsed_reg),
+      .t_prog           (ltim[`MNF_LTIM_TPROG]),
+      .t_bers           (ltim[`MNF_LTIM_TBERS]),
+      .t_poll           (ltim[`MNF_LTIM_POLL]),
       .suspend_start    (suspend_start),
       .suspended_reg    (suspended),
       .susp_step_reg    (susp_step),
       .saved_elapsed_reg(saved_elapsed),
+      .resume_wait_reg  (resume_wait),
       .rep_next_reg     (rep_next)
   );
 

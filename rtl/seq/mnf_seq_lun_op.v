@@ -18,6 +18,7 @@ module mnf_seq_lun_op (
     input wire       cache_step,
     input wire       cprog_pend,
     input wire [31:0] cprog_left,
+    input wire [31:0] resume_wait,
     input wire       abort,
     input wire       failed,
 
@@ -161,9 +162,10 @@ module mnf_seq_lun_op (
       default: array_time = ltim[`MNF_LTIM_TFEAT];
     endcase
 
-    // Entering a suspend is polled at once, a resumed operation at the poll interval
+    // Entering a suspend is polled at once, a resumed operation after the
+    // rest of its array time
     if (susp_step == `MNF_SUSP_ENTER) array_time = 32'd0;
-    if (susp_step == `MNF_SUSP_RESUMED) array_time = ltim[`MNF_LTIM_POLL];
+    if (susp_step == `MNF_SUSP_RESUMED) array_time = resume_wait;
 
     // the die is busy only for the cache register move, and its R/B_n rise cuts this short
     if (cache_step) array_time = ltim[`MNF_LTIM_POLL];

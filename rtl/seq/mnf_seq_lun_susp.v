@@ -21,6 +21,7 @@ module mnf_seq_lun_susp (
     input wire       op_last,
     input wire       cache_page,
     input wire       cprog_pend,
+    input wire       head_erase,
 
     // steps of the context
     input wire        take_resume,
@@ -33,18 +34,41 @@ module mnf_seq_lun_susp (
     input wire        abort,
     input wire        abort_now,
     input wire [31:0] elapsed,
+    input wire [31:0] t_prog,
+    input wire [31:0] t_bers,
+    input wire [31:0] t_poll,
 
     output wire        suspend_start,
     output reg         suspended_reg,
     output reg  [ 1:0] susp_step_reg,
     output reg  [31:0] saved_elapsed_reg,
+    output reg  [31:0] resume_wait_reg,
     output reg         rep_next_reg
 );
+
+  reg [31:0] left_reg;
 
   // No SUSPEND is sent to a cache page or to a program behind one
   assign suspend_start = busy_wait && !suspended_reg && next_valid && (next_code == `MNF_LOPC_SUSPEND) &&
                          (is_prog || is_erase) && op_last && (susp_step_reg != `MNF_SUSP_ENTER) &&
                          !cache_page && !cprog_pend;
+
+  // The resumed operation is first polled after the rest of its array time,
+  // because polling it at the poll interval kept the bus busy for the whole
+  // of a remaining tPROG or tBERS. Both stages settle while the die is
+  // suspended, long before the resume.
+  wire [31:0] head_time = head_erase ? t_bers : t_prog;
+  wire [32:0] left_diff = {1'b0, head_time} - {1'b0, saved_elapsed_reg};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      left_reg        <= 32'd0;
+      resume_wait_reg <= 32'd0;
+    end else if (suspended_reg) begin
+      left_reg        <= left_diff[32] ? 32'd0 : left_diff[31:0];
+      resume_wait_reg <= (left_reg > t_poll) ? left_reg : t_poll;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
