@@ -174,6 +174,13 @@ sends 00h, 00h, 00h, 34h, 12h, 10h, 30h. After the poll it sends 00h and reads
 codeword 0, then 06h, 00h, 24h, 34h, 12h, 10h, E0h and, after tCCS, reads
 codewords 2 and 3 in one burst.
 
+The sequencer passes the unit requests of its contexts to ``ualloc`` one at a
+time. The LUN served last keeps the requests until every codeword it is about
+to read out has a unit, and only then do the other LUNs follow in round robin.
+Units come back one codeword at a time as the DMA of each codeword ends. Under
+plain round robin the units freed in a row went one each to the waiting LUNs,
+whose pages then came out one codeword per change column.
+
 A plain 00h returns data from whichever LUN of the target the die selected
 last, which is the one its last 78h or 06h-E0h named. If the other LUN of the
 target was granted any phase between a read's poll and its first output
@@ -328,9 +335,14 @@ targets. When the context next waits on that operation's array time, it sends
 tWB and polls until RDY and ARDY, and answers with ``SUSPENDED``. The program
 or erase keeps the head of the queue, and the reads that follow run on the
 second entry as usual. A RESUME sends ``RESUME_OPCODE`` with the same row
-cycles and is answered with ``RESUMED`` at once. After tWB the context polls
-the resumed operation every ``LTIM_POLL`` cycles, and its busy time for the
-timeout goes on from where the suspend stopped it. SUSPEND and RESUME get no
+cycles and is answered with ``RESUMED`` at once. After tWB the context waits
+for the rest of the operation's array time, which is ``LTIM_TPROG`` or
+``LTIM_TBERS`` less the busy time counted before the suspend, and at least
+``LTIM_POLL``. It then polls every ``LTIM_POLL`` cycles as usual, and a rising
+R/B_n cuts the wait short. For example, a program with ``LTIM_TPROG`` of
+120,000 cycles that was suspended after 10,000 cycles of busy time is first
+polled 110,000 cycles after its resume. Its busy time for the timeout goes on
+from where the suspend stopped it. SUSPEND and RESUME get no
 part. A SUSPEND that reaches the head because its operation has already
 finished, failed or is being aborted is answered with ``SUSPENDED`` and no bus
 activity, and its status byte is the last one read with SUSP (bit 2) cleared,
