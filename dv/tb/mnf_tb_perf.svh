@@ -29,6 +29,22 @@
   // Opcodes counted per channel
   localparam int PERF_OPS = 9;
 
+  // Bus phases by what they do for a read, charged with the engine cycles
+  // between their first item and their end marker
+  localparam int PH_READ_CMD = 0;
+  localparam int PH_CACHE = 1;
+  localparam int PH_READ_POLL = 2;
+  localparam int PH_OUT_CMD = 3;
+  localparam int PH_CHANGE = 4;
+  localparam int PH_OUT = 5;
+  localparam int PH_SUSPEND = 6;
+  localparam int PH_SUSPEND_POLL = 7;
+  localparam int PH_RESUME = 8;
+  localparam int PH_RESUMED_POLL = 9;
+  localparam int PH_WRITE_POLL = 10;
+  localparam int PH_OTHER = 11;
+  localparam int PH_CLASSES = 12;
+
   // Member phases, from the staging job to seq
   localparam int MEMBER_QUEUE = 0;
   localparam int MEMBER_UNITS = 1;
@@ -57,6 +73,35 @@
     longint staged = -1;
   endclass
 
+  // One host read from its token to its completion. Recovery reads of it
+  // run as records of their own with no command.
+  class perf_read;
+    nfc_cmd cmd;
+    int lun;
+    longint token = -1;
+    longint lop = -1;
+    longint command = -1;
+    longint status = -1;
+    longint out_first = -1;
+    longint out_last = -1;
+    int left;
+    int suspends;
+    int polls;
+    int recoveries;
+    bit write_ahead;
+    bit suspended_ahead;
+    longint latency;
+  endclass
+
+  // One granted phase until the engine reaches its end marker
+  class perf_phase;
+    int lun;
+    int kind;
+    longint unsigned cycles;
+    longint unsigned beats;
+    perf_read read;
+  endclass
+
   class perf_monitor;
     string label;
     bit armed;
@@ -76,6 +121,11 @@
     int acc_context[int];
     int parity_context[int];
     perf_member members[int];
+    longint unsigned phase_cycles[PH_CLASSES];
+    longint unsigned phase_count[PH_CLASSES];
+    longint unsigned data_beats;
+    int window_reads;
+    perf_read reads[$];
 
     function new();
       armed = 0;
@@ -202,7 +252,91 @@
       $display("%s monitor user throughput %.2f GB/s from %0d commands that the firmware model took off its lists",
                label, seconds == 0.0 ? 0.0 : real'(user_bytes) / seconds / 1.0e9, user_commands);
       report_bus(cycles);
+      report_phases();
       if (groups) report_groups();
+    endfunction
+
+    // Bus time per read of the window, by the kind of phase, in ns
+    function void report_phases();
+      string names[PH_CLASSES] = '{"read command", "cache commands", "read polls", "output command",
+                                   "change column", "data output beside its beats", "suspend command",
+                                   "polls until suspended", "resume command", "polls of resumed operations",
+                                   "polls of other programs and erases", "other phases"};
+      real per_read[PH_CLASSES];
+      real read_own;
+      real with_suspend;
+      if (window_reads == 0) begin
+        $display("%s bus time per read: no read reached seq in the window", label);
+        return;
+      end
+      for (int k = 0; k < PH_CLASSES; k++) per_read[k] = 2.5 * real'(phase_cycles[k]) / real'(window_reads);
+      read_own = 0.0;
+      for (int k = PH_READ_CMD; k <= PH_OUT; k++) read_own += per_read[k];
+      with_suspend = read_own + per_read[PH_SUSPEND] + per_read[PH_SUSPEND_POLL] + per_read[PH_RESUME];
+      $display("%s bus time per read over %0d reads that reached seq in the window, engine cycles only:",
+               label, window_reads);
+      for (int k = 0; k < PH_CLASSES; k++)
+        $display("%s   %-36s %7.1f ns, %5.2f phases per read", label, names[k], per_read[k],
+                 real'(phase_count[k]) / real'(window_reads));
+      $display("%s   read phases beside the data %.1f ns, with suspend and resume %.1f ns, data %.1f ns",
+               label, read_own, with_suspend, 2.5 * real'(data_beats) / real'(window_reads));
+    endfunction
+
+    // Where the slowest 1 % of the window's host reads spent their time, in
+    // us. Printed at the end of the run, once the reads have completed.
+    function void report_reads();
+      perf_read done[$];
+      int slowest;
+      real sums[2][8];
+      if (reads.size() == 0) return;
+      foreach (reads[i]) begin
+        perf_read read;
+        read = reads[i];
+        if (read.cmd == null || read.cmd.done_cycle == 0) continue;
+        if (read.cmd.submit_cycle < window_begin || read.cmd.submit_cycle >= window_end) continue;
+        if (read.lop < 0 || read.command < 0 || read.status < 0 || read.out_first < 0 || read.out_last < 0)
+          continue;
+        read.latency = longint'(read.cmd.done_cycle - read.cmd.submit_cycle);
+        done.push_back(read);
+      end
+      if (done.size() == 0) return;
+      done.sort() with (item.latency);
+      slowest = (done.size() + 99) / 100;
+      for (int g = 0; g < 2; g++) for (int k = 0; k < 8; k++) sums[g][k] = 0.0;
+      $display("%s read latency in us, from posting: fetch to sched, in sched, in seq before the command, tR and polls, units and bus, data output, decode to completion",
+               label);
+      foreach (done[i]) begin
+        perf_read read;
+        real parts[8];
+        bit slow;
+        read = done[i];
+        slow = i >= done.size() - slowest;
+        parts[0] = real'(read.token - longint'(read.cmd.submit_cycle)) * 2.5e-3;
+        parts[1] = real'(read.lop - read.token) * 2.5e-3;
+        parts[2] = real'(read.command - read.lop) * 2.5e-3;
+        parts[3] = real'(read.status - read.command) * 2.5e-3;
+        parts[4] = real'(read.out_first - read.status) * 2.5e-3;
+        parts[5] = real'(read.out_last - read.out_first) * 2.5e-3;
+        parts[6] = real'(longint'(read.cmd.done_cycle) - read.out_last) * 2.5e-3;
+        parts[7] = real'(read.cmd.done_cycle - read.cmd.submit_cycle) * 2.5e-3;
+        for (int k = 0; k < 8; k++) begin
+          sums[0][k] += parts[k];
+          if (slow) sums[1][k] += parts[k];
+        end
+        if (slow)
+          $display("%s slow read %s: %.1f us = %.1f, %.1f, %.1f, %.1f, %.1f, %.1f, %.1f; %0d suspends of its LUN while in sched, %s at its token, %0d polls, %0d recovery reads",
+                   label, read.cmd.describe(), parts[7], parts[0], parts[1], parts[2], parts[3], parts[4],
+                   parts[5], parts[6], read.suspends,
+                   read.suspended_ahead ? "LUN suspended" : read.write_ahead ? "program or erase running" : "LUN free",
+                   read.polls, read.recoveries);
+      end
+      for (int g = 0; g < 2; g++)
+        $display("%s read latency mean over %s: %.1f us = %.1f, %.1f, %.1f, %.1f, %.1f, %.1f, %.1f", label,
+                 g == 0 ? $sformatf("all %0d reads", done.size()) : $sformatf("the slowest %0d", slowest),
+                 sums[g][7] / (g == 0 ? done.size() : slowest), sums[g][0] / (g == 0 ? done.size() : slowest),
+                 sums[g][1] / (g == 0 ? done.size() : slowest), sums[g][2] / (g == 0 ? done.size() : slowest),
+                 sums[g][3] / (g == 0 ? done.size() : slowest), sums[g][4] / (g == 0 ? done.size() : slowest),
+                 sums[g][5] / (g == 0 ? done.size() : slowest), sums[g][6] / (g == 0 ? done.size() : slowest));
     endfunction
 
     function void report_bus(longint unsigned cycles);
@@ -355,13 +489,30 @@
   logic [ 2:0] perf_slot_chan [16];
   logic [ 8:0] perf_slot_tag  [16];
   logic        perf_slot_grant[16];
+  logic [15:0] perf_ph_grant  [8];
+  logic [`MNF_PH_W-1:0] perf_ph_params[8][16];
+  logic        perf_done_valid[8];
+  logic [ 4:0] perf_done_id   [8];
+  logic        perf_ctx_read  [8][16];
+  logic        perf_ctx_write [8][16];
+  logic        perf_ctx_susp  [8][16];
+  logic [ 1:0] perf_ctx_step  [8][16];
 
   for (genvar c = 0; c < 8; c++) begin : g_perf_chan
     assign perf_if_state[c]  = u_dut.g_chan[c].u_chan.u_if.state_reg;
     assign perf_phase_req[c] = u_dut.g_chan[c].u_chan.u_seq.ph_req;
     assign perf_unit_req[c]  = u_dut.g_chan[c].u_chan.u_seq.ua_req;
+    assign perf_ph_grant[c]   = u_dut.g_chan[c].u_chan.u_seq.ph_grant;
+    assign perf_done_valid[c] = u_dut.g_chan[c].u_chan.done_valid;
+    assign perf_done_id[c]    = u_dut.g_chan[c].u_chan.done_id;
     for (genvar l = 0; l < 16; l++) begin : g_perf_lun
       assign perf_ctx_state[c][l] = u_dut.g_chan[c].u_chan.u_seq.g_lun[l].u_ctx.state_reg;
+      assign perf_ph_params[c][l] = u_dut.g_chan[c].u_chan.u_seq.ph_params[l*`MNF_PH_W+:`MNF_PH_W];
+      assign perf_ctx_read[c][l]  = u_dut.g_chan[c].u_chan.u_seq.g_lun[l].u_ctx.is_read;
+      assign perf_ctx_write[c][l] = u_dut.g_chan[c].u_chan.u_seq.g_lun[l].u_ctx.is_prog ||
+                                    u_dut.g_chan[c].u_chan.u_seq.g_lun[l].u_ctx.is_erase;
+      assign perf_ctx_susp[c][l]  = u_dut.g_chan[c].u_chan.u_seq.g_lun[l].u_ctx.suspended;
+      assign perf_ctx_step[c][l]  = u_dut.g_chan[c].u_chan.u_seq.g_lun[l].u_ctx.susp_step;
     end
   end
 
@@ -395,6 +546,11 @@
   // select. Cycles after a chip select and before its first latch are
   // command time, because a new phase always opens with a latch or, for a
   // status or data read, goes straight to the read states.
+  perf_phase perf_phases[8][$];
+  perf_read perf_lun_reads[128][$];
+  perf_read perf_lun_wait[128][$];
+  perf_read perf_read_tag[int];
+  bit perf_cid_seen[int];
   int perf_kind[8][8];
   int perf_planes[8][8];
   int perf_target[8];
@@ -463,14 +619,14 @@
         return CAUSE_PAIR;
     end
     for (int l = 0; l < 16; l++) begin
-      logic [4:0] state;
+      logic [`MNF_LS_W-1:0] state;
       state = perf_ctx_state[c][l];
       if (state != CTX_IDLE && state != CTX_BUSY && state != CTX_POLL_GAP && state != CTX_GROUP &&
           state != CTX_CACHE_WAIT)
         return CAUSE_TIMER;
     end
     for (int l = 0; l < 16; l++) begin
-      logic [4:0] state;
+      logic [`MNF_LS_W-1:0] state;
       lun = 16 * c + l;
       state = perf_ctx_state[c][l];
       if ((state == CTX_BUSY || state == CTX_POLL_GAP) && (perf_read_op[lun] || u_dut.u_sched.lun_ne[2*lun+:2] != 0))
@@ -482,6 +638,173 @@
     end
     return CAUSE_FW;
   endfunction
+
+  function automatic int perf_phase_kind(int c, int l);
+    logic [`MNF_PH_W-1:0] params;
+    logic [7:0] command;
+    params = perf_ph_params[c][l];
+    command = params[`MNF_PH_CMD];
+    case (params[`MNF_PH_TYPE])
+      `MNF_PHT_RDCMD: return command == 8'h31 ? PH_CACHE : PH_READ_CMD;
+      `MNF_PHT_CMD: return command == 8'h31 || command == 8'h3f ? PH_CACHE : command == 8'h00 ? PH_OUT_CMD : PH_OTHER;
+      `MNF_PHT_CHGCOL: return PH_CHANGE;
+      `MNF_PHT_DOUT: return PH_OUT;
+      `MNF_PHT_SUSP: return perf_ctx_step[c][l] == `MNF_SUSP_ENTER ? PH_SUSPEND : PH_RESUME;
+      `MNF_PHT_POLL, `MNF_PHT_POLL70, `MNF_PHT_STATUS:
+        return perf_ctx_step[c][l] == `MNF_SUSP_ENTER ? PH_SUSPEND_POLL :
+               perf_ctx_step[c][l] == `MNF_SUSP_RESUMED ? PH_RESUMED_POLL :
+               perf_ctx_read[c][l] ? PH_READ_POLL : PH_WRITE_POLL;
+      default: return PH_OTHER;
+    endcase
+  endfunction
+
+  // The first read of the LUN that still lacks the step
+  function automatic perf_read perf_read_at(int lun, int step);
+    foreach (perf_lun_reads[lun][i]) begin
+      perf_read read;
+      read = perf_lun_reads[lun][i];
+      if (step == 0 && read.command < 0) return read;
+      if (step == 1 && read.command >= 0 && read.out_first < 0) return read;
+      if (step == 2 && read.left > 0) return read;
+    end
+    return null;
+  endfunction
+
+  // A granted phase joins its channel's queue, and a read phase marks its read
+  function automatic void perf_grant(int c, int l);
+    perf_phase phase;
+    perf_read read;
+    logic [`MNF_PH_W-1:0] params;
+    int lun;
+    lun = 16 * c + l;
+    params = perf_ph_params[c][l];
+    phase = new();
+    phase.lun = l;
+    phase.kind = perf_phase_kind(c, l);
+    phase.cycles = 0;
+    phase.beats = 0;
+    case (phase.kind)
+      PH_READ_CMD, PH_CACHE: begin
+        read = perf_read_at(lun, 0);
+        if (read != null && (phase.kind == PH_READ_CMD || params[`MNF_PH_TYPE] == `MNF_PHT_RDCMD ||
+                             params[`MNF_PH_CMD] == 8'h31))
+          read.command = longint'(cycle);
+      end
+      PH_READ_POLL: begin
+        read = perf_read_at(lun, 1);
+        if (read != null && params[`MNF_PH_TYPE] == `MNF_PHT_STATUS) read.status = longint'(cycle);
+        if (read != null && params[`MNF_PH_TYPE] != `MNF_PHT_STATUS) read.polls++;
+      end
+      PH_OUT_CMD, PH_CHANGE: begin
+        read = perf_read_at(lun, 1);
+        if (read != null) read.out_first = longint'(cycle);
+      end
+      PH_OUT: begin
+        phase.beats = 1152 * longint'(params[`MNF_PH_NCW]);
+        read = perf_read_at(lun, 2);
+        if (read != null) begin
+          if (read.out_first < 0) read.out_first = longint'(cycle);
+          read.left -= int'(params[`MNF_PH_NCW]);
+          if (read.left <= 0) phase.read = read;
+        end
+      end
+      default: ;
+    endcase
+    if (perf.in_window(cycle)) perf.phase_count[phase.kind]++;
+    perf_phases[c].push_back(phase);
+  endfunction
+
+  function automatic void perf_phase_done(int c, int l);
+    foreach (perf_phases[c][i]) begin
+      perf_phase phase;
+      phase = perf_phases[c][i];
+      if (phase.lun != l) continue;
+      if (perf.in_window(cycle)) begin
+        longint unsigned data;
+        data = phase.cycles < phase.beats ? phase.cycles : phase.beats;
+        perf.phase_cycles[phase.kind] += phase.cycles - data;
+        perf.data_beats += data;
+      end
+      if (phase.read != null) begin
+        int lun;
+        lun = 16 * c + l;
+        phase.read.out_last = longint'(cycle);
+        foreach (perf_lun_reads[lun][k])
+          if (perf_lun_reads[lun][k] == phase.read) begin
+            perf_lun_reads[lun].delete(k);
+            break;
+          end
+      end
+      perf_phases[c].delete(i);
+      return;
+    end
+  endfunction
+
+  // A host read as its token reaches sched, matched to the posted command
+  function automatic void perf_token_read(logic [`MNF_TOK_W-1:0] token);
+    perf_read read;
+    nfc_cmd found;
+    int lun;
+    int c;
+    int l;
+    found = null;
+    foreach (sb.pending[cid]) begin
+      nfc_cmd cmd;
+      cmd = sb.pending[cid];
+      if (perf_cid_seen.exists(cid) || cmd.opcode != `MNF_OP_READ) continue;
+      if (cmd.ch != int'(token[`MNF_TOK_CH]) || cmd.tgt != int'(token[`MNF_TOK_TGT]) ||
+          cmd.lunsel != int'(token[`MNF_TOK_LUNSEL]) || cmd.row != int'(token[`MNF_TOK_ROW]) ||
+          cmd.mask != token[`MNF_TOK_CWMASK])
+        continue;
+      if (found == null || cmd.submit_cycle < found.submit_cycle) found = cmd;
+    end
+    if (found == null) return;
+    perf_cid_seen[found.cid] = 1;
+    c = int'(token[`MNF_TOK_CH]);
+    l = 2 * int'(token[`MNF_TOK_TGT]) + int'(token[`MNF_TOK_LUNSEL]);
+    lun = 16 * c + l;
+    read = new();
+    read.cmd = found;
+    read.lun = lun;
+    read.token = longint'(cycle);
+    read.write_ahead = perf_ctx_write[c][l];
+    read.suspended_ahead = perf_ctx_susp[c][l];
+    perf_read_tag[int'(token[`MNF_TOK_TAG])] = read;
+    perf_lun_wait[lun].push_back(read);
+    perf.reads.push_back(read);
+  endfunction
+
+  // A READ reaching seq takes its host record, or starts one of its own
+  function automatic void perf_lop_read(int lun, int tag, logic [3:0] mask);
+    perf_read read;
+    read = null;
+    if (perf_read_tag.exists(tag) && perf_read_tag[tag].lop < 0) begin
+      read = perf_read_tag[tag];
+      foreach (perf_lun_wait[lun][k])
+        if (perf_lun_wait[lun][k] == read) begin
+          perf_lun_wait[lun].delete(k);
+          break;
+        end
+    end else begin
+      if (perf_read_tag.exists(tag)) perf_read_tag[tag].recoveries++;
+      read = new();
+      read.lun = lun;
+    end
+    read.lop = longint'(cycle);
+    read.left = $countones(mask);
+    perf_lun_reads[lun].push_back(read);
+    if (perf.in_window(cycle)) perf.window_reads++;
+  endfunction
+
+  function automatic void perf_lop_suspend(int lun);
+    foreach (perf_lun_wait[lun][k]) perf_lun_wait[lun][k].suspends++;
+  endfunction
+
+  // The watchdog ends the run with $fatal, which skips this block, so it
+  // prints the reads itself
+  final begin
+    if (perf != null && perf.armed && cycle < max_cycles) perf.report_reads();
+  end
 
   // State of the LUNs that still have commands when a run stops early
   function automatic void perf_dump_pending();
@@ -517,6 +840,7 @@
       if (cycle + 1 == max_cycles) begin
         if (!perf.reported) perf.report(cycle, "at the cycle watchdog", 1'b1);
         else perf.report_groups();
+        perf.report_reads();
         perf_dump_pending();
       end
     end
@@ -573,6 +897,11 @@
           perf_latch[c] = latch;
         end
 
+        // Engine cycles go to the oldest phase not yet ended
+        if (perf_if_state[c] != ENGINE_IDLE && perf_phases[c].size() != 0) perf_phases[c][0].cycles++;
+        if (perf_done_valid[c]) perf_phase_done(c, int'(perf_done_id[c]));
+        for (int l = 0; l < 16; l++) if (perf_ph_grant[c][l]) perf_grant(c, l);
+
         if (perf.in_window(cycle)) begin
           engine = perf_if_state[c];
           kind = perf_kind[c][perf_target[c]];
@@ -594,6 +923,11 @@
           op = u_dut.lop_data[c*`MNF_LOP_W+:`MNF_LOP_W];
           if (op[`MNF_LOP_OP] == `MNF_LOPC_PROGRAM) perf.member_sent(int'(op[`MNF_LOP_TAG]), longint'(cycle));
           if (op[`MNF_LOP_OP] == `MNF_LOPC_READ)
+            perf_lop_read(16 * c + 2 * op[`MNF_LOP_TGT] + op[`MNF_LOP_LUNSEL], int'(op[`MNF_LOP_TAG]),
+                          op[`MNF_LOP_CWMASK]);
+          if (op[`MNF_LOP_OP] == `MNF_LOPC_SUSPEND)
+            perf_lop_suspend(16 * c + 2 * op[`MNF_LOP_TGT] + op[`MNF_LOP_LUNSEL]);
+          if (op[`MNF_LOP_OP] == `MNF_LOPC_READ)
             perf_read_op[16 * c + 2 * op[`MNF_LOP_TGT] + op[`MNF_LOP_LUNSEL]] = 1'b1;
           else if (op[`MNF_LOP_OP] != `MNF_LOPC_SUSPEND && op[`MNF_LOP_OP] != `MNF_LOPC_RESUME)
             perf_read_op[16 * c + 2 * op[`MNF_LOP_TGT] + op[`MNF_LOP_LUNSEL]] = 1'b0;
@@ -608,6 +942,7 @@
           perf.member_token(int'(token[`MNF_TOK_TAG]), int'(token[`MNF_TOK_XCTX]), longint'(cycle));
         if (token[`MNF_TOK_OPCODE] == `MNF_OP_PROG_PARITY)
           perf.parity_token(int'(token[`MNF_TOK_TAG]), int'(token[`MNF_TOK_XCTX]));
+        if (token[`MNF_TOK_OPCODE] == `MNF_OP_READ && perf.armed) perf_token_read(token);
       end
       if (u_dut.stg_valid && u_dut.stg_ready) perf.staging_job(int'(u_dut.stg_data[`MNF_STG_TAG]), longint'(cycle));
       for (int s = 0; s < 16; s++)
