@@ -116,6 +116,7 @@
   `include "tests_fail.svh"
   `include "tests_hang.svh"
   `include "tests_ver.svh"
+  `include "tests_seqbus.svh"
 
   // Cycle budget and bus mode of each test, overridden by +max_cycles, +ddr and +scale
   function automatic void test_defaults();
@@ -144,6 +145,7 @@
     if (fail_defaults(test_name)) return;
     if (hang_defaults(test_name)) return;
     if (ver_defaults(test_name)) return;
+    if (seqbus_defaults(test_name)) return;
   endfunction
 
   task automatic run_test();
@@ -191,6 +193,8 @@
     hang_run(test_name, found);
     if (found) return;
     ver_run(test_name, found);
+    if (found) return;
+    seqbus_run(test_name, found);
     if (found) return;
     $display("TEST %s FAIL: unknown test", test_name);
     $fatal(1, "unknown test %s", test_name);
