@@ -557,6 +557,66 @@ are before the 30h and 237 after the die is ready, against the 360-cycle
 budget. On an idle channel this includes every gap that another target could
 fill, so it is an upper bound for a loaded channel.
 
+Bus time of a read under load
+=============================
+
+The performance monitor of the testbench (``dv/tb/mnf_tb_perf.svh``) charges
+every busy cycle of the bus engine to the phase whose items the engine is
+working on, from the phase's grant to its end marker, and sorts the phases by
+what they do. The totals over the measured window are divided by the reads
+that reached seq in it. A data output is charged less its 1,152 beats per
+codeword. Idle engine cycles are charged to nobody, because on a loaded
+channel another target fills them. The use-case runs print this table after
+the channel breakdown.
+
+Use case 3 at 1:64:64 (seed 331), run with the command line of ``make uc3``
+and ``+max_cycles=1050000`` on this revision, gives these figures over its
+600,000-cycle window (166 reads):
+
+=================================== ======== ===============
+Phases                              ns/read  Phases per read
+=================================== ======== ===============
+read command (00h-30h)              169.2    0.98
+cache commands (31h, 3Fh)           6.1      0.05
+polls of the read (78h and status)  214.5    2.92
+output command (00h)                51.2     0.96
+change column (06h-E0h)             11.9     0.07
+data output beside its beats        50.0     1.02
+read phases beside the data         503.1
+suspend command (61h)               40.5     0.38
+polls until suspended               327.3    5.21
+resume command (D2h)                41.5     0.36
+with suspend and resume             912.4
+polls of resumed operations         131.4    2.00
+=================================== ======== ===============
+
+The read's own phases take 0.50 us against the 0.9 us budget. The largest
+part beside them is the polling of a suspend, about seven polls per suspend,
+because the context polls from tWB on at ``LTIM_POLL`` for the die's tSUS
+(10 us in the testbench). There is no register for tSUS, so the context
+cannot wait it out first.
+
+The figure that ``test_uc3`` prints from the die trace for the same run is
+much larger, a mean of 6,924 ns and a worst read of 101,838 ns, against 3,434
+ns on the revision before. We read it as CE_n time rather than bus time. The
+die logs one entry per CE_n-low stretch of its target and charges it to the
+LUN selected at its end, and the test counts a stretch whole when it holds the
+read's 30h or belongs to its LUN. CE_n stays low on the last target while the
+engine is idle, so a stretch can hold the whole tR of the read, or the other
+LUN's program data before our 78h. With fewer polls on the bus the engine is
+idle more often, which fits the rise. This is how we read the test and the die
+model, and no single read has been traced.
+
+Two changes of this revision act on these figures. A resumed program was
+polled at ``LTIM_POLL`` for the whole of its remaining tPROG, and it now waits
+for the rest of its array time first (see `Suspend and resume`_), and the
+run above shows about three polls per resume. The unit request order
+(see `Operation sequences`_) cuts the change columns of use case 1. In
+``uc1_short`` (seed 205) the 06h-E0h per 31h fell from 1.13 to 0.48 and the
+user throughput of its short window rose from 7.69 to 9.70 GB/s, with the
+78h per 31h unchanged at 1.54. The full ``make uc1`` was not rerun on this
+revision.
+
 Channel soft reset
 ==================
 
