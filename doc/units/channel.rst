@@ -174,6 +174,13 @@ sends 00h, 00h, 00h, 34h, 12h, 10h, 30h. After the poll it sends 00h and reads
 codeword 0, then 06h, 00h, 24h, 34h, 12h, 10h, E0h and, after tCCS, reads
 codewords 2 and 3 in one burst.
 
+The sequencer passes the unit requests of its contexts to ``ualloc`` one at a
+time. The LUN served last keeps the requests until every codeword it is about
+to read out has a unit, and only then do the other LUNs follow in round robin.
+Units come back one codeword at a time as the DMA of each codeword ends. Under
+plain round robin the units freed in a row went one each to the waiting LUNs,
+whose pages then came out one codeword per change column.
+
 A plain 00h returns data from whichever LUN of the target the die selected
 last, which is the one its last 78h or 06h-E0h named. If the other LUN of the
 target was granted any phase between a read's poll and its first output
@@ -328,9 +335,14 @@ targets. When the context next waits on that operation's array time, it sends
 tWB and polls until RDY and ARDY, and answers with ``SUSPENDED``. The program
 or erase keeps the head of the queue, and the reads that follow run on the
 second entry as usual. A RESUME sends ``RESUME_OPCODE`` with the same row
-cycles and is answered with ``RESUMED`` at once. After tWB the context polls
-the resumed operation every ``LTIM_POLL`` cycles, and its busy time for the
-timeout goes on from where the suspend stopped it. SUSPEND and RESUME get no
+cycles and is answered with ``RESUMED`` at once. After tWB the context waits
+for the rest of the operation's array time, which is ``LTIM_TPROG`` or
+``LTIM_TBERS`` less the busy time counted before the suspend, and at least
+``LTIM_POLL``. It then polls every ``LTIM_POLL`` cycles as usual, and a rising
+R/B_n cuts the wait short. For example, a program with ``LTIM_TPROG`` of
+120,000 cycles that was suspended after 10,000 cycles of busy time is first
+polled 110,000 cycles after its resume. Its busy time for the timeout goes on
+from where the suspend stopped it. SUSPEND and RESUME get no
 part. A SUSPEND that reaches the head because its operation has already
 finished, failed or is being aborted is answered with ``SUSPENDED`` and no bus
 activity, and its status byte is the last one read with SUSP (bit 2) cleared,
@@ -544,6 +556,66 @@ the 4,608 data beats. Each read came to 291 cycles (727.5 ns), of which 54
 are before the 30h and 237 after the die is ready, against the 360-cycle
 budget. On an idle channel this includes every gap that another target could
 fill, so it is an upper bound for a loaded channel.
+
+Bus time of a read under load
+=============================
+
+The performance monitor of the testbench (``dv/tb/mnf_tb_perf.svh``) charges
+every busy cycle of the bus engine to the phase whose items the engine is
+working on, from the phase's grant to its end marker, and sorts the phases by
+what they do. The totals over the measured window are divided by the reads
+that reached seq in it. A data output is charged less its 1,152 beats per
+codeword. Idle engine cycles are charged to nobody, because on a loaded
+channel another target fills them. The use-case runs print this table after
+the channel breakdown.
+
+Use case 3 at 1:64:64 (seed 331), run with the command line of ``make uc3``
+and ``+max_cycles=1050000`` on this revision, gives these figures over its
+600,000-cycle window (166 reads):
+
+=================================== ======== ===============
+Phases                              ns/read  Phases per read
+=================================== ======== ===============
+read command (00h-30h)              169.2    0.98
+cache commands (31h, 3Fh)           6.1      0.05
+polls of the read (78h and status)  214.5    2.92
+output command (00h)                51.2     0.96
+change column (06h-E0h)             11.9     0.07
+data output beside its beats        50.0     1.02
+read phases beside the data         503.1
+suspend command (61h)               40.5     0.38
+polls until suspended               327.3    5.21
+resume command (D2h)                41.5     0.36
+with suspend and resume             912.4
+polls of resumed operations         131.4    2.00
+=================================== ======== ===============
+
+The read's own phases take 0.50 us against the 0.9 us budget. The largest
+part beside them is the polling of a suspend, about seven polls per suspend,
+because the context polls from tWB on at ``LTIM_POLL`` for the die's tSUS
+(10 us in the testbench). There is no register for tSUS, so the context
+cannot wait it out first.
+
+The figure that ``test_uc3`` prints from the die trace for the same run is
+much larger, a mean of 6,924 ns and a worst read of 101,838 ns, against 3,434
+ns on the revision before. We read it as CE_n time rather than bus time. The
+die logs one entry per CE_n-low stretch of its target and charges it to the
+LUN selected at its end, and the test counts a stretch whole when it holds the
+read's 30h or belongs to its LUN. CE_n stays low on the last target while the
+engine is idle, so a stretch can hold the whole tR of the read, or the other
+LUN's program data before our 78h. With fewer polls on the bus the engine is
+idle more often, which fits the rise. This is how we read the test and the die
+model, and no single read has been traced.
+
+Two changes of this revision act on these figures. A resumed program was
+polled at ``LTIM_POLL`` for the whole of its remaining tPROG, and it now waits
+for the rest of its array time first (see `Suspend and resume`_), and the
+run above shows about three polls per resume. The unit request order
+(see `Operation sequences`_) cuts the change columns of use case 1. In
+``uc1_short`` (seed 205) the 06h-E0h per 31h fell from 1.13 to 0.48 and the
+user throughput of its short window rose from 7.69 to 9.70 GB/s, with the
+78h per 31h unchanged at 1.54. The full ``make uc1`` was not rerun on this
+revision.
 
 Channel soft reset
 ==================

@@ -118,6 +118,7 @@
   `include "tests_hang.svh"
   `include "tests_ver.svh"
   `include "tests_stager.svh"
+  `include "tests_seqbus.svh"
 
   // Cycle budget and bus mode of each test, overridden by +max_cycles, +ddr and +scale
   function automatic void test_defaults();
@@ -148,6 +149,7 @@
     if (hang_defaults(test_name)) return;
     if (ver_defaults(test_name)) return;
     if (stager_defaults(test_name)) return;
+    if (seqbus_defaults(test_name)) return;
   endfunction
 
   task automatic run_test();
@@ -199,6 +201,7 @@
     ver_run(test_name, found);
     if (found) return;
     stager_run(test_name, found);
+    seqbus_run(test_name, found);
     if (found) return;
     $display("TEST %s FAIL: unknown test", test_name);
     $fatal(1, "unknown test %s", test_name);
