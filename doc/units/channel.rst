@@ -174,13 +174,6 @@ sends 00h, 00h, 00h, 34h, 12h, 10h, 30h. After the poll it sends 00h and reads
 codeword 0, then 06h, 00h, 24h, 34h, 12h, 10h, E0h and, after tCCS, reads
 codewords 2 and 3 in one burst.
 
-The sequencer passes the unit requests of its contexts to ``ualloc`` one at a
-time. The LUN served last keeps the requests until every codeword it is about
-to read out has a unit, and only then do the other LUNs follow in round robin.
-Units come back one codeword at a time as the DMA of each codeword ends. Under
-plain round robin the units freed in a row went one each to the waiting LUNs,
-whose pages then came out one codeword per change column.
-
 A plain 00h returns data from whichever LUN of the target the die selected
 last, which is the one its last 78h or 06h-E0h named. If the other LUN of the
 target was granted any phase between a read's poll and its first output
@@ -607,15 +600,17 @@ LUN's program data before our 78h. With fewer polls on the bus the engine is
 idle more often, which fits the rise. This is how we read the test and the die
 model, and no single read has been traced.
 
-Two changes of this revision act on these figures. A resumed program was
-polled at ``LTIM_POLL`` for the whole of its remaining tPROG, and it now waits
-for the rest of its array time first (see `Suspend and resume`_), and the
-run above shows about three polls per resume. The unit request order
-(see `Operation sequences`_) cuts the change columns of use case 1. In
-``uc1_short`` (seed 205) the 06h-E0h per 31h fell from 1.13 to 0.48 and the
-user throughput of its short window rose from 7.69 to 9.70 GB/s, with the
-78h per 31h unchanged at 1.54. The full ``make uc1`` was not rerun on this
-revision.
+Two changes were in the build of this run. A resumed program was polled at
+``LTIM_POLL`` for the whole of its remaining tPROG, and it now waits for the
+rest of its array time first (see `Suspend and resume`_), and the run above
+shows about three polls per resume. The second change served one LUN's unit
+requests in a row until every codeword it was about to read out had a unit.
+In ``uc1_short`` (seed 205) it cut the 06h-E0h per 31h from 1.13 to 0.48 and
+raised the user throughput of the short window from 7.69 to 9.70 GB/s, with
+the 78h per 31h unchanged at 1.54. That run then stopped on the AXI memory
+model's limit of 32 outstanding writes (33 at cycle 277,658), because buf
+lets up to four bursts share a write ID, so the change is not in the design
+until buf keeps to the limit. The full ``make uc1`` was not rerun.
 
 Channel soft reset
 ==================

@@ -393,15 +393,10 @@ module mnf_seq #(
   );
 
   // Unit requests
-  // The LUN served last keeps the requests until every codeword it is about
-  // to read out has a unit. Round robin gave the units freed by one DMA to
-  // as many LUNs, and each of their pages then came out one codeword per
-  // change column.
   reg          ua_pending_reg;
   reg  [  3:0] ua_lun_reg;
   wire [N-1:0] ua_pick;
   wire         ua_take = !ua_pending_reg && (ua_req != {N{1'b0}});
-  wire         ua_stay = ua_req[ua_lun_reg];
   wire         ua_fire = ua_pending_reg && ualloc_ready;
 
   mnf_rr_arb #(
@@ -410,7 +405,7 @@ module mnf_seq #(
       .clk    (clk),
       .rst_n  (rst_n),
       .req    (ua_req),
-      .advance(ua_take && !ua_stay),
+      .advance(ua_take),
       .grant  (ua_pick)
   );
 
@@ -433,7 +428,7 @@ module mnf_seq #(
       ua_lun_reg     <= 4'd0;
     end else if (ua_take) begin
       ua_pending_reg <= 1'b1;
-      if (!ua_stay) ua_lun_reg <= encode(ua_pick);
+      ua_lun_reg     <= encode(ua_pick);
     end else if (ua_fire) begin
       ua_pending_reg <= 1'b0;
     end
