@@ -122,3 +122,8 @@ row whose test does not exist yet says so.
      - serious
      - a program waits for an earlier erase of its block, and an erase for an earlier program
      - ``make test-units``: ``tb_sched`` s1_program_erase_program_read
+   * - 22
+     - Every staging job waits for four free units at once, so a program member's fetch starts only when the member two before it has sent its whole page
+     - serious
+     - units are granted one at a time and a staging job fetches each codeword as soon as its unit is in. At most one job per channel holds part of its units, which the units model (``model/mnf_sched_units.m``, ``PART_RULE``) shows is needed to avoid a deadlock. A channel reset cuts such a job short once its issued bursts have landed
+     - top-level ``stage_overlap`` (seed 1) checks that a job with part of its units fetches while its channel sends program data, that no channel has two such jobs, and the data of every page. ``make uc2`` at seed 301 gives 7.22 GB/s, up from 6.89 GB/s
