@@ -144,30 +144,29 @@ no buffering of high-fanout nets beyond what ABC inserts, which makes every
 slack here optimistic. The cell counts
 include the macros, and the reports are in `build/synth/<block>.timing.rpt`.
 Every row comes from one `make synth` of the tree before this revision's
-merge (the move source recovery, the recovery landing port, the move read
-hold and the form wait in sched, and the late SUSPEND answer in seq are not
-in it). "Not read" marks a block whose report lists only port paths among
-its 20 worst, so its register-to-register slack was not taken from it.
+merge (the channel reset drop of every queued command, the codeword unit
+grants, the second soft region and the resume wait are not in it). It ran
+alone at first and later beside test builds, and took 93 minutes for the
+nine blocks, the top and the linked timing.
 
 | Block | In the top | Cells | Macros | Worst slack alone | Register to register | Yosys time, peak memory |
 | --- | --- | --- | --- | --- | --- | --- |
-| mnf_xor | 1 | 43,679 | none | +624 ps | not read | 1 min, 0.2 GB |
-| mnf_rr | 1 | 41,310 | none | -171 ps | not read | 5 min, 0.2 GB |
-| mnf_q | 1 | 42,306 | 24 fakeregfile_128x64, 4 fakeram7_256x256 | +581 ps | not read | 6 min, 0.2 GB |
-| mnf_sched | 1 | 152,645 | 22 fakeregfile_128x64 | -315 ps | -315 ps | 18 min, 0.7 GB |
-| mnf_chan | 8 | 177,125 | none | +524 ps | +548 ps | 30 min, 1.2 GB |
-| mnf_ms | 1 | 447,251 | 164 fakeregfile_128x64, 20 fakeram7_256x256 | +524 ps | +524 ps | 31 min, 2.1 GB |
-| mnf_buf | 1 | 427,871 | 64 fakeram7_256x256 | +365 ps | not read | 22 min, 1.2 GB |
-| mnf_enc | 1 | 218,642 | none | +1,296 ps | +1,296 ps | 18 min, 0.9 GB |
-| mnf_bf | 2 | 490,786 | 20 fakeram7_64x256 | +1,107 ps | not read | 45 min, 1.3 GB |
+| mnf_xor | 1 | 43,377 | none | +835 ps | +1,576 ps | 1 min, 0.2 GB |
+| mnf_rr | 1 | 46,888 | 16 fakeregfile_128x64 | -237 ps | +84 ps | 2 min, 0.2 GB |
+| mnf_q | 1 | 42,526 | 24 fakeregfile_128x64, 4 fakeram7_256x256 | +561 ps | +1,331 ps | 1 min, 0.2 GB |
+| mnf_sched | 1 | 168,648 | 22 fakeregfile_128x64 | -243 ps | -70 ps | 12 min, 0.7 GB |
+| mnf_chan | 8 | 182,524 | none | +66 ps | +381 ps | 8 min, 1.2 GB |
+| mnf_ms | 1 | 446,926 | 164 fakeregfile_128x64, 20 fakeram7_256x256 | +602 ps | +602 ps | 16 min, 2.1 GB |
+| mnf_buf | 1 | 428,578 | 64 fakeram7_256x256 | +342 ps | +1,072 ps | 10 min, 1.2 GB |
+| mnf_enc | 1 | 218,642 | none | +1,296 ps | +1,296 ps | 6 min, 0.9 GB |
+| mnf_bf | 2 | 490,786 | 20 fakeram7_64x256 | +1,107 ps | +1,400 ps | 15 min, 1.3 GB |
 
 Each row was measured by `make syn-<block>`, which `make synth` runs for
-every block. The machine was shared with test builds and Yosys had between
-34 % and 92 % of a core. mnf_bf, which ran into the 5,400 s time-out twice
-before on a more loaded machine, was given a longer `SYN_TIMEOUT` and
-finished in 45 minutes, 24 of them in ABC. The worst path of mnf_rr alone
-starts at its `dr1_valid` input and depends on the assumed port delay. The
-miss of mnf_sched lies inside the block (see known issues).
+every block. The worst path of mnf_rr alone starts at its `msr_valid` input
+and depends on the assumed port delay, and in the linked top the min-sum
+results into rr meet timing. The worst path of mnf_sched alone starts at
+its `ch_reset_req` input. Its register-to-register miss lies inside the
+block (see known issues).
 
 The circulant width of mnf_bf and mnf_enc (`CIRC`) and the lane count of
 mnf_ms (`LANES`) are parameters for reduced-size builds, which
@@ -178,18 +177,14 @@ not decode or encode the product's code. The unit documents say what scales.
 The reduced mnf_bf has also been synthesized: 187,445 cells, no macros and
 +1,083 ps alone.
 
-The linked top holds 3,772,284 cells and 338 macros (40 fakeram7_64x256, 88
-fakeram7_256x256 and 210 fakeregfile_128x64), both decoders included, and
-its worst slack at 400 MHz is -315 ps, with a total negative slack of
--62.5 ns (`make sta-mnf_top`, the last step of `make synth`). The 20 worst
+The linked top holds 3,837,357 cells and 354 macros (40 fakeram7_64x256, 88
+fakeram7_256x256 and 226 fakeregfile_128x64), both decoders included, and
+its worst slack at 400 MHz is -69.6 ps, with a total negative slack of
+-9.0 ns (`make sta-mnf_top`, the last step of `make synth`). The 20 worst
 endpoints are all inside mnf_sched, from the `fin_lun` register of `u_pipe`
-to `cache_run_reg` of the suspend table `u_susp`, at -315.1 ps to -315.0 ps.
-Every path that crosses a block boundary meets timing. The worst of them,
-at +417 ps, runs from the channel reset request in `u_q/u_regs` to the write
-enable of the operation table macros in `u_sched/u_pipe`, followed by the
-decoder results of `u_bf0` into the parts queue of `u_rr` at +418 ps.
-OpenSTA needed 13 GB and about an hour of wall time for the linked top on
-the shared machine.
+to its recovery read hold `lun_rcv_held`. Every path that crosses a block
+boundary meets timing. The worst of them, at +296 ps, runs from the timing
+registers in `u_q/u_regs` to the LUN timers of every channel's sequencer.
 
 ## Known issues
 
