@@ -241,8 +241,11 @@ Results
 =======
 
 Measured with the ``make unit-tb_sched`` build, Verilator 5.052, seed 1. All
-35 tests pass, including ``g7_read_group``, ``s8_aged_write_behind_read`` and
-``reset_ports_quiet``, in 469,176 cycles.
+38 tests pass, including ``g7_read_group``, ``s8_aged_write_behind_read``,
+``reset_ports_quiet`` and the channel reset cases ``r1_channel_reset`` to
+``r4_channel_reset_held_reads``. The last two drop XOR members and parity
+pages at a reset, and replay the held reads of the top-level test
+``reset_queued`` with the top's scheduler settings.
 
 S6 and S7 fail on the design before the pending-write condition of the read
 hold (the read goes about 330 cycles after the later program is staged), and

@@ -198,20 +198,25 @@ registers in `u_q/u_regs` to the LUN timers of every channel's sequencer.
 | Parity page aborted by a channel reset | a parity page that seq has taken is aborted, and the reset frees its units and so releases its context; firmware then regenerates the parity with REGEN_PARITY. No test runs this sequence. A parity page still staged in sched keeps its units and is programmed after the reset |
 | Suspend after a cache chain | the page that ends a cache program chain goes with 10h on an idle LUN once the page before it has ended, so it can be suspended like any program. `fail_susp_cache_last` (seed 524, tPROG 20,000 cycles) posts a read once that page is in the array (cycle 56,234) and passes: SUSPEND at 58,255, the read confirmed at 62,377 and completed 13,872 cycles after posting, and the last page ended at 83,200. The chain's 15h pages are still not suspended |
 | Read DQ training | a sweep waits for the whole channel to go idle |
-| Top-level test random_mix | seeds 201 to 206 pass in the `.ci/run` of this revision, in 1,040,312 to 2,003,941 cycles, and left the known-failures list after that run. Failed first decodes now wait in a spill queue behind rr's pending table, so host codewords no longer wait for recovery. The test reads unwritten pages, and each failing codeword takes the single soft region for three soft reads and a min-sum decode (see Recovery throughput), so its cycle budget was raised from 1,500,000 to 3,000,000 cycles. Seeds 201 and 204 met the old budget with recovery still working and no wait bound fired |
+| Top-level test random_mix | seeds 201 to 206 pass in the `.ci/run` of this revision, in 1,040,312 to 2,003,941 cycles, and left the known-failures list after that run. Failed first decodes now wait in a spill queue behind rr's pending table, so host codewords no longer wait for recovery. The test reads unwritten pages, and each failing codeword takes a full soft step (see Recovery throughput), so its cycle budget was raised from 1,500,000 to 3,000,000 cycles. Seeds 201 and 204 met the old budget with recovery still working and no wait bound fired |
 | Use case 3 runs | all three mixes now run to their end and pass (see the results table). Their earlier read errors came from the die model, which raised RDY at the end of a tSUS whose program had already ended, and which now drops such a suspend (`uc3_late_suspend`, seed 341, passes). The read latency and the read bus time beside the data miss at every mix, and their causes are not traced |
 | Use case 1 after cache read | `make uc1` (seed 201) reaches 10.11 GB/s on the current revision against 10.2 GB/s, where it reached 10.51 GB/s before this revision. The firmware model turns cache read on (`SCHED_CTRL` reset value 7), so random reads queued for one LUN now run as cache read chains, and sched also holds a third read-group member and waits for the other LUN of a target before a program group; which of these costs the throughput has not been measured |
-| Use case 2, listed miss | `make uc2` reaches 6.89 GB/s (seed 301) and 6.80 GB/s (seed 302) against 9.37 GB/s with the form wait, up from 4.45 and 4.31 GB/s. A stripe group lives about 590 us against the 370 us a full bus needs, 523 us of it member staging. Every member's staging job waits 10.6 us for four units, nearly one page transfer, and a staged member waits 11.4 us in its sched slot for the next member's staging. Staging that takes units codeword by codeword, a member that goes to seq before the next member's `std`, and a PROG_PARITY that waits in sched are not built (see the sched unit document, Throughput breakdown) |
+| Use case 2, listed miss | `make uc2` reaches 7.22 GB/s at seed 301 against 9.37 GB/s, up from 6.89 GB/s, with units granted one at a time and staging codeword by codeword (seed 302 not run). A staged member still waits 10.9 us in its sched slot for the next member's staging, and 5.8 us from its fourth unit to its `std`, because the metadata burst, the encode and the XOR accumulation wait for all four units. A member that goes to seq before the next member's `std` and a PROG_PARITY that waits in sched without a LUN or stager slot are not in the design (see the sched unit document, Throughput breakdown) |
 | Move tests on this revision | `move_channels` to `move_src_after_program` (seeds 501 to 511), `cb_move` (521) and `dr16_move_order` (716) pass, source recovery included (`move_rcv_ladder`, `move_rcv_soft`, `move_uncorrectable`). `move_src_after_program` does not show the hazard it was written for (see MOVE gaps). `make uc5` has not been run on this revision |
 | Rebuild limits | a stripe member that fails its BF decode ends the rebuild (members get no ladder or soft read), and members are read one at a time |
 | Soft read with reset registers | with RR_CTRL at its reset value (7) and no ladder levels, a failing codeword goes to a soft read with a zero LLR table, costing three reads and a min-sum decode before it is reported uncorrectable |
-| Recovery throughput | a failed first decode that finds rr's 16-entry pending table full waits in a 2,048-record spill queue in failure order, so host codewords no longer wait behind recoveries. Every soft read still takes the single soft region for three reads and a min-sum decode, about 14,000 cycles once the LUNs are idle and 33,000 under host traffic, so many failing codewords are recovered one after another (random_mix seed 204, 97 of them) |
+| Recovery throughput | a failed first decode waits in rr's 16-entry pending table or a 2,048-record spill queue, and four contexts recover codewords on different LUNs. Soft reads land in two soft staging regions (15,168 and 15,600, with the rebuild region moved to 16,032), so one context reads while the single min-sum decoder works on another's codeword, and the regions are granted round robin. A soft step of random_mix is 93 % reads, about 14,400 cycles a step with the LUNs idle and 970 of them decoding, measured with a probe on a copy of the revision before. With two regions `rr_soft_parallel` (seed 412) recovers 30 codewords on eight LUNs in 246,303 cycles, and random_mix seed 204 gave one result every 7,400 cycles under host traffic instead of 14,400 and passed in 963,023 cycles, on a build just before the last rr fix. Only two contexts can read at once, because the buffer has 64 words left above the rebuild region |
 | Allocator free in the free_all cycle | the formal proof of `mnf_buf_alloc` needs the assumption that no unit of a channel is freed in the cycle of that channel's `free_all`; without it a unit can be granted twice. mnf_buf now ties `free_all` low and frees a reset channel's held units through the mask port after the channel has drained, so the assumption only matters for the allocator on its own |
-| Timing of the whole top at 400 MHz | -315 ps with every block and both decoders in the link (`make synth`, last step `make sta-mnf_top`), total negative slack -62.5 ns. Every failing endpoint lies inside mnf_sched, on the path of the mnf_sched row below, and every path that crosses a block boundary meets timing (worst +417 ps). The slacks are before placement, with no wire load, so layout will take margin from every block. mnf_rr alone misses by 171 ps on a path from its `dr1_valid` input that depends on the assumed port delay, and in the linked top the decoder results into rr meet timing with +418 ps. These top figures are from the netlists before this revision's sched timing changes and were not measured again |
+| Timing of the whole top at 400 MHz | -69.6 ps with every block and both decoders in the link (`make synth`, last step `make sta-mnf_top`), total negative slack -9.0 ns. Every failing endpoint lies inside mnf_sched, on the path of the mnf_sched row below, and every path that crosses a block boundary meets timing (worst +296 ps). The slacks are before placement, with no wire load, so layout will take margin from every block. mnf_rr alone misses by 237 ps on a path from its `msr_valid` input that depends on the assumed port delay, and meets timing in the linked top. These figures are from the tree before this revision's merge (see Synthesis) |
 | Mutants | no row is waived and none survives. M42, M43 and M44 bring back the faults of M05, M30 and M32, which had left the table, and are killed. `make mutants` runs every row of the table and prints the counts. The proofs of M03, M10, M11, M28, M39 and M40 are not rerun by `make mutants`, which takes their results from the table after finding their lines (`make mutants-eqy` reruns them) |
-| CI time | one whole `.ci/run` of this revision took 3,435 s against the half-hour aim, on a quiet machine. `make test` took 3,427 s of it (125 top-level runs passed and 4 were known failures, at eight jobs after a 711 s top-level build), while lint (315 s), elab (274 s), formal (97 s) and mutants (972 s) ran beside it. The top-level runs now start when the testbench is built and its largest file compiles first (doc/dv/ci.rst). The runs alone need more than half an hour of eight jobs, so the aim needs shorter or fewer top-level tests |
+| CI time | one whole `.ci/run` of the revision before took 3,435 s against the half-hour aim, on a quiet machine. `make test` set that time: a 711 s top-level build, then 129 top-level runs at eight jobs in 2,714 s (18,800 s of CPU time), while lint (315 s), elab (274 s), formal (97 s) and mutants (972 s) ran beside it. The runs now start longest first by the times of that run, which a replay of it puts at about 220 s less (doc/dv/ci.rst). Even packed perfectly the runs need about 2,350 s of eight jobs, and the six `random_mix` seeds hold 27 % of that, so the aim needs shorter or fewer top-level tests. The two Verilator lint passes check different things (a bound checker hides an unused RTL signal from the warning), so both stay |
 | Program behind a cache page | a program staged as the next cache page goes with 10h behind the 15h page when a read arrives while it is staged, and seq reports the page before it only when both have left the array, so sched cannot suspend it and the read waits for both pages. The chain's own last page waits for an idle LUN and is suspendable, so only this case is left. Holding such a page until the LUN is idle would cure it at the cost of the channel units it keeps. Found by reading `mnf_sched_susp`, not measured |
-| Timing of mnf_sched at 400 MHz, listed miss | -7 ps register to register and -82 ps alone (`make syn-mnf_sched` on the sched tree before the channel reset drop was merged), after -315 ps, -276 ps on a first fix of this revision, and -834 ps and -245 ps in the two attempts before. The stage 2 row forward is now chosen a cycle ahead, the hazard lookups work from the row before the update (`mnf_sched_look_ahead`), the next read of a group is looked up on the row as read, and the suspend table writes its cache page flag a cycle late. The remaining register path runs from `fin_lun` through the hazard row's entry search and the overflow count of a write token into the recovery read hold `lun_rcv_held` (see the sched unit document, Timing). The -82 ps path starts at the `ch_reset_req` input and depends on the assumed port delay. The merged tree with the reset drop has not been synthesized |
+| Timing of mnf_sched at 400 MHz, listed miss | -70 ps register to register and -243 ps alone (`make syn-mnf_sched` in the `make synth` of the tree before this revision's merge, which has the first channel reset drop). The register path runs from `fin_lun` in `u_pipe` to the recovery read hold `lun_rcv_held`, and the -243 ps path starts at the `ch_reset_req` input and depends on the assumed port delay. The block was at -7 ps register to register before the channel reset drop was merged, after -315 ps, -276 ps, -834 ps and -245 ps in earlier attempts. This revision's drop of every queued command has not been synthesized |
 | Channel reset and queued commands | sched now drops the commands queued for a channel when its reset starts and completes them ABORTED through its own part port to q, and commands fetched during the reset run after it (`make model` checks the rule in both sched models). A PROGRAM with the XOR flag, a PROG_PARITY and a MOVE still queued are not dropped, nor the writes queued behind them on their LUN, nor the recovery and move source reads waiting in sched. They run after the reset, against the interface's rule that the channel's commands end ABORTED. Dropping them needs a CANCEL to xor for a member and the release of a move's slot. A second reset of the same channel while such a write is still queued would not drop the commands queued behind it, because their epoch bit equals the channel's again (reasoned, not tested) |
 | Top-level tests reset_queued and ver_reset_random | `reset_queued` (seed 531) queues 16 commands on four LUNs of channel 3 behind long programs and resets the channel, and `ver_reset_random` (seeds 811 to 813) resets one or two channels in random traffic. Both fail on the landed design and are on the known-failures list. On seed 811 five programs of a cache chain that were queued in sched at the reset of channel 0 (cycle 86,401) complete OK instead of ABORTED, and every other check passes. In the CI run of `reset_queued` sched dropped only 5 of the 16 queued commands. The reads waiting for the earlier program of their page were kept and read after the reset a page whose program the reset had aborted, so 32 codewords failed their first decode and went through the single soft region one after another. Six of those reads were still in recovery when the test's 1,000,000-cycle wait ended, so the log shows them without a completion, and nothing in it points to a hang. Which rule keeps the held reads and the programs behind them has not been traced. Seeds 812 and 813 of `ver_reset_random` were not run to a result on the landed design outside CI |
-| Staged program and channel reset | a staged program whose `std` still sits in buf's output slice when the reset frees the channel's held units loses them, if sched's `std` skid is blocked by a full LUN operation queue of the reset channel. buf marks units staged only on the `std` handshake, so they are freed and may be granted again before seq programs from them. Reasoned from the RTL, not run, and no data error was seen in `channel_reset` seeds 221 to 223 |
+| Staged program and channel reset | the units of a program whose `std` waits in buf's output slice at a channel reset are marked staged when the stager pushes the `std` into the slice, so the reset keeps them. Fixed by reasoning from the RTL, and no test provokes the case, which needs sched's LUN operation queue of the reset channel full during the reset and a second `std` of that channel behind sched's skid |
+| AXI writes outstanding | the requirements allow 32 writes outstanding, but buf lets up to four bursts share a write ID (data and metadata bursts of one codeword, split at 4 KiB), so more than 32 write bursts can be outstanding. A copy of seq that served one LUN's unit requests in a row raised the short window of `uc1_short` (seed 205) from 7.69 to 9.70 GB/s and then stopped on the AXI memory model's limit, 33 writes outstanding at cycle 277,658. That change is not in the design. The test passes on the design as it stands, and buf does not yet count its outstanding write bursts |
+| Completion write error | after a SLVERR on a completion write, q sends the entry again to the same slot, as the interface says, and `f_entry_once` of the top checker counts it as a second completion (`ver_cq_error`, seed 843, a known failure). How CQ_CTRL.STOPPED is cleared is not written down |
+| Wait bounds of sched and rr | `mnf_wait_chk` bounds a command in sched, a parity page with every member in and a recovery context, but with LTIM_TIMEOUT at its reset value these bounds lie far beyond any test's cycle budget, and the recovery context bound allows 2,048 recoveries ahead, so they catch a hang only in a test that lowers LTIM_TIMEOUT |
+| Suspend polling | seq polls a suspending die from tWB on at `LTIM_POLL`, about seven polls per suspend in use case 3 (327 ns per read at 1:64:64, seed 331), because no register gives tSUS. A resumed program or erase now waits for the rest of its array time before its first poll |
+| Use case 3 bus-time figure | `test_uc3` prints a read's bus time from the die trace by counting each CE_n-low stretch that holds the read's 30h or is charged to its LUN, and CE_n stays low on the last target while the engine is idle, so a stretch can hold the read's tR or the other LUN's program data. The perf monitor charges engine cycles to the phase on the bus and gives 0.50 us per read for the read's own phases and 0.91 us with its suspend and resume at 1:64:64 (seed 331, on a build with the resume wait and the unit request change that is not in the design). Reasoned from the test and the die model, no single read traced |
