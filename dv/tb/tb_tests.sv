@@ -201,6 +201,7 @@
     ver_run(test_name, found);
     if (found) return;
     stager_run(test_name, found);
+    if (found) return;
     seqbus_run(test_name, found);
     if (found) return;
     $display("TEST %s FAIL: unknown test", test_name);
