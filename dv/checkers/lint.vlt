@@ -3,3 +3,6 @@
 // takes the whole port list of the module it is bound to
 lint_off -rule DECLFILENAME -file "*dv/checkers/*"
 lint_off -rule UNUSEDSIGNAL -file "*dv/checkers/*"
+// The wait checker counts queued commands per channel with several updates
+// in one cycle, so its counters take blocking assignments
+lint_off -rule BLKSEQ -file "*dv/checkers/mnf_wait_chk.sv"
