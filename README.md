@@ -119,7 +119,7 @@ They are listed in `dv/tests/cases/known_failures.list`, reported as
 | Encoder cycles per page, jobs back to back | | 529 | `make test-units` (`tb_enc`) |
 | Min-sum decoder cycles for 20 iterations, acceptance to result | at most 11,600 (29 us) | 11,534 (28.8 us) | `make test-units` (`tb_ms`) |
 | Use case 2 write throughput | at least 9.37 GB/s (85 % of 11.02 GB/s) | 7.22 GB/s at seed 301 (65.5 % of the bus bound), missed, with no scoreboard error; seed 302 not run on this revision. The bus is idle 31.5 % of the window, 25.9 % with a member waiting in its sched slot for the next member's staging and 4.1 % with a busy die, mostly on channel 0 (see the sched unit document, Throughput breakdown). 6.89 GB/s at seed 301 and 6.80 GB/s at seed 302 before units were granted one at a time | `make uc2` |
-| Use case 3 read latency and write throughput | p99 read completion at most 150 us, write throughput at least 70 % of use case 2, read bus time beside the data at most 0.9 us | all three mixes run to their end with no scoreboard or checker error (1:64:64, 1:64:256 and 1:64:512 at seeds 331 to 333, UC3CYC cycles). Read latency p99 204.1, UC3LAT and 468.1 us, missed. Write throughput 8.14, UC3WR and 4.84 GB/s, which is 113 %, UC3PCT and 67.0 % of use case 2's 7.22 GB/s at seed 301, so the 1:64:512 mix misses. Read bus time beside the data 3,994, UC3BUS and 2,103 ns from the test's die trace, missed (see known issues for what it counts), and 0.89, UC3ENG and 1.01 us from the perf monitor's engine cycles with the suspend and resume. 86, UC3SUS and 222 suspends | `make uc3` |
+| Use case 3 read latency and write throughput | p99 read completion at most 150 us, write throughput at least 70 % of use case 2, read bus time beside the data at most 0.9 us | 1:64:64 and 1:64:512 (seeds 331 and 333) run to their end with no scoreboard or checker error in 1,542,122 and 1,611,691 cycles. 1:64:256 (seed 332) prints its window figures and then hangs (see known issues). Read latency p99 204.1, 323.9 and 468.1 us (1:64:64, 1:64:256, 1:64:512), missed. Write throughput 8.14, 6.58 and 4.84 GB/s, which is 113 %, 91 % and 67.0 % of use case 2's 7.22 GB/s at seed 301, so 1:64:512 misses. Read bus time beside the data 3,994, 2,891 and 2,103 ns from the test's die trace, missed (see known issues for what it counts), and 0.89, 0.95 and 1.01 us from the perf monitor's engine cycles with the suspend and resume, of which the read's own phases are 0.50, 0.65 and 0.79 us. 86, 206 and 222 suspends | `make uc3` |
 | Use case 5, 256 moves over all LUNs at RBER 1e-3 | destination decodes to the source, no AXI data beats | every destination read back as the model predicts, 0 data beats, 0.70 GB/s relocated with the two relocation slots (measured on the revision before failed moves were completed by rr) | `make uc5` |
 | Soft decoder frame error rate | at most twice NumPy min-sum | 1.07, 1.13 and 1.06 times NumPy at RBER 1.1e-2, 1.2e-2 and 1.3e-2 | `make uc4` |
 | Use case 6, bring-up from random state, then traffic | pass on several seeds | seeds 601, 602 and 603 pass (64 parameter pages with good CRCs each, taps at the middle of every random window, no scoreboard error) | `make uc6` |
@@ -199,7 +199,7 @@ registers in `u_q/u_regs` to the LUN timers of every channel's sequencer.
 | Suspend after a cache chain | the page that ends a cache program chain goes with 10h on an idle LUN once the page before it has ended, so it can be suspended like any program. `fail_susp_cache_last` (seed 524, tPROG 20,000 cycles) posts a read once that page is in the array (cycle 56,234) and passes: SUSPEND at 58,255, the read confirmed at 62,377 and completed 13,872 cycles after posting, and the last page ended at 83,200. The chain's 15h pages are still not suspended |
 | Read DQ training | a sweep waits for the whole channel to go idle |
 | Top-level test random_mix | seeds 201 to 206 pass in the `.ci/run` of this revision, in 1,040,312 to 2,003,941 cycles, and left the known-failures list after that run. Failed first decodes now wait in a spill queue behind rr's pending table, so host codewords no longer wait for recovery. The test reads unwritten pages, and each failing codeword takes a full soft step (see Recovery throughput), so its cycle budget was raised from 1,500,000 to 3,000,000 cycles. Seeds 201 and 204 met the old budget with recovery still working and no wait bound fired |
-| Use case 3 runs | all three mixes run to their end and pass on this revision (see the results table). The read latency and the read bus time beside the data miss at every mix, and the write ratio misses at 1:64:512. The perf monitor prints the slowest 1 % of reads with the time each spent in every step. Nearly all of their time is spent queued in sched while a program or erase runs on their LUN: at 1:64:64 (seed 331) the two slowest waited 144 and 134 us there with one suspend of their LUN, and at 1:64:512 (seed 333) the slowest waited 360 to 1,910 us with no suspend of their LUN while they were queued. Why those reads do not suspend the running operation (the aging limit, SUSP_MAX_COUNT or a rule of the suspend table) is not traced. At 1:64:512, 3 reads had not completed 400,000 cycles after the run and were counted at their age |
+| Use case 3 runs | 1:64:64 and 1:64:512 run to their end and pass on this revision. 1:64:256 (seed 332) hangs: a two-plane erase group of channel 6, target 3, LUN 0 (cid 1563 and 1564, posted at cycle 645,366) and two reads of that LUN queued behind it (cid 1587 and 1602) never complete, the LUN's seq context sits in its array-time wait (state BUSY) with one operation from sched and 11 commands in sched's lists, and the run ends at its 3,500,000-cycle watchdog with 206 suspends and 200 resumes. The same seed ran to its end on the revision before this one's merge, and the cause is not traced. The resume wait in seq, the codeword unit grants and the second soft region are the changes of this merge that act in this test. The read latency and the read bus time beside the data miss at every mix, and the write ratio misses at 1:64:512. The perf monitor prints the slowest 1 % of reads with the time each spent in every step. Nearly all of their time is spent queued in sched while a program or erase runs on their LUN: at 1:64:64 (seed 331) the two slowest waited 144 and 134 us there with one suspend of their LUN, and at 1:64:512 (seed 333) the slowest waited 360 to 1,910 us with no suspend of their LUN while they were queued. Why those reads do not suspend the running operation (the aging limit, SUSP_MAX_COUNT or a rule of the suspend table) is not traced. At 1:64:512, 3 reads had not completed 400,000 cycles after the run and were counted at their age |
 | Use case 1 after cache read | `make uc1` (seed 201) reaches 10.11 GB/s on the current revision against 10.2 GB/s, where it reached 10.51 GB/s before this revision. The firmware model turns cache read on (`SCHED_CTRL` reset value 7), so random reads queued for one LUN now run as cache read chains, and sched also holds a third read-group member and waits for the other LUN of a target before a program group; which of these costs the throughput has not been measured |
 | Use case 2, listed miss | `make uc2` reaches 7.22 GB/s at seed 301 against 9.37 GB/s, up from 6.89 GB/s, with units granted one at a time and staging codeword by codeword (seed 302 not run). A staged member still waits 10.9 us in its sched slot for the next member's staging, and 5.8 us from its fourth unit to its `std`, because the metadata burst, the encode and the XOR accumulation wait for all four units. A member that goes to seq before the next member's `std` and a PROG_PARITY that waits in sched without a LUN or stager slot are not in the design (see the sched unit document, Throughput breakdown) |
 | Move tests on this revision | `move_channels` to `move_src_after_program` (seeds 501 to 511), `cb_move` (521) and `dr16_move_order` (716) pass, source recovery included (`move_rcv_ladder`, `move_rcv_soft`, `move_uncorrectable`). `move_src_after_program` does not show the hazard it was written for (see MOVE gaps). `make uc5` has not been run on this revision |
