@@ -213,7 +213,7 @@ registers in `u_q/u_regs` to the LUN timers of every channel's sequencer.
 | Program behind a cache page | a program staged as the next cache page goes with 10h behind the 15h page when a read arrives while it is staged, and seq reports the page before it only when both have left the array, so sched cannot suspend it and the read waits for both pages. The chain's own last page waits for an idle LUN and is suspendable, so only this case is left. Holding such a page until the LUN is idle would cure it at the cost of the channel units it keeps. Found by reading `mnf_sched_susp`, not measured |
 | Timing of mnf_sched at 400 MHz, listed miss | -70 ps register to register and -243 ps alone (`make syn-mnf_sched` in the `make synth` of the tree before this revision's merge, which has the first channel reset drop). The register path runs from `fin_lun` in `u_pipe` to the recovery read hold `lun_rcv_held`, and the -243 ps path starts at the `ch_reset_req` input and depends on the assumed port delay. The block was at -7 ps register to register before the channel reset drop was merged, after -315 ps, -276 ps, -834 ps and -245 ps in earlier attempts. This revision's drop of every queued command has not been synthesized |
 | Channel reset and queued commands | sched drops every command queued for a channel when its reset starts, XOR members, parity pages, moves and the writes behind them included, and the recovery and move source reads waiting in its recovery entries end ABORTED through rr. A dropped member is taken off its context's count over `xcn`, a dropped PROG_PARITY releases its context through q, and a dropped move frees its relocation slot. `ch_reset_done` waits until nothing fetched before the reset is queued, which the sched checker asserts (`a_reset_done_clean`). The directed tests `ver_drop_member`, `ver_drop_parity`, `ver_drop_move`, `ver_drop_held_read`, `ver_drop_recovery` and `ver_drop_twice` (seeds 831 to 836) pass. A move whose source read runs on another channel keeps the destination channel's reset waiting until the read and its decode end, a doomed move whose source read was lost completes with rr's held status rather than ABORTED, and a move that waits for a slot through two resets of its source channel, with its program on another channel, still runs (all three reasoned, not run) |
-| Top-level tests reset_queued and ver_reset_random | `reset_queued` (seed 531) now ends every queued command ABORTED, but only 5 of them through sched's parts, because its 8 reads were already in recovery at the reset and end through rr. Why they were read before their page's program had ended is not traced. After the mode switch and training, reads of rows programmed after the reset on channel 3 end UNCORR (cid 56, row 06000), as in the test's first run, which points at seq or training rather than sched. The test stays on the known-failures list. `ver_reset_random` seeds 811 and 812 pass since sched drops every queued command, and seed 813 fails on one command. A stripe member of channel 0 (cid 197, target 5, row 04b00), fetched before the reset of channel 0 at cycle 114,357, completes ABORTED without IN_PARITY at cycle 569,340 although its page was accumulated into its context, so the parity of that stripe holds a page the firmware is told is not in it. Not traced, and not run on the design before this revision's merge |
+| Top-level tests reset_queued and ver_reset_random | `reset_queued` (seed 531) now ends every queued command ABORTED, but only 5 of them through sched's parts, because its 8 reads were already in recovery at the reset and end through rr. Why they were read before their page's program had ended is not traced. After the mode switch and training, reads of rows programmed after the reset on channel 3 end UNCORR (cid 56, row 06000), as in the test's first run, which points at seq or training rather than sched. The test stays on the known-failures list. `ver_reset_random` seed 811 passes since sched drops every queued command, and seeds 812 and 813 fail on the same fault. Stripe members fetched before the reset (812: cid 189 on channel 2 and cid 230 on channel 7; 813: cid 197 of channel 0, target 5, row 04b00, completed at cycle 569,340) complete ABORTED without IN_PARITY although their pages were accumulated into their contexts, so the parity of those stripes holds pages that the firmware is told are not in them. Seed 812 passed with the channel reset drop alone and fails after the merge with the codeword unit grants, which also change what a reset does to a staging job. Not traced |
 | Staged program and channel reset | the units of a program whose `std` waits in buf's output slice at a channel reset are marked staged when the stager pushes the `std` into the slice, so the reset keeps them. Fixed by reasoning from the RTL, and no test provokes the case, which needs sched's LUN operation queue of the reset channel full during the reset and a second `std` of that channel behind sched's skid |
 | AXI writes outstanding | the requirements allow 32 writes outstanding, but buf lets up to four bursts share a write ID (data and metadata bursts of one codeword, split at 4 KiB), so more than 32 write bursts can be outstanding. A copy of seq that served one LUN's unit requests in a row raised the short window of `uc1_short` (seed 205) from 7.69 to 9.70 GB/s and then stopped on the AXI memory model's limit, 33 writes outstanding at cycle 277,658. That change is not in the design. The test passes on the design as it stands, and buf does not yet count its outstanding write bursts |
 | Completion write error | after a SLVERR on a completion write, q sends the entry again to the same slot, as the interface says, and `f_entry_once` of the top checker counts it as a second completion (`ver_cq_error`, seed 843, a known failure). How CQ_CTRL.STOPPED is cleared is not written down |
