@@ -1066,7 +1066,9 @@ package mnf_nand_die_pkg;
       end_burst();
       resolve_deferred(t);
       if (cmd_open && cmd == 8'h85 && addr.size() == 2) resolve_change_write_column();
-      if (cmd_open && addr.size() < addr_need && !(cmd == 8'h85 && prog_open) &&
+      // Reset is taken at any time, so FFh may cut an address sequence short
+      // (the block's own reset stops the bus in the middle of one)
+      if (op != 8'hff && cmd_open && addr.size() < addr_need && !(cmd == 8'h85 && prog_open) &&
           !(cmd == 8'h00 && addr.size() == 0))
         fail("address", $sformatf("%02hh followed by %0d of %0d address cycles", cmd, addr.size(), addr_need));
       pend00 = 0;
