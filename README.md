@@ -123,10 +123,10 @@ They are listed in `dv/tests/cases/known_failures.list`, reported as
 | Use case 5, 256 moves over all LUNs at RBER 1e-3 | destination decodes to the source, no AXI data beats | every destination read back as the model predicts, 0 data beats, 0.70 GB/s relocated with the two relocation slots (measured on the revision before failed moves were completed by rr) | `make uc5` |
 | Soft decoder frame error rate | at most twice NumPy min-sum | 1.07, 1.13 and 1.06 times NumPy at RBER 1.1e-2, 1.2e-2 and 1.3e-2 | `make uc4` |
 | Use case 6, bring-up from random state, then traffic | pass on several seeds | seeds 601, 602 and 603 pass (64 parameter pages with good CRCs each, taps at the middle of every random window, no scoreboard error) | `make uc6` |
-| Line and branch coverage of `rtl/` from the unit testbenches and the passing top-level tests | at least 90 % each | 98.6 % of lines (5,376 of 5,450), 97.2 % of branches (3,047 of 3,135); 60 of 60 cover points hit, in one `.ci/run` | `make coverage` |
+| Line and branch coverage of `rtl/` from the unit testbenches and the passing top-level tests | at least 90 % each | 98.8 % of lines (5,452 of 5,518), 97.4 % of branches (3,093 of 3,177); 60 of 60 cover points hit, in the `.ci/run` of this revision's merge | `make coverage` |
 | Testbench speed, four top-level runs side by side | 2 ms run under 30 minutes | about 5,800 cycles a second; the 2 ms `uc1` run took 4 minutes | `make uc1` |
 | Timing of the whole top at 400 MHz, slow corner, before placement | no negative slack | -315 ps, missed, all failing endpoints inside mnf_sched; every block-crossing path meets timing (see Synthesis) | `make synth` |
-| Mutant rows killed, proved equivalent or waived | every row, at most two waived | 35 of 41 killed, 6 proved equivalent, none waived, none survived, every row run in one `.ci/run` of this revision (972 s) | `make mutants` |
+| Mutant rows killed, proved equivalent or waived | every row, at most two waived | 35 of 41 killed and 6 proved equivalent, none waived, none survived. In the `.ci/run` of this revision's merge 34 rows were killed and M31 was not found, because the xor member count it mutates had been rewritten. The row now points at the new line and is killed by `xor_stripe` (seed 1) in a run of that row alone | `make mutants` |
 
 ### Synthesis
 
@@ -209,7 +209,7 @@ registers in `u_q/u_regs` to the LUN timers of every channel's sequencer.
 | Allocator free in the free_all cycle | the formal proof of `mnf_buf_alloc` needs the assumption that no unit of a channel is freed in the cycle of that channel's `free_all`; without it a unit can be granted twice. mnf_buf now ties `free_all` low and frees a reset channel's held units through the mask port after the channel has drained, so the assumption only matters for the allocator on its own |
 | Timing of the whole top at 400 MHz | -69.6 ps with every block and both decoders in the link (`make synth`, last step `make sta-mnf_top`), total negative slack -9.0 ns. Every failing endpoint lies inside mnf_sched, on the path of the mnf_sched row below, and every path that crosses a block boundary meets timing (worst +296 ps). The slacks are before placement, with no wire load, so layout will take margin from every block. mnf_rr alone misses by 237 ps on a path from its `msr_valid` input that depends on the assumed port delay, and meets timing in the linked top. These figures are from the tree before this revision's merge (see Synthesis) |
 | Mutants | no row is waived and none survives. M42, M43 and M44 bring back the faults of M05, M30 and M32, which had left the table, and are killed. `make mutants` runs every row of the table and prints the counts. The proofs of M03, M10, M11, M28, M39 and M40 are not rerun by `make mutants`, which takes their results from the table after finding their lines (`make mutants-eqy` reruns them) |
-| CI time | one whole `.ci/run` of the revision before took 3,435 s against the half-hour aim, on a quiet machine. `make test` set that time: a 711 s top-level build, then 129 top-level runs at eight jobs in 2,714 s (18,800 s of CPU time), while lint (315 s), elab (274 s), formal (97 s) and mutants (972 s) ran beside it. The runs now start longest first by the times of that run, which a replay of it puts at about 220 s less (doc/dv/ci.rst). Even packed perfectly the runs need about 2,350 s of eight jobs, and the six `random_mix` seeds hold 27 % of that, so the aim needs shorter or fewer top-level tests. The two Verilator lint passes check different things (a bound checker hides an unused RTL signal from the warning), so both stay |
+| CI time | the `.ci/run` of this revision's merge took 3,930 s with `make test` as the longest step (3,915 s), beside other runs on the machine. The one of the revision before took 3,435 s on a quiet machine. `make test` set that time: a 711 s top-level build, then 129 top-level runs at eight jobs in 2,714 s (18,800 s of CPU time), while lint (315 s), elab (274 s), formal (97 s) and mutants (972 s) ran beside it. The runs now start longest first by the times of that run, which a replay of it puts at about 220 s less (doc/dv/ci.rst). Even packed perfectly the runs need about 2,350 s of eight jobs, and the six `random_mix` seeds hold 27 % of that, so the aim needs shorter or fewer top-level tests. The two Verilator lint passes check different things (a bound checker hides an unused RTL signal from the warning), so both stay |
 | Program behind a cache page | a program staged as the next cache page goes with 10h behind the 15h page when a read arrives while it is staged, and seq reports the page before it only when both have left the array, so sched cannot suspend it and the read waits for both pages. The chain's own last page waits for an idle LUN and is suspendable, so only this case is left. Holding such a page until the LUN is idle would cure it at the cost of the channel units it keeps. Found by reading `mnf_sched_susp`, not measured |
 | Timing of mnf_sched at 400 MHz, listed miss | -70 ps register to register and -243 ps alone (`make syn-mnf_sched` in the `make synth` of the tree before this revision's merge, which has the first channel reset drop). The register path runs from `fin_lun` in `u_pipe` to the recovery read hold `lun_rcv_held`, and the -243 ps path starts at the `ch_reset_req` input and depends on the assumed port delay. The block was at -7 ps register to register before the channel reset drop was merged, after -315 ps, -276 ps, -834 ps and -245 ps in earlier attempts. This revision's drop of every queued command has not been synthesized |
 | Channel reset and queued commands | sched drops every command queued for a channel when its reset starts, XOR members, parity pages, moves and the writes behind them included, and the recovery and move source reads waiting in its recovery entries end ABORTED through rr. A dropped member is taken off its context's count over `xcn`, a dropped PROG_PARITY releases its context through q, and a dropped move frees its relocation slot. `ch_reset_done` waits until nothing fetched before the reset is queued, which the sched checker asserts (`a_reset_done_clean`). The directed tests `ver_drop_member`, `ver_drop_parity`, `ver_drop_move`, `ver_drop_held_read`, `ver_drop_recovery` and `ver_drop_twice` (seeds 831 to 836) pass. A move whose source read runs on another channel keeps the destination channel's reset waiting until the read and its decode end, a doomed move whose source read was lost completes with rr's held status rather than ABORTED, and a move that waits for a slot through two resets of its source channel, with its program on another channel, still runs (all three reasoned, not run) |
