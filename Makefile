@@ -366,8 +366,27 @@ sta-%:
 
 # Layout. Every block is past 40,000 cells and no reduced-size build of one
 # exists yet, so the target stops rather than pass without a layout.
+# Layout of one block, outside CI: the stock ORFS flow from synthesis through
+# detailed route and the final reports, one block at a time (make pnr-mnf_q).
+# make pnr lays out the blocks of PNR_BLOCKS in turn and reads their reports.
+PNR_BLOCKS ?= mnf_q mnf_xor mnf_rr
+PNR_DIR := $(abspath $(BUILD))/pnr
+PNR_TIMEOUT ?= 14400
+PNR_MEMORY_KB ?= 20000000
+
 pnr:
-	@echo "pnr: layout is not set up (every block is past 40,000 cells and there is no reduced-size build)"; exit 1
+	@for block in $(PNR_BLOCKS); do $(MAKE) --no-print-directory pnr-$$block || exit 1; done
+
+pnr-%:
+	rm -rf $(PNR_DIR)/$*; mkdir -p $(PNR_DIR)/$*
+	ulimit -v $(PNR_MEMORY_KB); cd $(PNR_DIR)/$* && timeout $(PNR_TIMEOUT) \
+		$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+		WORK_HOME=$(PNR_DIR)/$* MNF_ROOT=$(CURDIR) NUM_CORES=$(JOBS) DESIGN_NAME=$* \
+		MNF_VERILOG_FILES="$(addprefix $(CURDIR)/,$(shell grep -v '^+' $(call syn_list,$*)))" \
+		MNF_INCLUDE_DIRS="$(addprefix $(CURDIR)/,$(shell sed -n 's/^+incdir+//p' $(call syn_list,$*)))" \
+		MNF_TOP_PARAMS="$(PNR_PARAMS)" > $(PNR_DIR)/$*/flow.log 2>&1 \
+		|| { tail -30 $(PNR_DIR)/$*/flow.log; exit 1; }
+	python3 scripts/pnr_report.py $(PNR_DIR)/$* $*
 
 # Murphi models, outside CI
 model:
