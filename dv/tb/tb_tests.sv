@@ -119,6 +119,10 @@
   `include "tests_ver.svh"
   `include "tests_stager.svh"
   `include "tests_seqbus.svh"
+  `include "tests_rst.svh"
+  `include "tests_axi.svh"
+  `include "tests_rbld.svh"
+  `include "tests_bound.svh"
 
   // Cycle budget and bus mode of each test, overridden by +max_cycles, +ddr and +scale
   function automatic void test_defaults();
@@ -150,6 +154,10 @@
     if (ver_defaults(test_name)) return;
     if (stager_defaults(test_name)) return;
     if (seqbus_defaults(test_name)) return;
+    if (rst_defaults(test_name)) return;
+    if (axi_defaults(test_name)) return;
+    if (rbld_defaults(test_name)) return;
+    if (bound_defaults(test_name)) return;
   endfunction
 
   task automatic run_test();
@@ -203,6 +211,14 @@
     stager_run(test_name, found);
     if (found) return;
     seqbus_run(test_name, found);
+    if (found) return;
+    rst_run(test_name, found);
+    if (found) return;
+    axi_run(test_name, found);
+    if (found) return;
+    rbld_run(test_name, found);
+    if (found) return;
+    bound_run(test_name, found);
     if (found) return;
     $display("TEST %s FAIL: unknown test", test_name);
     $fatal(1, "unknown test %s", test_name);
