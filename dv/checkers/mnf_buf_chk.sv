@@ -18,6 +18,7 @@ module mnf_buf_chk (
     input logic                   m_axi_wlast,
     input logic                   m_axi_wvalid,
     input logic                   m_axi_wready,
+    input logic                   m_axi_bvalid,
     input logic                   m_axi_bready,
     input logic [            4:0] m_axi_arid,
     input logic [           63:0] m_axi_araddr,
@@ -143,6 +144,38 @@ module mnf_buf_chk (
   assert property (m_axi_arvalid && m_axi_arready |-> !read_open[m_axi_arid]);
   a_r_id_open :
   assert property (m_axi_rvalid && m_axi_rready |-> read_open[m_axi_rid]);
+
+  // At most 32 bursts outstanding per channel
+  logic [6:0] writes_out;
+  logic [6:0] reads_out;
+  logic       aw_take;
+  logic       b_take;
+  logic       ar_take;
+  logic       r_end;
+
+  assign aw_take = m_axi_awvalid && m_axi_awready;
+  assign b_take  = m_axi_bvalid && m_axi_bready;
+  assign ar_take = m_axi_arvalid && m_axi_arready;
+  assign r_end   = m_axi_rvalid && m_axi_rready && m_axi_rlast;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      writes_out <= '0;
+      reads_out  <= '0;
+    end else begin
+      writes_out <= writes_out + 7'(aw_take) - 7'(b_take);
+      reads_out  <= reads_out + 7'(ar_take) - 7'(r_end);
+    end
+  end
+
+  a_writes_bound :
+  assert property (aw_take |-> writes_out < 7'd32 || b_take)
+  else $error("AW accepted with %0d writes outstanding", writes_out);
+  a_reads_bound :
+  assert property (ar_take |-> reads_out < 7'd32 || r_end)
+  else $error("AR accepted with %0d reads outstanding", reads_out);
+  c_writes_full :
+  cover property (writes_out == 7'd32);
 
 endmodule
 

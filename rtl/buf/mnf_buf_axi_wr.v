@@ -3,7 +3,9 @@
 // Completion writes from q (IDs 0 and 1) and DMA-out bursts share the AW
 // channel. Every AW that enters the output slice leaves a record of its source
 // in an order queue, and the W channel follows that queue, so W data goes out
-// in AW order and may run ahead of its AW handshake. B responses are always
+// in AW order and may run ahead of its AW handshake. A burst counts as
+// outstanding from the time it enters the output slice until its B response,
+// and no AW is taken while 32 are outstanding. B responses are always
 // accepted and go to q or to DMA out by ID. A W beat that ends a DMA-out
 // codeword frees its channel unit when AXI accepts it.
 `include "mnf_defs.vh"
@@ -71,6 +73,7 @@ module mnf_buf_axi_wr (
   localparam AW_W = 5 + 64 + 8;
   localparam W_W = 1 + ADDR_W + 1 + STRB_W + WORD_W;
   localparam ORDER_DEPTH = 16;
+  localparam [5:0] WRITES_MAX = 6'd32;
   localparam [1:0] BURST_INCR = 2'b01;
   localparam [2:0] SIZE_32B = 3'd5;
 
@@ -78,8 +81,9 @@ module mnf_buf_axi_wr (
   wire [1:0] pick;
   wire aw_slice_ready;
   wire order_ready;
-  wire aw_ok = aw_slice_ready && order_ready;
-  wire aw_push = (cwr_valid || dma_aw_valid) && order_ready;
+  reg writes_full_reg;
+  wire aw_ok = aw_slice_ready && order_ready && !writes_full_reg;
+  wire aw_push = (cwr_valid || dma_aw_valid) && order_ready && !writes_full_reg;
   wire [AW_W-1:0] pick_aw = pick[0] ? {4'd0, cwr_id, cwr_addr, cwr_len} :
       {dma_aw_id, dma_aw_addr, dma_aw_len};
 
@@ -186,6 +190,23 @@ module mnf_buf_axi_wr (
 
   always @(posedge clk) begin
     unit_free_addr <= w_unit;
+  end
+
+  // Outstanding write bursts
+  reg  [5:0] writes_out_reg;
+  wire       write_start = aw_push && aw_slice_ready;
+  wire       write_end = m_axi_bvalid && m_axi_bready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      writes_out_reg  <= 6'd0;
+      writes_full_reg <= 1'b0;
+    end else begin
+      if (write_start && !write_end) writes_out_reg <= writes_out_reg + 1'b1;
+      if (!write_start && write_end) writes_out_reg <= writes_out_reg - 1'b1;
+      writes_full_reg <= !write_end && (writes_out_reg == WRITES_MAX ||
+          (write_start && writes_out_reg == WRITES_MAX - 1'b1));
+    end
   end
 
   // B routing
