@@ -59,14 +59,23 @@ AXI4 manager
 The manager has 256-bit data, 64-bit addresses and 5-bit IDs. Every burst is
 INCR with ``awsize``/``arsize`` of 5 (32 bytes), at most 128 beats long, and
 never crosses a 4 KiB boundary. ``*lock``, ``*cache`` (0011), ``*prot`` (000)
-and ``*qos`` (0) are constant. At most 32 read bursts are outstanding, one per
-read ID. A write ID of 2 to 31 carries all bursts of one DMA-out codeword, the
-data burst and the metadata burst, each split at a 4 KiB boundary, so up to
-four bursts share the ID and their B responses return in issue order. IDs 0 and 1 of each direction serve descriptor
+and ``*qos`` (0) are constant. IDs 0 and 1 of each direction serve descriptor
 fetches and completion writes, and IDs 2 to 31 serve data. Read data of
 different IDs may interleave and responses may return in any order. Write
 data is issued in address-channel order, and a burst's ``W`` beats may precede
 its ``AW`` handshake.
+
+At most 32 read bursts and 32 write bursts are outstanding. A burst is
+outstanding from its address handshake until its ``B`` response or its last
+``R`` beat, whatever its ID. Reads keep to the limit because every read ID
+carries one burst at a time. Writes need a count, because a write ID of 2 to
+31 carries every burst of one DMA-out codeword (the data burst and the
+metadata burst, each split at a 4 KiB boundary), so up to four bursts share
+the ID and their B responses return in issue order. The manager counts a
+write burst from the time it enters the AW output register, and while 32 are
+counted it offers no new AW, takes no new completion write or DMA-out burst,
+and sends no ``W`` beat of a burst it has not taken. Bursts already taken
+finish normally and every ``B`` response frees one count.
 
 Port names follow the AXI4 signal names with prefix ``m_axi_``:
 ``awid awaddr awlen awsize awburst awlock awcache awprot awqos awvalid awready
@@ -604,15 +613,64 @@ at least ``SQ_WEIGHT`` descriptors in every round.
 The completion ring holds ``2^CQ_SIZE`` entries of 32 bytes. The block writes
 at ``CQ_TAIL`` and firmware advances ``CQ_HEAD`` after reading. The ring is
 full when ``CQ_TAIL + 1 == CQ_HEAD`` modulo the size, and then completions
-wait inside the block without loss. The phase bit of written entries is 1
-after ``CQ_CTRL.ENABLE`` is set and inverts each time ``CQ_TAIL`` wraps to 0,
-so firmware recognizes new entries by phase. Entries that are ready together
-are written as one burst of consecutive slots, split at the ring's end.
+wait inside the block without loss. Entries that are ready together are
+written as one burst of consecutive slots, split at the ring's end and at
+4 KiB, with at most two bursts in flight.
 
-``IRQ_STATUS.CQ`` is set when the number of entries written since it was last
+``CQ_TAIL`` moves over a burst's slots when the burst and every older burst
+have an ``OKAY`` response. A command is complete at that moment and at no
+other. Its tag is freed, ``CMD_DONE_COUNT`` counts it and the coalescing
+count of ``IRQ_STATUS.CQ`` includes it. The phase bit of written entries is 1
+after ``CQ_CTRL.ENABLE`` is set and inverts each time the write position
+wraps to slot 0. Because an entry can reach memory before its burst is
+answered, firmware takes the entries from its head up to ``CQ_TAIL``, and
+the phase bit confirms that each of them is new. Firmware never writes
+``CQ_HEAD`` past ``CQ_TAIL``.
+
+``IRQ_STATUS.CQ`` is set when the number of entries completed since it was last
 set reaches ``COAL_COUNT``, or when ``COAL_TIMER`` cycles have passed since
 the first such entry, or at once for an entry with nonzero status when
 ``CTRL.ERR_IRQ_NOW`` is set, or for a descriptor with flag IRQ_NOW.
+
+Completion write errors
+-----------------------
+
+An ``SLVERR`` or ``DECERR`` response to a completion burst stops the ring.
+Two cycles after the ``B`` handshake the block sets ``CQ_CTRL.STOPPED``,
+``ERR_STATUS[4]`` and ``IRQ_STATUS.RING_ERR`` together. It starts no further
+completion burst, and ``CQ_TAIL`` moves over neither the failed burst nor any
+burst issued after it, even one answered ``OKAY``. A burst issued before the
+failed one still moves ``CQ_TAIL`` when it is answered ``OKAY``. The entries
+past ``CQ_TAIL`` are not complete, so their tags stay in use and they raise
+no ``IRQ_STATUS.CQ``.
+
+The slots from ``CQ_TAIL`` on may hold any mix of old contents and entries of
+the failed and later bursts, some with the new phase. Firmware handles the
+stop as follows:
+
+1. It sees ``IRQ_STATUS.RING_ERR`` and ``ERR_STATUS[4]``, and takes the
+   entries up to ``CQ_TAIL`` as usual.
+2. It removes the cause of the error.
+3. It clears ``ERR_STATUS[4]`` and ``IRQ_STATUS.RING_ERR`` (both W1C).
+4. It writes 0x5 to ``CQ_CTRL``, which clears ``STOPPED`` and keeps
+   ``ENABLE`` set.
+
+Once ``STOPPED`` is clear and every completion burst in flight at the stop
+has been answered, the block writes the entries again, starting at
+``CQ_TAIL`` with the phase that ``CQ_CTRL.PHASE`` shows. They keep their
+order and contents, and completions that became ready while the ring was
+stopped follow them. Those completions wait in the block meanwhile, one per
+tag, so none is lost, and fetching stops when ``TAGS_FREE`` reaches zero.
+Every command is still complete exactly once, when ``CQ_TAIL`` passes its
+entry. An error response on a rewritten burst stops the ring again in the
+same way, and when an error sets ``STOPPED`` in the cycle of a write that
+clears it, ``STOPPED`` stays set.
+
+For example, with ``CQ_TAIL`` at 10, burst A writes slots 10 to 13 and burst B
+slots 14 and 15. A is answered ``SLVERR`` and B ``OKAY``. ``CQ_TAIL`` stays at
+10 and firmware takes nothing past slot 9. After firmware clears ``STOPPED``,
+the six entries are written again to slots 10 to 15, followed by any new
+ones, and ``CQ_TAIL`` moves to 16 once they are answered ``OKAY``.
 
 Ordering and shared resources
 =============================
@@ -672,7 +730,10 @@ SLVERR or DECERR on data              HOST_BUS; a program is not issued and not
                                       accumulated
 AXI error on fetch                    ring stops (SQ_CTRL.STOPPED), ERR_STATUS
                                       and IRQ_STATUS.RING_ERR set
-AXI error on completion write         completion ring stops, ERR_STATUS[4] set
+AXI error on completion write         completion ring stops (CQ_CTRL.STOPPED),
+                                      ERR_STATUS[4] and IRQ_STATUS.RING_ERR
+                                      set, entries from CQ_TAIL on written
+                                      again once STOPPED is cleared
 illegal descriptor                    INVALID
 ===================================== =========================================
 
@@ -1149,9 +1210,8 @@ Signals                          Meaning
 ``cwr_id`` and ``cwb_id`` are 1 bit wide, and ``nrd_req_len`` is 8 bits wide. A fetch error stops the ring
 at the first descriptor with an error beat. SQ_HEAD stays on it, later
 descriptors already fetched from that ring are dropped, and fetching restarts
-from SQ_HEAD once STOPPED is cleared. A completion write error also sets
-``IRQ_STATUS.RING_ERR``, and the entries not yet committed are written again to
-the same slots once STOPPED is cleared. Setting ``CQ_CTRL.ENABLE`` from 0 to 1
+from SQ_HEAD once STOPPED is cleared. Completion write errors are handled
+as described in `Completion write errors`_. Setting ``CQ_CTRL.ENABLE`` from 0 to 1
 sets ``CQ_TAIL`` to 0 and the phase to 1. Credits are reloaded whenever no ring
 has both posted descriptors and credit left.
 
