@@ -34,6 +34,10 @@ module mnf_q_chk (
     input logic         part_merge,
     input logic [  2:0] part_count,
     input logic [  2:0] state_count,
+    input logic [ 58:0] cq_base,
+    input logic [ 11:0] cq_tail,
+    input logic         cq_stopped,
+    input logic         cq_err,
     input logic [  2:0] irq_status,
     input logic [  2:0] irq_enable
 );
@@ -140,6 +144,26 @@ module mnf_q_chk (
   a_cwd_last :
   assert property (@(posedge clk) disable iff (!rst_n)
       cwd_valid && cwd_ready |-> cwd_last == (beat_count == expected_last));
+  // Completion write errors: no burst starts while the ring is stopped, and
+  // the first burst after a stop is written at CQ_TAIL
+  logic       stop_pending;
+  wire        cwr_new = cwr_valid && !cwr_stalled;
+  wire [63:0] tail_addr = {cq_base, 5'd0} + {47'd0, cq_tail, 5'd0};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) stop_pending <= 1'b0;
+    else if (cq_err) stop_pending <= 1'b1;
+    else if (cwr_new) stop_pending <= 1'b0;
+  end
+
+  a_cq_stopped_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) cwr_new |-> !$past(cq_stopped) && !$past(cq_err));
+  a_cq_rewrite_at_tail :
+  assert property (@(posedge clk) disable iff (!rst_n) cwr_new && stop_pending |-> cwr_addr == tail_addr)
+  else $error("first completion burst after a stop at %h, CQ_TAIL %0d", cwr_addr, cq_tail);
+  c_cq_rewrite :
+  cover property (@(posedge clk) disable iff (!rst_n) cwr_new && stop_pending);
+
   c_cwd_burst :
   cover property (@(posedge clk) disable iff (!rst_n)
       cwd_valid && cwd_ready && cwd_last && beat_count != 8'd0);
@@ -181,6 +205,10 @@ bind mnf_q mnf_q_chk u_mnf_q_chk (
     .part_merge      (u_parts.s2_valid_reg && !u_parts.s2_init_reg),
     .part_count      (u_parts.part_count),
     .state_count     (u_parts.base_count),
+    .cq_base         (cq_base),
+    .cq_tail         (cq_tail),
+    .cq_stopped      (cq_stopped),
+    .cq_err          (cq_err),
     .irq_status      (u_regs.irq_status_reg),
     .irq_enable      (u_regs.irq_enable_reg)
 );

@@ -7,9 +7,9 @@
 // fits goes out as one burst of consecutive ring slots, cut at the ring end,
 // the ring's free space and the 4 KiB page. CQ_TAIL moves over a burst when
 // its B response is OKAY and every older burst has moved, and only then are
-// the burst's tags freed. An error response stops the ring and rewinds both
-// the FIFO and the write slot to CQ_TAIL, so the entries go out again once
-// firmware clears STOPPED.
+// the burst's tags freed. An error response stops the ring, and once both IDs
+// are answered the FIFO and the write slot rewind to CQ_TAIL, so the same
+// entries go out again to the same slots once firmware clears STOPPED.
 module mnf_q_cpl (
     input  wire                   clk,
     input  wire                   rst_n,
@@ -175,10 +175,13 @@ module mnf_q_cpl (
   wire [BASE_W-1:0] addr_next = ring_base + {{(BASE_W - PTR_W) {1'b0}}, write_slot_reg};
 
   // Burst start
+  // An error response stops issue in its own cycle, so that no burst starts
+  // after it and the first burst after the stop begins at CQ_TAIL.
+  wire b_err = cwb_valid && (cwb_resp != 2'b00);
   wire id_free = !busy_reg[0] || !busy_reg[1];
   wire new_id = busy_reg[0];
   wire               issue = (state_reg == S_IDLE) && calc_valid_reg && (len_reg != 8'd0) && id_free &&
-      ring_enable && !ring_stopped && !err_mode_reg && !restart_pend_reg;
+      ring_enable && !ring_stopped && !err_mode_reg && !b_err && !restart_pend_reg;
   wire [PTR_W:0] write_slot_sum = {1'b0, write_slot_reg} + {5'd0, len_reg};
   wire write_slot_wrap = (write_slot_sum == entries);
 
@@ -194,7 +197,6 @@ module mnf_q_cpl (
   wire quiet = (busy_reg == 2'b00) && (state_reg == S_IDLE);
   wire do_rewind = err_mode_reg && quiet;
   wire do_restart = restart_pend_reg && !err_mode_reg && quiet;
-  wire b_err = cwb_valid && (cwb_resp != 2'b00);
 
   assign rewind = do_rewind || do_restart;
 
