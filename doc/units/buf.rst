@@ -289,7 +289,19 @@ all-issued flag and a sticky error. The ID frees when its part is accepted.
 Every AW enters an output slice, and its source (q or DMA out) is queued in
 AW order at the same time. The W channel follows that queue, so W data always
 goes out in AW order and may run ahead of its AW handshake. ``bready`` is
-always high after reset. AR, AW and W leave through register slices, so none
+always high after reset.
+
+Because up to four bursts share a write ID, the ID trackers do not bound the
+number of writes in flight, so the write side counts them. The count goes up
+when a burst enters the AW slice and down on every B handshake, and a
+registered flag closes the AW pick (and with it the order queue) while the
+count is 32. Counting from the slice rather than from the AXI handshake keeps
+the flag off the ``awready`` path and can only hold a burst back early. On
+the read side the 32 read IDs each carry one burst, which already bounds reads
+at 32. ``mnf_buf_chk`` counts both channels at the AXI ports
+(``a_writes_bound``, ``a_reads_bound``).
+
+AR, AW and W leave through register slices, so none
 of them depends combinationally on an AXI input. Every AXI valid and ready
 output is gated with ``rst_n``, so it is low in every cycle of reset, the
 first included. Every input handshake of the unit (``stg``, ``dmo``, ``fch``,

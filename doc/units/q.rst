@@ -192,11 +192,15 @@ returned to the free list one per cycle. A younger burst that finishes first
 waits for the older one.
 
 A completion write error sets ``CQ_CTRL.STOPPED``, ``ERR_STATUS[4]`` and
-``IRQ_STATUS.RING_ERR``. The failed burst and any burst behind it are not
+``IRQ_STATUS.RING_ERR``. No burst is issued from the cycle the error response
+reaches the writer, and the failed burst and any burst behind it are not
 committed. When both IDs are quiet, the write slot goes back to ``CQ_TAIL`` and
 the FIFO read point to the first uncommitted entry, so after firmware clears
 ``STOPPED`` the same entries are written again to the same slots. No entry is
-lost and none is committed twice.
+lost and none is committed twice. A command counts as complete at the commit,
+never at the ``cwd`` beat, which a rewritten entry crosses more than once.
+``mnf_q_chk`` checks that no burst starts while the ring is stopped and that
+the first burst after a stop is written at ``CQ_TAIL``.
 
 Setting ``CQ_CTRL.ENABLE`` from 0 to 1 restarts the ring. Once nothing is
 outstanding, ``CQ_TAIL`` and the write slot go to 0 and the phase to 1, so
