@@ -339,29 +339,35 @@ module mnf_rr (
   // below the decode time of the next one.
   reg                  dr0_held_reg;
   reg                  dr1_held_reg;
+  reg                  msr_held_reg;
   /* verilator lint_off UNUSEDSIGNAL */
   reg  [`MNF_DR_W-1:0] dr0_held_data_reg;
   reg  [`MNF_DR_W-1:0] dr1_held_data_reg;
+  reg  [`MNF_DR_W-1:0] msr_held_data_reg;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
     if (!rst_n) begin
       dr0_held_reg <= 1'b0;
       dr1_held_reg <= 1'b0;
+      msr_held_reg <= 1'b0;
     end else begin
       if (dr0_valid && dr0_ready) dr0_held_reg <= 1'b1;
       else if (dr0_take) dr0_held_reg <= 1'b0;
       if (dr1_valid && dr1_ready) dr1_held_reg <= 1'b1;
       else if (dr1_take) dr1_held_reg <= 1'b0;
+      if (msr_valid && msr_ready) msr_held_reg <= 1'b1;
+      else if (msr_take) msr_held_reg <= 1'b0;
     end
   end
 
   always @(posedge clk) begin
     if (dr0_valid && dr0_ready) dr0_held_data_reg <= dr0_data;
     if (dr1_valid && dr1_ready) dr1_held_data_reg <= dr1_data;
+    if (msr_valid && msr_ready) msr_held_data_reg <= msr_data;
   end
 
-  assign result_req = {rbld_valid, drop_valid, msr_valid, dr1_held_reg, dr0_held_reg, queue_valid && head_raw} &
+  assign result_req = {rbld_valid, drop_valid, msr_held_reg, dr1_held_reg, dr0_held_reg, queue_valid && head_raw} &
                       {6{out_space && rst_n}};
 
   mnf_rr_arb #(
@@ -376,12 +382,12 @@ module mnf_rr (
 
   assign dr0_ready = rst_n && !dr0_held_reg;
   assign dr1_ready = rst_n && !dr1_held_reg;
-  assign msr_ready = msr_take;
+  assign msr_ready = rst_n && !msr_held_reg;
   assign queue_pop = raw_take || (dispatch && !pick_rcv);
   assign rq_pop = soft_take || orphan_take || (dispatch && pick_rcv);
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [`MNF_DR_W-1:0] result_dr = msr_take ? msr_data : dr1_take ? dr1_held_data_reg : dr0_held_data_reg;
+  wire [`MNF_DR_W-1:0] result_dr = msr_take ? msr_held_data_reg : dr1_take ? dr1_held_data_reg : dr0_held_data_reg;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [ID_W-1:0] result_id = result_dr[`MNF_DR_ID];
   wire [CTX_W-1:0] result_ctx = ctx_reg[result_id];

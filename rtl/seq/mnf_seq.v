@@ -94,6 +94,15 @@ module mnf_seq #(
 
   wire [   `MNF_TIM_W-1:0] tim = if_ddr ? cfg_tim_ddr : cfg_tim_sdr;
 
+  // LUN timing copy
+  // The LUN timings fan out from one q register to every context of all
+  // eight channels, so each channel takes its own copy. The copy has no reset
+  // because it reloads every cycle, also while q holds its timing registers
+  // in reset, and the values are static while commands run.
+  reg  [  `MNF_LTIM_W-1:0] ltim_reg;
+
+  always @(posedge clk) ltim_reg <= cfg_ltim;
+
   // LUN queues
   wire [`MNF_LUN_CH_W-1:0] lop_lun = {lop_data[`MNF_LOP_TGT], lop_data[`MNF_LOP_LUNSEL]};
   wire [            N-1:0] queue_ready;
@@ -247,7 +256,7 @@ module mnf_seq #(
           .busy          (ctx_busy[lun]),
           .mode_open     (mode_open[lun]),
           .tim           (tim),
-          .ltim          (cfg_ltim),
+          .ltim          (ltim_reg),
           .mode_faddr    (cfg_mode_faddr),
           .mode_fdata    (cfg_mode_fdata),
           .suspend_opcode(cfg_sched[`MNF_SCFG_SUSP_OP]),
