@@ -317,3 +317,372 @@ take their responses, so the AXI subordinate must be reset with the block.
 
 A channel soft reset affects one channel only and is described in
 ``interface.rst``. The other seven channels keep running.
+
+Known issues
+============
+
+These are the limits of the design as it stands, the tests and figures that
+fail, and the faults found by reasoning that no test has run yet. A revision
+is named wherever a figure was measured.
+
+global_reset runs in SDR
+------------------------
+
+Its doorbell in the first cycle after reset reaches dies still in NV-DDR3
+while the block is back in SDR, and FFh cannot bring them back (ONFI 4 keeps
+NV-DDR3 across FFh); ``chan_global_reset_ddr`` is the NV-DDR3 variant, with
+the dies power cycled with the block.
+
+REGEN_PARITY
+------------
+
+A regeneration does not wait for programs of its member pages, so firmware
+posts it after they have completed, and posts a program or PROG_PARITY naming
+its context only after it has completed.
+
+MOVE gaps
+---------
+
+A source codeword that fails its first decode is recovered into its relocation
+slot, and the final event of a move's ladder or soft read ends a recovery read
+in sched, not a write. The source read of a move now waits in sched's recovery
+entries for earlier programs of its page, as a recovery read does, but
+``move_src_after_program`` (seed 511) passed also on a revision without that
+hold, so it does not show the hazard at that seed (why is not traced). The
+hold takes the read's marks after its slot grant, so the read can wait for
+more writes than it must, and an erase fetched after a move can still go
+before the move's source read (reasoned, not tested). Copy-back (00h-35h,
+85h-10h) is built for moves within one LUN and plane whose program heads the
+LUN's write list, and sched sends the copy-back program as a lone page with
+nothing staged behind it. The copy-back hold starts when the read is loaded
+into the recovery entries, and the read of another move of that LUN is loaded
+only after the hold ends. A first verdict with the fail bit ends the hold, so
+recovery reads reach the LUN and the program goes with 80h-10h. A channel
+reset clears the copy-back mark, so the program goes with 80h-10h and the
+whole slot after the reset (``ver_reset_copyback``, seed 806, passes).
+
+PROG_PARITY wait
+----------------
+
+A parity page that waits for members holds its LUN and a stager slot until
+they are accumulated, so reads of that LUN wait with it. A channel reset in
+that wait completes it ABORTED, and the context is released once its last
+member is in (``xor_parity_wait_reset``, seed 1, passes). Keeping the
+PROG_PARITY in sched until its members are in needs a per-LUN flag in the
+sched pipeline, which is not built.
+
+Member count
+------------
+
+A member whose staging is still waiting for units when its channel is reset is
+cancelled from its context's count and completes ABORTED without IN_PARITY,
+and the context's PROG_PARITY then goes (``xor_member_reset``, seed 1,
+passes). A member on a LUN marked failed is staged and accumulated before seq
+answers LUN_FAILED, so it needs no cancel, and ``xor_member_failed`` shows its
+PROG_PARITY going. When the cancelled member was the only one of its stripe,
+the context stays empty and the COPY of its PROG_PARITY writes a page of
+zeros, where it used to leave the parity units' old contents in place
+(``chan_reset_empty_parity``, seed 1, passes, and ``channel_reset`` seeds 221
+to 223, which failed on that page before).
+
+Parity page aborted by a channel reset
+--------------------------------------
+
+A parity page that seq has taken is aborted, and the reset frees its units and
+so releases its context; firmware then regenerates the parity with
+REGEN_PARITY. No test runs this sequence. A parity page still staged in sched
+keeps its units and is programmed after the reset.
+
+Suspend after a cache chain
+---------------------------
+
+The page that ends a cache program chain goes with 10h on an idle LUN once the
+page before it has ended, so it can be suspended like any program.
+``fail_susp_cache_last`` (seed 524, tPROG 20,000 cycles) posts a read once
+that page is in the array (cycle 56,234) and passes: SUSPEND at 58,255, the
+read confirmed at 62,377 and completed 13,872 cycles after posting, and the
+last page ended at 83,200. The chain's 15h pages are still not suspended.
+
+Read DQ training
+----------------
+
+A sweep waits for the whole channel to go idle.
+
+Top-level test random_mix
+-------------------------
+
+Seeds 201 to 206 pass in the ``.ci/run`` recorded at 6706500, in 1,040,312 to
+2,003,941 cycles, and left the known-failures list after that run. Failed
+first decodes now wait in a spill queue behind rr's pending table, so host
+codewords no longer wait for recovery. The test reads unwritten pages, and
+each failing codeword takes a full soft step (see Recovery throughput), so its
+cycle budget was raised from 1,500,000 to 3,000,000 cycles. Seeds 201 and 204
+met the old budget with recovery still working and no wait bound fired.
+
+Use case 3 runs
+---------------
+
+All three mixes of ``make uc3`` have run to their end, 1:64:64 and 1:64:512
+(seeds 331 and 333) at cc8ce04 and 1:64:256 (seed 332) on c4ebdbf, which has
+the same RTL. Seed 332 had hung in an earlier run: a two-plane erase group of
+channel 6, target 3, LUN 0 (cid 1563 and 1564) and two reads of that LUN
+behind it never completed, with the LUN's seq context in its array-time
+wait, and the run ended at its 3,500,000-cycle watchdog. That hang was not
+traced.
+
+The read latency and the read bus time beside the data miss at every mix, and
+the write ratio misses at 1:64:512. The perf monitor prints the slowest 1 % of
+reads with the time each spent in every step. Nearly all of their time is
+spent queued in sched while a program or erase runs on their LUN. At 1:64:64
+(seed 331) the two slowest waited 144 and 134 us there with one suspend of
+their LUN, and at 1:64:512 (seed 333) the slowest waited 360 to 1,910 us with
+no suspend of their LUN while they were queued. Why those reads do not suspend
+the running operation (the aging limit, SUSP_MAX_COUNT or a rule of the
+suspend table) is not traced. At 1:64:512, 3 reads had not completed 400,000
+cycles after the run and were counted at their age.
+
+Use case 1 after cache read
+---------------------------
+
+``make uc1`` (seed 201) reaches 10.11 GB/s at cc8ce04 against
+10.2 GB/s, where it reached 10.51 GB/s before cache read was turned on. The firmware
+model turns cache read on (``SCHED_CTRL`` reset value 7), so random reads
+queued for one LUN now run as cache read chains, and sched also holds a third
+read-group member and waits for the other LUN of a target before a program
+group; which of these costs the throughput has not been measured.
+
+Use case 2, listed miss
+-----------------------
+
+``make uc2`` reaches 7.22 GB/s at seed 301 against 9.37 GB/s, up from 6.89
+GB/s, with units granted one at a time and staging codeword by codeword (seed
+302 not run). A staged member still waits 10.9 us in its sched slot for the
+next member's staging, and 5.8 us from its fourth unit to its ``std``, because
+the metadata burst, the encode and the XOR accumulation wait for all four
+units. A member that goes to seq before the next member's ``std`` and a
+PROG_PARITY that waits in sched without a LUN or stager slot are not in the
+design (see the sched unit document, Throughput breakdown).
+
+Move tests
+----------------
+
+``move_channels`` to ``move_src_after_program`` (seeds 501 to 511),
+``cb_move`` (521) and ``dr16_move_order`` (716) pass, source recovery included
+(``move_rcv_ladder``, ``move_rcv_soft``, ``move_uncorrectable``).
+``move_src_after_program`` does not show the hazard it was written for (see
+MOVE gaps). ``make uc5`` has not been run on c4ebdbf.
+
+Rebuild limits
+--------------
+
+A stripe member that fails its BF decode ends the rebuild (members get no
+ladder or soft read), and members are read one at a time.
+
+Soft read with reset registers
+------------------------------
+
+With RR_CTRL at its reset value (7) and no ladder levels, a failing codeword
+goes to a soft read with a zero LLR table, costing three reads and a min-sum
+decode before it is reported uncorrectable.
+
+Recovery throughput
+-------------------
+
+A failed first decode waits in rr's 16-entry pending table or a 2,048-record
+spill queue, and four contexts recover codewords on different LUNs. Soft reads
+land in two soft staging regions (15,168 and 15,600, with the rebuild region
+moved to 16,032), so one context reads while the single min-sum decoder works
+on another's codeword, and the regions are granted round robin. A soft step of
+random_mix is 93 % reads, about 14,400 cycles a step with the LUNs idle and
+970 of them decoding, measured with a probe on a copy of the revision before.
+With two regions ``rr_soft_parallel`` (seed 412) recovers 30 codewords on
+eight LUNs in 246,303 cycles, and random_mix seed 204 gave one result every
+7,400 cycles under host traffic instead of 14,400 and passed in 963,023
+cycles, on a build just before the last rr fix. Only two contexts can read at
+once, because the buffer has 64 words left above the rebuild region.
+
+Allocator free in the free_all cycle
+------------------------------------
+
+The formal proof of ``mnf_buf_alloc`` needs the assumption that no unit of a
+channel is freed in the cycle of that channel's ``free_all``; without it a
+unit can be granted twice. mnf_buf now ties ``free_all`` low and frees a reset
+channel's held units through the mask port after the channel has drained, so
+the assumption only matters for the allocator on its own.
+
+Timing of the whole top at 400 MHz
+----------------------------------
+
+The last ``make synth``, run on c4ebdbf, puts the linked top at -356.7 ps of
+worst slack and -477 ns of total negative slack at 400 MHz and the slow
+corner, before placement. The worst paths run from the LUN timing registers of
+``u_q/u_regs`` (``ltim_reg``) into the LUN timers of every channel, a cone
+that fans out to 8 channels of 16 LUN contexts each and grew deeper with the
+resume wait.
+
+Each channel now takes its own registered copy of the LUN timings in
+``mnf_seq``, so the path from q ends at that copy. The remaining array time of
+a suspended program or erase is already computed in two registers of
+``mnf_seq_lun_susp`` (``left_reg`` and ``resume_wait_reg``) while the die is
+suspended, so the timer loads it without arithmetic. The linked top has not
+been synthesized since, so the effect on the whole top is not measured. The
+cache program term (``cprog_left`` plus tPROG in ``mnf_seq_lun_op``) is still
+an adder in front of the timer.
+
+Mutants
+-------
+
+No row is waived and none survives. M42, M43 and M44 bring back the faults of
+M05, M30 and M32, which had left the table, and are killed. ``make mutants``
+runs every row of the table and prints the counts. The proofs of M03, M10,
+M11, M28, M39 and M40 are not rerun by ``make mutants``, which takes their
+results from the table after finding their lines (``make mutants-eqy`` reruns
+them).
+
+CI time
+-------
+
+The ``.ci/run`` recorded at 6706500 took 3,930 s with ``make test`` as
+the longest step (3,915 s), beside other runs on the machine. The one of the
+revision before took 3,435 s on a quiet machine. ``make test`` set that time:
+a 711 s top-level build, then 129 top-level runs at eight jobs in 2,714 s
+(18,800 s of CPU time), while lint (315 s), elab (274 s), formal (97 s) and
+mutants (972 s) ran beside it. The runs now start longest first by the times
+of that run, which a replay of it puts at about 220 s less (doc/dv/ci.rst).
+Even packed perfectly the runs need about 2,350 s of eight jobs, and the six
+``random_mix`` seeds hold 27 % of that, so the aim needs shorter or fewer
+top-level tests. The two Verilator lint passes check different things (a bound
+checker hides an unused RTL signal from the warning), so both stay.
+
+Program behind a cache page
+---------------------------
+
+A program staged as the next cache page goes with 10h behind the 15h page when
+a read arrives while it is staged, and seq reports the page before it only
+when both have left the array, so sched cannot suspend it and the read waits
+for both pages. The chain's own last page waits for an idle LUN and is
+suspendable, so only this case is left. Holding such a page until the LUN is
+idle would cure it at the cost of the channel units it keeps. Found by reading
+``mnf_sched_susp``, not measured.
+
+Timing of mnf_sched and mnf_rr at 400 MHz
+-----------------------------------------
+
+In the ``make synth`` of c4ebdbf, mnf_sched alone is at -70 ps register to
+register and -243 ps with its ports, and mnf_rr alone is at -294 ps with its
+ports. Both port paths depend on the SDC's input delay of 30 % of the period.
+
+The mnf_rr path starts at the ``msr_valid`` input. The min-sum result is now
+held in a register at rr's edge, as the BF results already were, and
+``msr_ready`` comes from that register. A result waits one cycle more, which
+is nothing against a min-sum decode.
+
+The mnf_sched register path runs from ``fin_lun`` (the stage 2 LUN of
+``u_pipe``) through the match against the recovery entries back into the
+recovery read hold ``lun_rcv_held``. Fixing it needs the match made one stage
+earlier from the stage 1 LUN, with a bypass for an entry loaded or freed in
+between. The port path starts at ``ch_reset_req``, which gates the eligibility
+of every LUN of the channel. A plain register on that input is not correct,
+because sched must dispatch nothing but drops from the request's first cycle
+on (``a_reset_no_dispatch`` of the sched checker) and flips the channel's
+epoch at the end of that cycle to tell the commands fetched before the reset
+from later ones. Seq and rr see the request at once, so a delayed copy in
+sched would shift both against them. Neither mnf_sched path is fixed. The
+block was at -7 ps register to register before the first channel reset drop
+was merged.
+
+Channel reset and queued commands
+---------------------------------
+
+Sched drops every command queued for a channel when its reset starts, XOR
+members, parity pages, moves and the writes behind them included, and the
+recovery and move source reads waiting in its recovery entries end ABORTED
+through rr. A dropped member is taken off its context's count over ``xcn``, a
+dropped PROG_PARITY releases its context through q, and a dropped move frees
+its relocation slot. ``ch_reset_done`` waits until nothing fetched before the
+reset is queued, which the sched checker asserts (``a_reset_done_clean``). The
+directed tests ``ver_drop_member``, ``ver_drop_parity``, ``ver_drop_move``,
+``ver_drop_held_read``, ``ver_drop_recovery`` and ``ver_drop_twice`` (seeds
+831 to 836) pass. A move whose source read runs on another channel keeps the
+destination channel's reset waiting until the read and its decode end, a
+doomed move whose source read was lost completes with rr's held status rather
+than ABORTED, and a move that waits for a slot through two resets of its
+source channel, with its program on another channel, still runs (all three
+reasoned, not run).
+
+Top-level tests reset_queued and ver_reset_random
+-------------------------------------------------
+
+``reset_queued`` (seed 531) now ends every queued command ABORTED, but only 5
+of them through sched's parts, because its 8 reads were already in recovery at
+the reset and end through rr. Why they were read before their page's program
+had ended is not traced. After the mode switch and training, reads of rows
+programmed after the reset on channel 3 end UNCORR (cid 56, row 06000), as in
+the test's first run, which points at seq or training rather than sched. The
+test stays on the known-failures list. ``ver_reset_random`` seed 811 passes
+since sched drops every queued command, and seeds 812 and 813 fail on the same
+fault. Stripe members fetched before the reset (812: cid 189 on channel 2 and
+cid 230 on channel 7; 813: cid 197 of channel 0, target 5, row 04b00,
+completed at cycle 569,340) complete ABORTED without IN_PARITY although their
+pages were accumulated into their contexts, so the parity of those stripes
+holds pages that the firmware is told are not in them. Seed 812 passed with
+the channel reset drop alone and fails after the merge with the codeword unit
+grants, which also change what a reset does to a staging job. Not traced.
+
+Staged program and channel reset
+--------------------------------
+
+The units of a program whose ``std`` waits in buf's output slice at a channel
+reset are marked staged when the stager pushes the ``std`` into the slice, so
+the reset keeps them. Fixed by reasoning from the RTL, and no test provokes
+the case, which needs sched's LUN operation queue of the reset channel full
+during the reset and a second ``std`` of that channel behind sched's skid.
+
+AXI writes outstanding
+----------------------
+
+The requirements allow 32 writes outstanding, but buf lets up to four bursts
+share a write ID (data and metadata bursts of one codeword, split at 4 KiB),
+so more than 32 write bursts can be outstanding. A copy of seq that served one
+LUN's unit requests in a row raised the short window of ``uc1_short`` (seed
+205) from 7.69 to 9.70 GB/s and then stopped on the AXI memory model's limit,
+33 writes outstanding at cycle 277,658. That change is not in the design. The
+test passes on the design as it stands, and buf does not yet count its
+outstanding write bursts.
+
+Completion write error
+----------------------
+
+After a SLVERR on a completion write, q sends the entry again to the same
+slot, as the interface says, and ``f_entry_once`` of the top checker counts it
+as a second completion (``ver_cq_error``, seed 843, a known failure). How
+CQ_CTRL.STOPPED is cleared is not written down.
+
+Wait bounds of sched and rr
+---------------------------
+
+``mnf_wait_chk`` bounds a command in sched, a parity page with every member in
+and a recovery context, but with LTIM_TIMEOUT at its reset value these bounds
+lie far beyond any test's cycle budget, and the recovery context bound allows
+2,048 recoveries ahead, so they catch a hang only in a test that lowers
+LTIM_TIMEOUT.
+
+Suspend polling
+---------------
+
+Seq polls a suspending die from tWB on at ``LTIM_POLL``, about seven polls per
+suspend in use case 3 (327 ns per read at 1:64:64, seed 331), because no
+register gives tSUS. A resumed program or erase now waits for the rest of its
+array time before its first poll.
+
+Use case 3 bus-time figure
+--------------------------
+
+``test_uc3`` prints a read's bus time from the die trace by counting each
+CE_n-low stretch that holds the read's 30h or is charged to its LUN, and CE_n
+stays low on the last target while the engine is idle, so a stretch can hold
+the read's tR or the other LUN's program data. The perf monitor charges engine
+cycles to the phase on the bus and gives 0.50 us per read for the read's own
+phases and 0.91 us with its suspend and resume at 1:64:64 (seed 331, on a
+build with the resume wait and the unit request change that is not in the
+design). Reasoned from the test and the die model, no single read traced.
