@@ -154,10 +154,10 @@ in `build/synth/<block>.timing.rpt`.
 | Block | In the top | Cells | Macros | Worst slack alone | Register to register | Revision | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | mnf_xor | 1 | 43,377 | none | +835 ps | +1,576 ps | 873b163 | `make syn-mnf_xor` |
-| mnf_rr | 1 | 47,319 | 16 fakeregfile_128x64 | +262.6 ps | +262.6 ps | 89ebf9d | `make syn-mnf_rr` |
+| mnf_rr | 1 | 47,319 | 16 fakeregfile_128x64 | +262.6 ps | +262.6 ps (the worst path) | 89ebf9d | `make syn-mnf_rr` |
 | mnf_q | 1 | 42,526 | 24 fakeregfile_128x64, 4 fakeram7_256x256 | +561 ps | +1,331 ps | 873b163 | `make syn-mnf_q` |
 | mnf_sched | 1 | 168,648 | 22 fakeregfile_128x64 | -243 ps | -70 ps | c4ebdbf | `make syn-mnf_sched` |
-| mnf_chan | 8 | 182,524 | none | +66 ps | +381 ps | 873b163 | `make syn-mnf_chan` |
+| mnf_chan | 8 | 197,904 | none | +100.3 ps | not measured | 89ebf9d | `make syn-mnf_chan` |
 | mnf_ms | 1 | 446,926 | 164 fakeregfile_128x64, 20 fakeram7_256x256 | +602 ps | +602 ps | 873b163 | `make syn-mnf_ms` |
 | mnf_buf | 1 | 428,578 | 64 fakeram7_256x256 | +342 ps | +1,072 ps | 873b163 | `make syn-mnf_buf` |
 | mnf_enc | 1 | 218,642 | none | +1,296 ps | +1,296 ps | 873b163 | `make syn-mnf_enc` |
@@ -170,8 +170,9 @@ mnf_sched row, and mnf_rr at -294 ps alone from its `msr_valid` input. Its
 worst paths run from the LUN timing registers in `u_q/u_regs` to the LUN
 timers of every channel. Each channel now takes its own registered copy of
 those timings, and rr holds the min-sum result in a register at its edge.
-The linked top has not been timed since (see Timing of the whole top in the
-known issues).
+The worst path of mnf_chan alone now starts at its `cfg_tim_ddr` input and
+ends at the LUN timers. The linked top has not been timed since (see Timing
+of the whole top in the known issues).
 
 The circulant width of mnf_bf and mnf_enc (`CIRC`) and the lane count of
 mnf_ms (`LANES`) are parameters for reduced-size builds, which
