@@ -527,7 +527,10 @@ a suspended program or erase is already computed in two registers of
 suspended, so the timer loads it without arithmetic. The linked top has not
 been synthesized since, so the effect on the whole top is not measured. The
 cache program term (``cprog_left`` plus tPROG in ``mnf_seq_lun_op``) is still
-an adder in front of the timer.
+an adder in front of the timer. ``make syn-mnf_chan`` at 89ebf9d gives
++100.3 ps alone, and its worst path now starts at the ``cfg_tim_ddr`` input
+and ends at the LUN timers. The interface timings (``cfg_tim_sdr`` and
+``cfg_tim_ddr``) come from q as the LUN timings do and are not copied yet.
 
 Mutants
 -------
@@ -575,7 +578,8 @@ ports. Both port paths depend on the SDC's input delay of 30 % of the period.
 The mnf_rr path starts at the ``msr_valid`` input. The min-sum result is now
 held in a register at rr's edge, as the BF results already were, and
 ``msr_ready`` comes from that register. A result waits one cycle more, which
-is nothing against a min-sum decode.
+is nothing against a min-sum decode. ``make syn-mnf_rr`` at 89ebf9d gives
++262.6 ps alone, on a path inside the block.
 
 The mnf_sched register path runs from ``fin_lun`` (the stage 2 LUN of
 ``u_pipe``) through the match against the recovery entries back into the
