@@ -121,7 +121,7 @@ make target before it is quoted.
 | Decoder busy cycles per codeword in use case 1 (RBER 1e-3) | | 276.7 and 275.2 for the two BF decoders | ec555c4 | `make uc1` |
 | BF decoder cycles per codeword at RBER 2e-3, jobs back to back | at most 288 | 167.2 | a2b496a | `make test-units` (`tb_bf`) |
 | BF decoder cycles per codeword at RBER 1e-3 | | 154.4 | a2b496a | `make test-units` (`tb_bf`) |
-| Bus time of a page read beside its data, NV-DDR3, idle channel | at most 0.9 us | 727.5 ns (291 cycles) | fdd5032 | `make test-top` (`ddr_read_bus_time`) |
+| Bus time of a page read beside its data, NV-DDR3, idle channel | at most 0.9 us | 727.5 ns (291 cycles) | 89ebf9d | `make test-top` (`ddr_read_bus_time`) |
 | Encoder cycles per page, jobs back to back | | 529 | a2b496a | `make test-units` (`tb_enc`) |
 | Min-sum decoder cycles for 20 iterations | at most 11,600 (29 us) | 11,534 (28.8 us) | f198ecc | `make test-units` (`tb_ms`) |
 | Use case 2 write throughput | at least 9.37 GB/s | 7.22 GB/s at seed 301, missed | f0daa31 | `make uc2` |
