@@ -154,7 +154,7 @@ in `build/synth/<block>.timing.rpt`.
 | Block | In the top | Cells | Macros | Worst slack alone | Register to register | Revision | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | mnf_xor | 1 | 43,377 | none | +835 ps | +1,576 ps | 873b163 | `make syn-mnf_xor` |
-| mnf_rr | 1 | 47,319 | 16 fakeregfile_128x64 | +262.6 ps | +262.6 ps (the worst path) | 89ebf9d | `make syn-mnf_rr` |
+| mnf_rr | 1 | 47,319 | 16 fakeregfile_128x64 | +262.6 ps | +262.6 ps | 89ebf9d | `make syn-mnf_rr` |
 | mnf_q | 1 | 42,526 | 24 fakeregfile_128x64, 4 fakeram7_256x256 | +561 ps | +1,331 ps | 873b163 | `make syn-mnf_q` |
 | mnf_sched | 1 | 168,648 | 22 fakeregfile_128x64 | -243 ps | -70 ps | c4ebdbf | `make syn-mnf_sched` |
 | mnf_chan | 8 | 197,904 | none | +100.3 ps | not measured | 89ebf9d | `make syn-mnf_chan` |
@@ -166,8 +166,8 @@ in `build/synth/<block>.timing.rpt`.
 
 The rows of 873b163 come from the `make synth` of the tree before the merge
 that c4ebdbf holds. The `make synth` of c4ebdbf gave the linked top and the
-mnf_sched row, and mnf_rr at -294 ps alone from its `msr_valid` input. Its
-worst paths run from the LUN timing registers in `u_q/u_regs` to the LUN
+mnf_sched row, and mnf_rr at -294 ps alone from its `msr_valid` input. The
+linked top's worst paths run from the LUN timing registers in `u_q/u_regs` to the LUN
 timers of every channel. Each channel now takes its own registered copy of
 those timings, and rr holds the min-sum result in a register at its edge.
 The worst path of mnf_chan alone now starts at its `cfg_tim_ddr` input and
@@ -191,7 +191,7 @@ its parasitics.
 
 | Block | Result | Revision | Make target |
 | --- | --- | --- | --- |
-| mnf_q | stopped in clock tree synthesis at 40 % utilization: 2 of 129 hold buffers could not be placed (DPL-0036), setup at -364 ps and TNS -32.7 ns at that point | c4ebdbf | `make pnr-mnf_q` |
+| mnf_q | a first run stopped in clock tree synthesis: 2 of 129 hold buffers could not be placed (DPL-0036), setup at -364 ps and TNS -32.7 ns at that point | c4ebdbf | `make pnr-mnf_q` |
 
 ## Known issues
 
