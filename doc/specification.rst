@@ -690,3 +690,14 @@ cycles to the phase on the bus and gives 0.50 us per read for the read's own
 phases and 0.91 us with its suspend and resume at 1:64:64 (seed 331, on a
 build with the resume wait and the unit request change that is not in the
 design). Reasoned from the test and the die model, no single read traced.
+
+Module size
+-----------
+
+Seven modules are past 600 lines once comments and blank lines are left
+out: ``mnf_sched_pipe`` (1,257), ``mnf_seq_lun`` (981), ``mnf_top`` (888),
+``mnf_sched`` (874), ``mnf_rr`` (724), ``mnf_rr_rcv`` (721) and
+``mnf_buf_stager`` (672). Of the 888 lines of ``mnf_top``, 558 are port
+connections and 296 are port and net declarations, so its logic is about 34
+lines, and a split would only move instance lists and the testbench's
+hierarchical references. The other six are not split yet.

@@ -230,3 +230,4 @@ under the same title.
 | Wait bounds of sched and rr | with the reset `LTIM_TIMEOUT` the bounds lie past every test's budget |
 | Suspend polling | no tSUS register, so a suspending die is polled at `LTIM_POLL` |
 | Use case 3 bus-time figure | the die-trace figure counts idle CE_n-low time, use the perf monitor figure |
+| Module size | seven modules are past 600 lines, `mnf_top` only by its port lists |
