@@ -217,7 +217,7 @@ under the same title.
 | Soft read with reset registers | with no ladder levels a failing codeword costs a soft read with a zero LLR table |
 | Recovery throughput | two soft regions, so only two recovery contexts read at once |
 | Allocator free in the free_all cycle | the allocator's proof assumes no free in a `free_all` cycle, which mnf_buf guarantees |
-| Timing of the whole top at 400 MHz | -356.7 ps before placement at c4ebdbf, LUN timing paths now registered per channel, not retimed |
+| Timing of the whole top at 400 MHz | -356.7 ps before placement at c4ebdbf, LUN timing paths now registered per channel, top not timed again |
 | Mutants | no row waived or survived, six proofs taken from the table |
 | CI time | about an hour, set by the top-level runs |
 | Program behind a cache page | a read waits for both pages of a 15h pair, found by reading the RTL |
