@@ -62,8 +62,13 @@ module mnf_axi_mem
   burst_t r_bursts[$];
   int writes_out[32];
   int reads_out[32];
+  localparam int OUTSTANDING_LIMIT = 32;
+
+  // Bursts from address handshake to B, or to the last R beat
   int writes_total;
   int reads_total;
+  bit writes_over;
+  bit reads_over;
   int w_beat;
   bit [1:0] w_resp;
   int protocol_errors;
@@ -131,6 +136,8 @@ module mnf_axi_mem
       end
       writes_total = 0;
       reads_total = 0;
+      writes_over = 0;
+      reads_over = 0;
       w_beat = 0;
       w_resp = 2'b00;
       cycle <= cycle + 1;
@@ -277,10 +284,15 @@ module mnf_axi_mem
         end
       end
 
+      // Outstanding limit, one error each time a count passes 32
       if (reads_total > max_reads_out) max_reads_out = reads_total;
       if (writes_total > max_writes_out) max_writes_out = writes_total;
-      if (max_reads_out > 32 || max_writes_out > 32)
-        protocol_error($sformatf("%0d reads and %0d writes outstanding", max_reads_out, max_writes_out));
+      if (reads_total > OUTSTANDING_LIMIT && !reads_over)
+        protocol_error($sformatf("%0d reads outstanding at cycle %0d", reads_total, cycle));
+      if (writes_total > OUTSTANDING_LIMIT && !writes_over)
+        protocol_error($sformatf("%0d writes outstanding at cycle %0d", writes_total, cycle));
+      reads_over = reads_total > OUTSTANDING_LIMIT;
+      writes_over = writes_total > OUTSTANDING_LIMIT;
       if ((awvalid && !awready) || (wvalid && !wready) || (arvalid && !arready)) stall_cycles++;
 
       awready <= chance(axi_config::aw_ready_pct);
