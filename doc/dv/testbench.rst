@@ -117,8 +117,10 @@ The model checks, with assertions and with its own bookkeeping, that:
 
 * every burst is INCR, of size 32 bytes, at most 128 beats long, aligned to 32
   bytes and within one 4 KiB page,
-* at most 32 reads and 32 writes are outstanding (the most seen on one ID is
-  reported at the end of the test),
+* at most 32 reads and 32 writes are outstanding, counted in bursts from the
+  address handshake to the B response or to the last R beat (the most seen on
+  one ID is reported at the end of the test, and one error is counted each
+  time either count passes 32),
 * the ``W`` beats of each burst number ``AWLEN + 1`` with ``WLAST`` on the last
   one only, with ``W`` allowed to run ahead of ``AW``,
 * ``AW``, ``W`` and ``AR`` hold their payload until the handshake,
@@ -1013,6 +1015,33 @@ ver_fetch_error         SLVERR on the third of four descriptors of       ``SQ_CT
 ver_cq_error            SLVERR on the next completion slot, then         ``CQ_CTRL.STOPPED``, RING_ERR, the entry not
                         ``STOPPED`` cleared                              taken, then the program completes once and a
                                                                          read of it is OK
+rst_move_remote_src     a MOVE from channel 2 to channel 5 with tR       the move ends ABORTED once, after its source
+                        60,000, channel 5 reset while the source read is read's final event, the destination is not
+                        in the array, a read and a program on each other programmed, the other channels OK, a second move
+                        channel                                          after NV-DDR3 and training ends OK
+rst_move_lost_src       as rst_move_remote_src, with the source channel  as rst_move_remote_src, without the order check
+                        2 reset instead
+rst_move_slot_twice     moves A and B hold both relocation slots behind  A and B still pending after the second reset, C
+                        programs with tPROG 120,000, move C from channel ends ABORTED once without a read of its source,
+                        3 to channel 6 waits for a slot while channel 3  A and B OK, a new move from channel 3 OK
+                        is reset twice
+rst_parity_regen        a stripe of four members and context 2, the last the parity page ends ABORTED without IN_PARITY
+                        member queued behind a program with tPROG        and never reaches the die, every member OK with
+                        120,000, its PROG_PARITY on channel 5 waiting    IN_PARITY, the context reads free, the new
+                        for it, then a reset of channel 5, REGEN_PARITY  parity page rebuilds a dead member in all four
+                        into context 7 and the parity on die 45          codewords
+rst_staged_slice        eight programs on channel 4 staged with R valid  a std of the channel waits at buf's output
+                        in 8 % of cycles, reads of the channel posted,   during the reset, every program completes once,
+                        then a reset                                     OK when staged before or during the reset,
+                                                                         without IN_PARITY, two rounds of programs and
+                                                                         reads on the channel OK afterwards
+axi_write_limit         64 full-page reads on all channels, write        write bursts outstanding reach 32 and stay at 32
+                        response latency 2 to 4, then B held for 30,000  through the hold, never 33, every read OK with
+                        cycles                                           its data
+axi_read_limit          64 programs on all channels with read latency 2  read bursts outstanding reach 32 and stay at 32
+                        to 4, R held for 30,000 cycles once they are     through the hold, never 33, every command OK,
+                        fetched, 16 reads posted on rings 0 and 2 into   every page reads back
+                        the hold
 ======================= ================================================ ================================================
 
 ``ver_pair_groups`` was written for the hang of use case 3 at 1:64:256
