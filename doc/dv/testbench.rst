@@ -1044,6 +1044,19 @@ axi_read_limit          64 programs on all channels with read latency 2  read bu
                         the hold
 ======================= ================================================ ================================================
 
+``rst_move_remote_src`` (seed 851), ``rst_move_lost_src`` (852),
+``rst_parity_regen`` (854) and ``axi_read_limit`` (862) pass. In
+``rst_move_remote_src`` the reset of the destination channel waited until the
+source read ended, 65,000 cycles later, which the interface allows.
+``rst_move_slot_twice`` (853) fails because the move that waited through two
+resets of its source channel reads its source and ends OK.
+``rst_staged_slice`` (855) does not reach its case, since no ``std`` of the
+channel waited at buf's output during the reset, and two reads of the channel
+posted just before the reset never complete. ``axi_write_limit`` (861) stops
+on 33 writes outstanding, because buf does not count the bursts that share a
+write ID. ``uc1_short`` (205) and ``random_mix`` (201) pass with the AXI
+model's outstanding check.
+
 ``ver_pair_groups`` was written for the hang of use case 3 at 1:64:256
 (seed 332), in which four-plane program groups stayed uncompleted, as the
 case where a group must wait for the other LUN of its target to be quiet
