@@ -127,9 +127,10 @@
   endtask
 
   // The members are programmed and REGEN_PARITY is posted behind them in the
-  // same ring, so its member reads meet programs that are still running.
-  // The parity goes to another die and is read back, and a dead member page
-  // is then rebuilt through it.
+  // same ring. Each member program waits on its LUN behind a program of
+  // another block, so the walk meets member programs that are still queued
+  // as well as running. The parity goes to another die and is read back,
+  // and a dead member page is then rebuilt through it.
   task automatic test_rbld_regen_early();
     rec_stripe stripe;
     nfc_cmd programs[$];
@@ -146,9 +147,11 @@
     bring_up();
     rec_configure(32'h7, '{2, -2}, 8'h89);
 
-    // Members without XOR, then the regeneration
+    // Fillers, members without XOR, then the regeneration
     stripe = rec_make_stripe(3, 5, 60, 0, 20'h06200, 5);
     regen_ctx = stripe.ctx;
+    foreach (stripe.dies[i])
+      fw.post(make_program(stripe.dies[i] / 8, stripe.dies[i] % 8, stripe.lunsel, stripe.row + 20'h400));
     foreach (stripe.dies[i]) begin
       nfc_cmd cmd;
       cmd = make_program(stripe.dies[i] / 8, stripe.dies[i] % 8, stripe.lunsel, stripe.row);
