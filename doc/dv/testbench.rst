@@ -217,10 +217,15 @@ descrambles it and decodes it.
    ``MS_NORM``, with the CRC check unless ``NO_CRC`` is set.
 #. Rebuild, when ``RR_CTRL.REBUILD`` is set and the read has its XOR flag.
    The same codeword of every other die in the descriptor's stripe mask is
-   read from the die model at ``RR_DEFAULT`` and decoded with the BF model,
-   with the CRC check off for the parity page. Any member that fails ends
-   the rebuild. Otherwise the XOR of their information bytes passes when
-   zlib's CRC-32 matches all eight sectors, and it is the expected data.
+   taken from die 0 up, read from the die model at ``RR_DEFAULT`` and
+   decoded with the BF model, with the CRC check off for the parity page. A
+   member that fails that decode goes through steps 1 and 2 as above, never
+   through a nested rebuild, and its ladder and soft reads count in the die
+   trace checks like those of the read itself. The first member that is
+   still uncorrectable ends the rebuild. Otherwise the XOR of the members'
+   information bytes passes when zlib's CRC-32 matches all eight sectors,
+   and it is the expected data. ``member_fixed`` of ``rec_model`` counts
+   the members by the step that decoded them.
 
 Otherwise the codeword is uncorrectable, its bit is in the mask and its
 buffers must be untouched. A codeword that passes a step must reach the host
@@ -295,10 +300,12 @@ Property                 Rule
 ``a_dr_streams``         each result has its job, 144 loaded words at the
                          job's addresses and 132 written words at offsets 0 to
                          131 in order
-``a_entry_once``         every completion entry that is not INVALID closes an open
-                         token of its tag
-``a_token_bound``        a tag is not issued a third time while two of its
-                         completions are outstanding
+``a_entry_once``         every committed completion entry that is not INVALID
+                         closes an open token of its tag
+``a_token_bound``        a tag is not issued again before its entry is committed
+``a_cq_restart``         no completion burst starts after a completion write
+                         error while a burst in flight at the error is
+                         unanswered
 ======================== ===========================================================
 
 The distance check does not use the decoder's flag. The decoder writes back
@@ -310,6 +317,17 @@ the received word from the decoder's read responses and the decisions from
 its write requests, both on the buffer ports inside ``mnf_top``, and calls
 the C encoder when the result is accepted. A result with ``FLIPS`` saturated
 at 4,095 is skipped here and is left to the full syndrome check below.
+
+The completion checks follow the commit point of the interface (Completion
+write errors). The checker pairs every ``W`` burst with its address in
+``AW`` order, keeps the bursts of write IDs 0 and 1 with their entries, and
+commits a burst's entries when it and every older completion burst have an
+``OKAY`` response. An error response voids the failed burst, every
+completion burst issued after it and any that starts within the two cycles
+before ``STOPPED`` is set, because the block writes those entries again. An
+entry crossing ``cwd`` is therefore not a completion. For example, with four
+entries in one burst and an ``SLVERR`` on the second slot, none of the four
+closes its token until the rewritten burst is answered ``OKAY``.
 
 Full syndrome checkers
 ----------------------
@@ -729,6 +747,22 @@ rec_rebuild            NV-DDR3, ``RR_CTRL`` 7 with levels ±2, two stripes    ev
 rec_rebuild_busy       NV-DDR3, ``RR_CTRL`` 4, a stripe of four pages        the codeword rebuilt as the model predicts, the first
                        with one dead page, its PROG_PARITY and a read of     member read before the end of the parity program and
                        the dead page posted together                         the read of the parity page after it
+rbld_member_ladder     NV-DDR3, ``RR_CTRL`` 7 with eight ladder levels ±2 to status OK, both codewords rebuilt by the model into
+                       ±8, a closed stripe of five pages, a dead page read   the programmed data and the host data equal to it,
+                       with mask 0011b, and another member whose drift is    both member codewords fixed by the ladder in the
+                       tuned until the model fixes its two codewords by a    model, ladder and soft Set Features per step in the
+                       ladder level and not by the first decode              die trace
+rbld_member_soft       as rbld_member_ladder with levels ±1, and the         as rbld_member_ladder, with both member codewords
+                       member's error scale tuned until the model needs the  fixed by the soft read
+                       soft read for its two codewords
+rbld_regen_early       NV-DDR3, five programs without XOR and a REGEN_PARITY REGEN_PARITY OK and posted before the last member
+                       naming their stripe posted together in ring 1,        program ended, every member read after its own
+                       PROG_PARITY of the context on die 61, a read of it    program ended (die trace), the parity page on the die
+                       (``NO_CRC``), then a read of a dead member naming the and read back as the model's XOR, the dead page
+                       stripe with the new parity page                       rebuilt into its programmed data
+rbld_stripe32          NV-DDR3, a closed stripe of 31 pages and its parity   status OK, 31 member reads in the model, the rebuilt
+                       page at LUN select 1, one codeword of a dead page     data, and the time from the first member read in the
+                       read naming the stripe                                die trace to the completion (printed)
 chan_target_reset      NV-DDR3, a program, RESET of its target, Get          channel still in NV-DDR3, timing-mode feature kept
                        Features of the timing mode, reads and a program on   (20h), data of every read
                        both LUNs of the target
@@ -1010,9 +1044,12 @@ ver_fetch_error         SLVERR on the third of four descriptors of       ``SQ_CT
                         ring 0, a program on ring 1, then ``STOPPED``    slot, RING_ERR, the first two reads complete
                         cleared                                          and the last two not, ring 1 runs, all four OK
                                                                          after the restart
-ver_cq_error            SLVERR on the next completion slot, then         ``CQ_CTRL.STOPPED``, RING_ERR, the entry not
-                        ``STOPPED`` cleared                              taken, then the program completes once and a
-                                                                         read of it is OK
+ver_cq_error            firmware taking entries up to ``CQ_TAIL``,       ``CQ_CTRL.STOPPED``, RING_ERR, ``CQ_TAIL``,
+                        SLVERR on the next completion slot and a         ``CMD_DONE_COUNT`` and ``TAGS_FREE`` unchanged
+                        program, ``CQ_CTRL`` written with 0x5, a read of by the failed entry, then the program complete
+                        the page; then SLVERR on the second of the next  once and ``CQ_TAIL`` past it; with four entries
+                        slots and four invalid descriptors in one        firmware holds exactly those below ``CQ_TAIL``,
+                        doorbell, ``CQ_CTRL`` written with 0x5           every entry complete once after the restart
 ======================= ================================================ ================================================
 
 ``ver_pair_groups`` was written for the hang of use case 3 at 1:64:256

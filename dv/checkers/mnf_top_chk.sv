@@ -23,7 +23,10 @@ module mnf_top_chk (
     input logic         m_axi_wlast,
     input logic         m_axi_wvalid,
     input logic         m_axi_wready,
+    input logic         m_axi_bvalid,
     input logic         m_axi_bready,
+    input logic [  4:0] m_axi_bid,
+    input logic [  1:0] m_axi_bresp,
     input logic [  4:0] m_axi_arid,
     input logic [ 63:0] m_axi_araddr,
     input logic [  7:0] m_axi_arlen,
@@ -325,55 +328,174 @@ module mnf_top_chk (
     else $error("BF decoder %0d buffer traffic does not match its jobs", d);
   end
 
-  // Every token completes exactly once. q may free a tag as soon as its entry is
-  // queued, so a reissued tag can overtake the old entry and a count of two is legal.
-  logic [1:0] tag_count[512];
-  logic       tok_fire;
-  logic       cqe_fire;
-  logic       cqe_counted;
-  logic [8:0] tok_tag;
-  logic [8:0] cqe_tag;
-  logic       entry_without_token;
-  logic       token_overrun;
-  int         tags_live;
+  // Completion commit. Write IDs 0 and 1 carry the completion bursts, one
+  // entry per beat. A command is complete when its burst and every older
+  // completion burst have an OKAY response. An error response voids the
+  // failed burst and every completion burst issued after it up to the stop,
+  // because those entries are written again once STOPPED is cleared.
+  localparam int CQ_STOP_CYCLES = 2;
+
+  logic         tok_fire;
+  logic         cqe_fire;
+  logic [8:0]   tok_tag;
+  logic         aw_fire;
+  logic         w_fire;
+  logic         b_fire;
+  logic         entry_without_token_q;
+  logic         token_overrun_q;
+  logic         cq_early_restart_q;
+  logic [8:0]   bad_tag_q;
+  int           tag_open[512];
+  int           tags_live;
+  int           cq_committed;
+  int           cq_voided;
+
+  bit           aw_is_cpl[$];
+  int           aw_cpl_seq[$];
+  logic [255:0] w_beats[$];
+  logic [255:0] w_bursts[$][$];
+  int           cq_seq[$];
+  logic [255:0] cq_entries[$][$];
+  bit           cq_answered[$];
+  int           cq_b_order[2][$];
+  bit           cq_void[int];
+  int           cq_seq_next;
+  int           cq_stop_left;
 
   assign tok_fire = tok_valid && tok_ready;
   assign cqe_fire = cwd_valid && cwd_ready;
   assign tok_tag = tok_data[8:0];
-  assign cqe_tag = cwd_data[120:112];
+  assign aw_fire = m_axi_awvalid && m_axi_awready;
+  assign w_fire = m_axi_wvalid && m_axi_wready;
+  assign b_fire = m_axi_bvalid && m_axi_bready;
 
   // Invalid descriptors and programs that name a closing XOR context never
-  // become tokens, so their entries are not counted. A REGEN_PARITY that rr
+  // become tokens, so their entries close nothing. A REGEN_PARITY that rr
   // refuses with INV_CTX was a token, and its tag then has one open.
-  assign cqe_counted = cqe_fire && cwd_data[23:16] != 8'h07 &&
-      (cwd_data[23:16] != 8'h08 || tag_count[cqe_tag] != 2'd0 || (tok_fire && tok_tag == cqe_tag));
-  assign entry_without_token = cqe_counted && tag_count[cqe_tag] == 2'd0 &&
-      !(tok_fire && tok_tag == cqe_tag);
-  assign token_overrun = tok_fire && tag_count[tok_tag] == 2'd2 && !(cqe_counted && cqe_tag == tok_tag);
+  // Returns 1 for an entry that closes no open token
+  function automatic bit commit_entry(logic [255:0] entry, output logic [8:0] tag);
+    logic [7:0] status;
+    status = entry[23:16];
+    tag = entry[120:112];
+    if (status == 8'h07) return 1'b0;
+    if (status == 8'h08 && tag_open[tag] == 0) return 1'b0;
+    cq_committed++;
+    if (tag_open[tag] == 0) return 1'b1;
+    tag_open[tag]--;
+    tags_live--;
+    return 1'b0;
+  endfunction
 
   always @(posedge clk) begin
+    entry_without_token_q <= 1'b0;
+    token_overrun_q <= 1'b0;
+    cq_early_restart_q <= 1'b0;
     if (!rst_n) begin
-      for (int t = 0; t < 512; t++) tag_count[t] <= 2'd0;
-      tags_live <= 0;
+      foreach (tag_open[t]) tag_open[t] = 0;
+      tags_live = 0;
+      aw_is_cpl.delete();
+      aw_cpl_seq.delete();
+      w_beats.delete();
+      w_bursts.delete();
+      cq_seq.delete();
+      cq_entries.delete();
+      cq_answered.delete();
+      cq_b_order[0].delete();
+      cq_b_order[1].delete();
+      cq_void.delete();
+      cq_stop_left = 0;
     end else begin
-      if (tok_fire && !(cqe_counted && cqe_tag == tok_tag)) tag_count[tok_tag] <= tag_count[tok_tag] + 2'd1;
-      if (cqe_counted && !(tok_fire && cqe_tag == tok_tag) && tag_count[cqe_tag] != 2'd0)
-        tag_count[cqe_tag] <= tag_count[cqe_tag] - 2'd1;
-      tags_live <= tags_live + (tok_fire ? 1 : 0) - (cqe_counted ? 1 : 0);
+      // Tokens
+      if (tok_fire) begin
+        if (tag_open[tok_tag] != 0) begin
+          token_overrun_q <= 1'b1;
+          bad_tag_q <= tok_tag;
+        end
+        tag_open[tok_tag]++;
+        tags_live++;
+      end
+
+      // Address and data of every write, paired in address order
+      if (aw_fire) begin
+        aw_is_cpl.push_back(m_axi_awid < 5'd2);
+        if (m_axi_awid < 5'd2) begin
+          if (cq_stop_left != 0) cq_void[cq_seq_next] = 1'b1;
+          else if (cq_void.num() != 0) cq_early_restart_q <= 1'b1;
+          aw_cpl_seq.push_back(cq_seq_next);
+          cq_b_order[m_axi_awid[0]].push_back(cq_seq_next);
+          cq_seq_next++;
+        end
+      end
+      if (w_fire) begin
+        w_beats.push_back(m_axi_wdata);
+        if (m_axi_wlast) begin
+          w_bursts.push_back(w_beats);
+          w_beats.delete();
+        end
+      end
+      while (aw_is_cpl.size() != 0 && w_bursts.size() != 0) begin
+        bit completion;
+        completion = aw_is_cpl.pop_front();
+        if (completion) begin
+          cq_seq.push_back(aw_cpl_seq.pop_front());
+          cq_entries.push_back(w_bursts[0]);
+          cq_answered.push_back(1'b0);
+        end
+        void'(w_bursts.pop_front());
+      end
+
+      // Responses. An error voids every completion burst issued from the
+      // failed one on, and those issued before STOPPED is set.
+      if (cq_stop_left != 0) cq_stop_left--;
+      if (b_fire && m_axi_bid < 5'd2 && cq_b_order[m_axi_bid[0]].size() != 0) begin
+        int seq;
+        seq = cq_b_order[m_axi_bid[0]].pop_front();
+        foreach (cq_seq[i]) if (cq_seq[i] == seq) cq_answered[i] = 1'b1;
+        if (m_axi_bresp != 2'b00) begin
+          for (int later = seq; later < cq_seq_next; later++) cq_void[later] = 1'b1;
+          cq_stop_left = CQ_STOP_CYCLES + 1;
+        end
+      end
+
+      // Commit in issue order
+      while (cq_seq.size() != 0 && cq_answered[0]) begin
+        int seq;
+        logic [255:0] entries[$];
+        seq = cq_seq.pop_front();
+        entries = cq_entries.pop_front();
+        void'(cq_answered.pop_front());
+        if (cq_void.exists(seq)) begin
+          cq_void.delete(seq);
+          cq_voided++;
+        end else begin
+          foreach (entries[i]) begin
+            logic [8:0] tag;
+            if (commit_entry(entries[i], tag)) begin
+              entry_without_token_q <= 1'b1;
+              bad_tag_q <= tag;
+            end
+          end
+        end
+      end
     end
   end
 
   a_entry_once :
-  assert property (@(posedge clk) disable iff (!rst_n) cqe_counted |-> !entry_without_token)
-  else $error("completion entry for tag %0d without an open token", cqe_tag);
+  assert property (@(posedge clk) disable iff (!rst_n) !entry_without_token_q)
+  else $error("completion entry for tag %0d committed without an open token", bad_tag_q);
   a_token_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) tok_fire |-> !token_overrun)
-  else $error("tag %0d issued a third time with no completion", tok_tag);
+  assert property (@(posedge clk) disable iff (!rst_n) !token_overrun_q)
+  else $error("tag %0d issued again before its completion entry was committed", bad_tag_q);
+  a_cq_restart :
+  assert property (@(posedge clk) disable iff (!rst_n) !cq_early_restart_q)
+  else $error("completion burst started while a burst in flight at a completion write error is unanswered");
 
   f_entry_once :
-  assert property (@(posedge clk) !rst_n || !entry_without_token);
+  assert property (@(posedge clk) !rst_n || !entry_without_token_q);
   f_token_bound :
-  assert property (@(posedge clk) !rst_n || !token_overrun);
+  assert property (@(posedge clk) !rst_n || !token_overrun_q);
+  f_cq_restart :
+  assert property (@(posedge clk) !rst_n || !cq_early_restart_q);
 
   // Called by the testbench when every posted command has completed
   function automatic int open_tokens();
@@ -414,7 +536,10 @@ bind mnf_top mnf_top_chk u_mnf_top_chk (
     .m_axi_wlast  (m_axi_wlast),
     .m_axi_wvalid (m_axi_wvalid),
     .m_axi_wready (m_axi_wready),
+    .m_axi_bvalid (m_axi_bvalid),
     .m_axi_bready (m_axi_bready),
+    .m_axi_bid    (m_axi_bid),
+    .m_axi_bresp  (m_axi_bresp),
     .m_axi_arid   (m_axi_arid),
     .m_axi_araddr (m_axi_araddr),
     .m_axi_arlen  (m_axi_arlen),

@@ -24,6 +24,10 @@
     int irq_seen;
     int ring_errors;
     int ch_reset_events;
+    // Take completions only up to CQ_TAIL, as firmware must once a completion
+    // write can fail. Off by default, so that the other tests keep their
+    // APB traffic.
+    bit cq_to_tail;
 
     bit [7:0] tim_sdr[16];
     bit [7:0] tim_ddr[16];
@@ -262,9 +266,17 @@
 
     task drain_cq();
       int taken;
+      int tail;
+      bit [31:0] value;
       taken = 0;
+      tail = -1;
+      if (cq_to_tail) begin
+        read_reg(R_CQ_TAIL, value);
+        tail = int'(value[11:0]);
+      end
       forever begin
         bit [31:0] entry[8];
+        if (cq_head == tail) break;
         for (int i = 0; i < 8; i++) entry[i] = cq_dword(cq_head, i);
         if (entry[0][24] != cq_phase) break;
         sb.complete(entry);

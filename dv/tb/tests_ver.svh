@@ -1939,54 +1939,119 @@
       sb.check(reads[i].got_status == ST_OK, $sformatf("%s: status %02h", reads[i].describe(), reads[i].got_status));
   endtask
 
-  // SLVERR on the completion slot of the next entry. The completion ring
-  // stops with the entry unwritten, and after STOPPED is cleared the entry
-  // is written once to the same slot.
+  // Completion write errors. The ring stops with CQ_TAIL in front of the
+  // failed burst, the commands past it stay incomplete with their tags in
+  // use, and after STOPPED is cleared the entries from CQ_TAIL on are written
+  // again and complete once. Firmware takes entries only up to CQ_TAIL.
+  task automatic ver_cq_stopped(int tail, bit [31:0] done_before, string what);
+    bit [31:0] value;
+    fw.read_reg(R_CQ_CTRL, value);
+    sb.check(value[2], $sformatf("%s: CQ_CTRL.STOPPED clear after a completion write error", what));
+    fw.read_reg(R_CQ_TAIL, value);
+    sb.check(int'(value[11:0]) == tail, $sformatf("%s: CQ_TAIL %0d, the failed burst starts at %0d", what,
+                                                   value[11:0], tail));
+    fw.read_reg(R_CMD_DONE_COUNT, value);
+    sb.check(value == done_before, $sformatf("%s: CMD_DONE_COUNT %0d, %0d before the failed burst", what, value,
+                                             done_before));
+  endtask
+
+  task automatic ver_cq_restart(string what);
+    bit [31:0] value;
+    axi_config::clear_errors();
+    fw.write_reg(R_CQ_CTRL, 32'h5);
+    fw.read_reg(R_CQ_CTRL, value);
+    sb.check(!value[2] && value[0], $sformatf("%s: CQ_CTRL %08h after writing 5", what, value));
+  endtask
+
   task automatic test_ver_cq_error();
     nfc_cmd first;
     nfc_cmd second;
     nfc_cmd third;
+    nfc_cmd invalid[4];
     bit [31:0] value;
+    bit [31:0] done_before;
     int errors_before;
+    int tail;
+    int size;
+    int taken;
     bring_up();
+    fw.cq_to_tail = 1;
+    size = 1 << fw.cq_log2;
     void'(model.preload(3, 4, 1, 20'h03300));
     first = make_read(3, 4, 1, 20'h03300, 4'hf);
     fw.post(first);
     fw.doorbell(0);
     fw.wait_idle(200_000);
 
+    // One entry on a failing slot
     fw.read_reg(R_CQ_TAIL, value);
-    axi_config::add_error(fw.cq_base + 32 * value[11:0], 32, 2'b10);
+    tail = int'(value[11:0]);
+    fw.read_reg(R_CMD_DONE_COUNT, done_before);
+    axi_config::add_error(fw.cq_base + 32 * tail, 32, 2'b10);
     errors_before = fw.ring_errors;
     second = make_program(6, 1, 0, 20'h05500);
     fw.post(second);
     fw.doorbell(1);
     fw.wait_cycles(60_000);
-    fw.read_reg(R_CQ_CTRL, value);
-    sb.check(value[2], "CQ_CTRL.STOPPED clear after a completion write error");
+    ver_cq_stopped(tail, done_before, "single entry");
     sb.check(fw.ring_errors > errors_before, "no RING_ERR interrupt after the completion write error");
     sb.check(sb.pending.exists(second.cid), $sformatf("%s completed through a failed completion write",
                                                       second.describe()));
+    fw.read_reg(R_TAGS_FREE, value);
+    sb.check(value == 32'd511, $sformatf("TAGS_FREE %0d while the program's entry is not committed", value));
 
-    // The register table does not say how STOPPED of CQ_CTRL clears, so we
-    // write it as a one first, as in SQ_CTRL, and then as a zero
-    axi_config::clear_errors();
-    fw.write_reg(R_CQ_CTRL, 32'h5);
-    fw.read_reg(R_CQ_CTRL, value);
-    if (value[2]) begin
-      $display("ver_cq_error: CQ_CTRL.STOPPED stays set after writing 1, writing 0");
-      fw.write_reg(R_CQ_CTRL, 32'h1);
-      fw.read_reg(R_CQ_CTRL, value);
-    end
-    sb.check(!value[2], "CQ_CTRL.STOPPED cannot be cleared");
+    ver_cq_restart("single entry");
     fw.wait_idle(200_000);
     sb.check(second.got_status == ST_OK, $sformatf("%s: status %02h", second.describe(), second.got_status));
+    fw.read_reg(R_CQ_TAIL, value);
+    sb.check(int'(value[11:0]) == (tail + 1) % size, $sformatf("CQ_TAIL %0d after the rewrite, expected %0d",
+                                                                value[11:0], (tail + 1) % size));
 
     third = make_read(6, 1, 0, 20'h05500, 4'hf);
     fw.post(third);
     fw.doorbell(0);
     fw.wait_idle(200_000);
     sb.check(third.got_status == ST_OK, $sformatf("%s: status %02h", third.describe(), third.got_status));
+
+    // The second of four entries ready together fails. Invalid descriptors
+    // complete at fetch, so their entries usually share one burst, and the
+    // first entry then reaches memory although it is not complete.
+    fw.read_reg(R_CQ_TAIL, value);
+    tail = int'(value[11:0]);
+    fw.read_reg(R_CMD_DONE_COUNT, done_before);
+    axi_config::add_error(fw.cq_base + 32 * ((tail + 1) % size), 32, 2'b10);
+    errors_before = fw.ring_errors;
+    for (int i = 0; i < 4; i++) begin
+      invalid[i] = make_read(i, 2, 0, 20'h05600, 4'h0);
+      fw.post(invalid[i]);
+    end
+    fw.doorbell(0);
+    fw.wait_cycles(40_000);
+    sb.check(fw.ring_errors > errors_before, "no RING_ERR interrupt after the second completion write error");
+    fw.read_reg(R_CQ_CTRL, value);
+    sb.check(value[2], "four entries: CQ_CTRL.STOPPED clear after a completion write error");
+    fw.read_reg(R_CQ_TAIL, value);
+    taken = 0;
+    foreach (invalid[i]) if (!sb.pending.exists(invalid[i].cid)) taken++;
+    $display("ver_cq_error: CQ_TAIL %0d after the stop, from %0d, firmware took %0d of the four entries",
+             value[11:0], tail, taken);
+    sb.check(int'(value[11:0]) == tail || int'(value[11:0]) == (tail + 1) % size,
+             $sformatf("four entries: CQ_TAIL %0d moved past the failed slot %0d", value[11:0], (tail + 1) % size));
+    sb.check(taken == (int'(value[11:0]) - tail + size) % size,
+             $sformatf("four entries: firmware took %0d entries with CQ_TAIL %0d entries on", taken,
+                       (int'(value[11:0]) - tail + size) % size));
+    fw.read_reg(R_CMD_DONE_COUNT, value);
+    sb.check(value == done_before + 32'(taken), $sformatf("four entries: CMD_DONE_COUNT %0d, expected %0d", value,
+                                                          done_before + 32'(taken)));
+
+    ver_cq_restart("four entries");
+    fw.wait_idle(200_000);
+    foreach (invalid[i])
+      sb.check(invalid[i].got_status == ST_INVALID, $sformatf("%s: status %02h", invalid[i].describe(),
+                                                              invalid[i].got_status));
+    fw.read_reg(R_CQ_TAIL, value);
+    sb.check(int'(value[11:0]) == (tail + 4) % size, $sformatf("CQ_TAIL %0d after the rewrite, expected %0d",
+                                                                value[11:0], (tail + 4) % size));
   endtask
 
   function automatic bit ver_defaults(string name);
