@@ -755,11 +755,12 @@ rbld_member_ladder     NV-DDR3, ``RR_CTRL`` 7 with eight ladder levels ±2 to st
 rbld_member_soft       as rbld_member_ladder with levels ±1, and the         as rbld_member_ladder, with both member codewords
                        member's error scale tuned until the model needs the  fixed by the soft read
                        soft read for its two codewords
-rbld_regen_early       NV-DDR3, five programs without XOR and a REGEN_PARITY REGEN_PARITY OK and posted before the last member
-                       naming their stripe posted together in ring 1,        program ended, every member read after its own
-                       PROG_PARITY of the context on die 61, a read of it    program ended (die trace), the parity page on the die
-                       (``NO_CRC``), then a read of a dead member naming the and read back as the model's XOR, the dead page
-                       stripe with the new parity page                       rebuilt into its programmed data
+rbld_regen_early       NV-DDR3, on each of five dies a program of another    REGEN_PARITY OK and posted before the last member
+                       block and then the member program without XOR, a      program ended, every member read after its own
+                       REGEN_PARITY naming the stripe posted behind them in  program ended (die trace), the parity page on the die
+                       ring 1, PROG_PARITY of the context on die 61, a read  and read back as the model's XOR, the dead page
+                       of it (``NO_CRC``), then a read of a dead member      rebuilt into its programmed data
+                       naming the stripe with the new parity page
 rbld_stripe32          NV-DDR3, a closed stripe of 31 pages and its parity   status OK, 31 member reads in the model, the rebuilt
                        page at LUN select 1, one codeword of a dead page     data, and the time from the first member read in the
                        read naming the stripe                                die trace to the completion (printed)
