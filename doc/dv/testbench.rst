@@ -1331,9 +1331,12 @@ wait assertions ``xor_stripe`` (seed 1), ``xor_member_reset`` (1),
 (201), ``rr_soft`` (402), ``uc3_64`` (331), ``ver_fetch_error`` (842) and
 ``ver_ring_weights`` (841) pass with no wait bound passed. In
 ``ver_ring_weights`` ring 0 gave 16 tokens, ring 1 all 12 of its own, and
-ring 0 the other 44. ``ver_cq_error`` (843) stops on ``f_entry_once`` of
-``mnf_top_chk``, which counts the entry that q sends again after the write
-error as a second completion.
+ring 0 the other 44. ``ver_cq_error`` (843) used to stop on ``f_entry_once``, which counted
+the entry that q sends again after the write error as a second completion.
+With the checker counting at the commit point, and the q of the completion
+write error rules merged in, it passes (121,112 cycles). In that run the
+four invalid descriptors went out in separate bursts, so ``CQ_TAIL`` moved
+past the first one before the stop and firmware took exactly that entry.
 
 Open failures
 =============
