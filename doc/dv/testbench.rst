@@ -1338,6 +1338,17 @@ write error rules merged in, it passes (121,112 cycles). In that run the
 four invalid descriptors went out in separate bursts, so ``CQ_TAIL`` moved
 past the first one before the stop and firmware took exactly that entry.
 
+The rebuild tests were run with ``make top-one`` on this branch's design
+and on a scratch merge with the rr branch that recovers stripe members. On
+this branch ``rbld_member_ladder`` (871) and ``rbld_member_soft`` (872)
+complete UNCORR, because the design ends the rebuild at a member's failed
+BF decode, and ``rec_rebuild`` (407) fails its Set Features counts for the
+same reason. ``rbld_stripe32`` (874) passes, and ``rbld_regen_early`` (873)
+passed in its first form, without the programs of another block in front of
+the members. On the merge all five pass. ``make top-one-rbld_stripe32:874``
+gives a rebuild time of 150,899 cycles (377.2 us) for one codeword and 31
+member reads, the same on both designs.
+
 Open failures
 =============
 
