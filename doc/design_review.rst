@@ -132,7 +132,7 @@ row whose test does not exist yet says so.
      - Chained programs stage the next page as soon as the running one enters its array, so a read in the rest of tPROG finds the cache register full and cannot suspend
      - serious
      - the next page or group starts staging no earlier than its lead (staging plus load) before the running one's expected end, and only while no issuable read is queued. A cache page whose cache register has emptied is suspendable like a plain program
-     - top-level ``bound_cache_empty`` (seed 883): a read 4,000 cycles after the first 15h of a three-page chain must complete within a suspend and a read. It had not finished its first run at this revision, and the specification marks the bound as not yet kept by sched
+     - top-level ``bound_cache_empty`` (seed 883): a read 4,000 cycles after the first 15h of a three-page chain must complete within a suspend and a read. It fails: the 15h page is never suspended and the read waits for the chain
    * - 24
      - Two LUNs of a channel each hold a staged chain page, which is all eight units, when reads arrive for both
      - blocker
@@ -142,7 +142,7 @@ row whose test does not exist yet says so.
      - Plane 0 of the next chain group is loaded when a read arrives, and the held planes leave an open group
      - blocker
      - the load-or-hold choice is made before the first plane, and a group whose first plane is loaded is completed
-     - top-level ``bound_chain_staged`` (seed 884): the read goes out when plane 0 of the next four-plane group is on the die, and must complete within the bound of case 33. It had not finished its first run at this revision, and the specification marks the bound as not yet kept by sched
+     - top-level ``bound_chain_staged`` (seed 884): the read goes out when plane 0 of the next four-plane group is on the die, and must complete within the bound of case 33. It fails before the case: sched sends the first group with 10h, since it builds no cache-program groups yet
    * - 26
      - A held read, or a steady stream of reads, keeps the next chain page out for ever
      - serious
@@ -152,7 +152,7 @@ row whose test does not exist yet says so.
      - A suspend reaches seq while it holds the next cache page. The page is loaded with 15h and the read's data goes through the cache register into the program
      - blocker
      - no suspend while a cache page is in seq until seq reports it in the array or returns it unloaded. seq latches FAILC before the suspend and takes ARDY as suspended
-     - top-level ``bound_cache_handed`` (seed 885), which posts the read as the next page's last codeword is fetched and requires it to arrive before that page's load. The die model fails a read that would overwrite a cache register holding program data. It had not finished its first run at this revision, and the specification marks the bound as not yet kept by sched
+     - top-level ``bound_cache_handed`` (seed 885), which posts the read as the next page's last codeword is fetched and requires it to arrive before that page's load. The die model fails a read that would overwrite a cache register holding program data. It fails before the case: the fetch it waits for is not seen after the first 15h
    * - 28
      - LUNs A and B of one channel are suspended for reads, and both next chain pages are aged. They ignore the read condition, and since the expected end does not move while suspended, both start staging and hold all eight units. Their data loads only after the resume, and the reads of the suspensions need units for their output
      - blocker
