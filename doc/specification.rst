@@ -150,11 +150,15 @@ one event per cycle. These rules decide what goes to a channel:
    or cache program may follow it.
 2. Recovery goes first, then reads, then programs and erases, then the rest.
 3. A queued read suspends a running program or erase when suspend is
-   enabled, the read can be issued, the operation has run ``SUSP_MIN_TIME``,
-   it has been suspended fewer than ``SUSP_MAX_COUNT`` times, and the LUN
-   holds no program page in its cache register and no staged data.
+   enabled, the read can be issued (it is not held by rule 6 or a barrier),
+   the operation has run ``SUSP_MIN_TIME``, it has been suspended fewer than
+   ``SUSP_MAX_COUNT`` times, and no page of the LUN is staged, partly loaded
+   or in the die's cache register behind it. A suspended LUN takes at most
+   ``SUSP_READS`` plain page reads and resumes after them, or as soon as no
+   read can be issued.
 4. A program or erase that has waited ``AGING_LIMIT`` cycles goes ahead of
-   reads on its LUN and is not suspended again.
+   the reads fetched after it on its LUN. On the die it can be suspended like
+   any other write, until it has been suspended ``SUSP_MAX_COUNT`` times.
 5. Consecutive operations of one LUN on different planes of the same page
    are grouped, up to four.
 6. The ordering holds of ``interface.rst`` (Ordering and shared resources)
@@ -164,6 +168,68 @@ one event per cycle. These rules decide what goes to a channel:
 7. A mode switch or target-level Set Features is a barrier: it blocks new
    suspends, resumes suspended LUNs, and waits until every LUN it covers is
    idle.
+
+Cache program and suspend
+-------------------------
+
+A cache-program chain runs page by page, or group by group with multi-plane
+grouping. The next page of a chain starts staging no earlier than
+``CACHE_LEAD`` cycles before the running page's expected end (its 15h plus
+``LTIM_TPROG``), and only while no issuable read is queued for the LUN. A read
+held by rule 6 or a barrier does not count, and an aged page ignores the
+condition. Both are checked again when a hold clears. ``CACHE_LEAD`` is the
+staging plus the load of one page or group, so the next page reaches the
+cache register just as the running one ends. For example, with NV-DDR3
+channels a four-plane group loads in 4 x 4,608 cycles plus its commands, and
+with about 8,000 cycles of staging ``CACHE_LEAD`` is 28,000. Note that
+``CACHE_LEAD`` is not yet a field of the register file.
+
+Once its staging has started, a page is loaded next, ahead of reads, so staged
+data never waits in channel units behind a read. A group whose first plane is
+loaded is completed. When the cache register behind a running page is empty,
+the page can be suspended like a plain program. A LUN with a cache page handed
+to seq is not suspended until seq reports that page in the array, or returns
+it unloaded at sched's request. Before it suspends a cache page, seq latches
+the previous page's status (FAILC), and it takes ARDY as the suspended
+signal, because RDY stays low while the cache register is busy.
+
+Writes that cannot be suspended
+-------------------------------
+
+A read that arrives at a LUN running a program or erase waits for the cases
+below and then for one suspend, which takes ``Ts = tSUS + 2 x LTIM_POLL``
+(the SUSPEND goes at the context's next poll slot, and the LUN is polled until
+it reports suspended). Every other reason a running write is not suspended is
+a defect. The last column says whether the present RTL keeps the bound.
+
+================================= ================================================ ========
+Case                              The write is not suspended for at most           Kept now
+================================= ================================================ ========
+``SUSPEND_EN`` clear              the whole operation (``LTIM_TPROG`` or           yes
+                                  ``LTIM_TBERS``, ended at ``LTIM_TIMEOUT``)
+Minimum time                      ``SUSP_MIN_TIME`` after the confirm (10h, 15h or yes
+                                  D0h) of the operation
+Maximum count                     the rest of the operation once it has been       yes
+                                  suspended ``SUSP_MAX_COUNT`` times
+SUSPEND or RESUME outstanding     one ``Ts``, or one RESUME and one ``Ts``         yes
+Reads per suspend                 one RESUME and one ``Ts`` after the last of the  yes
+                                  ``SUSP_READS`` reads of a suspension
+Barrier on the LUN                the rest of the operation, because a barrier     yes
+                                  resumes its LUNs and waits until they are idle
+Staged data in a unit             ``CACHE_LEAD``, until the page is loaded         no
+Multi-plane group partly loaded   ``CACHE_LEAD``, until its last plane is loaded   no
+Page in the cache register        ``CACHE_LEAD`` past the running page's expected  no
+                                  end
+Cache page handed to seq          its load, four page transfers and commands for   no
+                                  a group
+Aged write                        never a reason                                   no
+================================= ================================================ ========
+
+Apart from a barrier, a disabled suspend and the maximum count, a read
+therefore waits at most the larger of ``SUSP_MIN_TIME`` and ``CACHE_LEAD``,
+one RESUME and one ``Ts`` before its LUN takes it. The wait of a write is at
+most ``AGING_LIMIT`` plus ``SUSP_MAX_COUNT`` suspensions of ``SUSP_READS``
+reads each.
 
 Performance
 ===========
