@@ -324,8 +324,8 @@
     foreach (held[i]) sb.check(held[i].done_cycle > write_cmd.done_cycle, "a held read completed before its program");
   endtask
 
-  // Aging: a write queued behind a stream of reads goes within AGING_LIMIT and
-  // is not suspended, although reads keep arriving and suspend is on
+  // Aging: a write queued behind a stream of reads goes within AGING_LIMIT.
+  // On the die it is suspended for the reads still queued, like any write.
   localparam int SUSP_AGING_LIMIT = 20_000;
 
   task automatic test_susp_aging(bit erase);
@@ -370,8 +370,17 @@
     sb.check(start != null, "the write never reached the die");
     if (start == null) return;
     windows = susp_scan(ch, tgt, lunsel, start, erase ? 8'hd0 : 8'h10);
-    sb.check(windows.suspends.size() == 0 && windows.idle_suspends == 0,
-             $sformatf("an aged write was suspended %0d times", windows.suspends.size() + windows.idle_suspends));
+
+    // Reads still queue behind the aged write, so it is suspended, at most
+    // SUSP_MAX_COUNT times for SUSP_READS reads each
+    sb.check(windows.suspends.size() >= 1, "the aged write was never suspended for the reads queued behind it");
+    sb.check(windows.suspends.size() + windows.idle_suspends <= 4,
+             $sformatf("the aged write was suspended %0d times, maximum 4",
+                       windows.suspends.size() + windows.idle_suspends));
+    foreach (windows.reads_in[k])
+      sb.check(windows.reads_in[k] <= 4, $sformatf("suspension %0d served %0d reads, limit 4", k, windows.reads_in[k]));
+    sb.check(windows.reads_outside == 0, $sformatf("%0d reads reached the LUN outside a suspension of the aged write",
+                                                   windows.reads_outside));
 
     // The write's first bus cycle: its data burst for a program, the confirm for an erase
     if (erase) begin
@@ -389,7 +398,6 @@
     $display("SUSP aging: the %s started %0d cycles after its doorbell, limit %0d, bound %0d", erase ? "erase" : "program",
              waited, SUSP_AGING_LIMIT, bound);
     sb.check(waited <= bound, $sformatf("the write waited %0d cycles behind reads, bound %0d", waited, bound));
-    sb.check(windows.reads.size() == 0, "reads reached the LUN while the aged write ran");
   endtask
 
   // Mode switch with commands queued and suspend on. The barrier must resume

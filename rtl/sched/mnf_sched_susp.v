@@ -8,6 +8,8 @@
 // takes up to SUSP_READS plain reads, one at a time, and then, or as soon as
 // no read can go, a RESUME. seq answers every SUSPEND and RESUME, also after
 // the operation has finished, so the state here only moves on those answers.
+// An aged write is suspended like any other, and the maximum count is what
+// bounds its delay.
 //
 // The minimum time is counted exactly. When seq reports the confirm of a
 // write (10h, 15h or D0h on the die), we store the cycle at which it may
@@ -39,11 +41,6 @@ module mnf_sched_susp (
     input wire                  final_valid,
     input wire [`MNF_LUN_W-1:0] final_lun,
     input wire                  final_write,
-
-    // write dispatch, stage 0, and whether it went out aged
-    input wire                  take_write,
-    input wire [`MNF_LUN_W-1:0] take_lun,
-    input wire                  take_aged,
 
     // SUSPENDED and RESUMED, stage 0
     input wire                  answer_valid,
@@ -84,13 +81,9 @@ module mnf_sched_susp (
   reg [NLUN-1:0] ripe_reg;
   reg [NLUN-1:0] run_reg;
   reg [NLUN-1:0] rd_busy_reg;
-  reg [NLUN-1:0] aged_reg;
   reg [NLUN-1:0] confirm_wait_reg;
   reg [NLUN-1:0] cache_run_reg;
   reg [NLUN-1:0] behind_reg;
-  reg take_valid_reg;
-  reg [LUN_W-1:0] take_lun_reg;
-  reg take_aged_reg;
   reg cache_load_reg;
   reg [LUN_W-1:0] cache_lun_reg;
   reg cache_value_reg;
@@ -124,7 +117,7 @@ module mnf_sched_susp (
       assign suspend_ok[gl] = enable && idle_state && run_reg[gl] && !cache_run_reg[gl] &&
                               !behind_reg[gl] && read_ready[gl] &&
                               no_stage[gl] && !barrier[gl] && ripe_reg[gl] &&
-                              (count_reg[gl] < max_count) && !aged_reg[gl];
+                              (count_reg[gl] < max_count);
       assign resume_ok[gl] = on_state && !rd_busy_reg[gl] &&
                              ((reads_reg[gl] >= max_reads) || !read_ready[gl] || barrier[gl]);
       assign read_ok[gl] = on_state && !rd_busy_reg[gl] && (reads_reg[gl] < max_reads) &&
@@ -140,13 +133,11 @@ module mnf_sched_susp (
     if (!rst_n) begin
       time_reg <= {TIME_W{1'b0}};
       arm_valid_reg <= 1'b0;
-      take_valid_reg <= 1'b0;
       cache_load_reg <= 1'b0;
       run_reg <= {NLUN{1'b0}};
       armed_reg <= {NLUN{1'b0}};
       ripe_reg <= {NLUN{1'b0}};
       rd_busy_reg <= {NLUN{1'b0}};
-      aged_reg <= {NLUN{1'b0}};
       confirm_wait_reg <= {NLUN{1'b0}};
       cache_run_reg <= {NLUN{1'b0}};
       behind_reg <= {NLUN{1'b0}};
@@ -204,13 +195,6 @@ module mnf_sched_susp (
       cache_load_reg <= push && push_write && push_last;
       if (cache_load_reg) cache_run_reg[cache_lun_reg] <= cache_value_reg;
 
-      // an aged write is not suspended
-      //
-      // The take is registered first to keep the dispatch LUN mux off the
-      // table. It still lands before the write's push at stage 2.
-      take_valid_reg <= take_write;
-      if (take_valid_reg) aged_reg[take_lun_reg] <= take_aged_reg;
-
       // final events
       // The final event of the page before a page behind a cache page ends
       // the minimum time of both, so such a page is never suspended. It only
@@ -245,8 +229,6 @@ module mnf_sched_susp (
 
   always @(posedge clk) begin
     arm_lun_reg   <= confirm_lun;
-    take_lun_reg  <= take_lun;
-    take_aged_reg <= take_aged;
     cache_lun_reg <= push_lun;
     cache_value_reg <= push_cache;
     arm_time_reg  <= time_reg;
