@@ -1,10 +1,10 @@
--- Channel units, multi-plane program groups and the lock on the other LUN
--- of a target: one channel, LUNs 0 and 1 on one target, LUN 2 on another,
--- four units, two units a page
+-- Channel units, multi-plane program groups, the lock on the other LUN of a
+-- target, suspend and the next page of a cache-program chain: one channel,
+-- LUNs 0 and 1 on one target, LUN 2 on another, four units, two units a page
 
 const
   NLUN: 3;
-  NCMD: 8;
+  NCMD: 10;
   UNITS: 4;
   PAGE: 2;
   MAXGRP: 3;
@@ -21,6 +21,12 @@ const
   -- at most one staging job of the channel holds part of a page, and it gets
   -- every unit the stager wins until it has its page
   PART_RULE: true;
+  -- a read queued behind a running program suspends it once, when the LUN
+  -- has no staged page, and takes the LUN's next read while suspended
+  SUSPEND_RULE: true;
+  -- the next page of a chain stages while its LUN programs, only with no
+  -- read queued for the LUN, and is loaded ahead of reads
+  CACHE_RULE: true;
 
 type
   lun_t: 0..NLUN-1;
@@ -54,10 +60,12 @@ var
   -- sched
   grp: array [lun_t] of boolean;
   gcnt: array [lun_t] of grp_t;
-  ops: array [lun_t] of grp_t;
+  ops: array [lun_t] of 0..MAXGRP+1;
   wrun: array [lun_t] of boolean;
   pwait: array [lun_t] of boolean;
   fwait: array [lun_t] of boolean;
+  susp: array [lun_t] of boolean;
+  nsusp: array [lun_t] of boolean;
   -- channel queue and seq
   fifo: array [fifo_t] of tag_t;
   fifo_n: fifon_t;
@@ -181,6 +189,45 @@ begin
   return PAIR_RULE & WAIT_RULE & paired(l) & pwait[other(l)];
 end;
 
+-- A read of the LUN is queued
+function read_queued(l: lun_t): boolean;
+begin
+  for t: tag_t do
+    if cmd[t].lun = l & cmd[t].st = C_QUEUED & cmd[t].kind = K_READ then
+      return true;
+    end;
+  end;
+  return false;
+end;
+
+-- A program of the LUN is between sched and the die
+function write_queued(l: lun_t): boolean;
+begin
+  for t: tag_t do
+    if cmd[t].lun = l & cmd[t].kind = K_PROG & (cmd[t].st = C_LOP | cmd[t].st = C_SEQ) then
+      return true;
+    end;
+  end;
+  return false;
+end;
+
+-- An operation of the LUN waits in the channel queue or in seq
+function pending(l: lun_t): boolean;
+begin
+  for f: fifo_t do
+    if f < fifo_n & cmd[fifo[f]].lun = l then
+      return true;
+    end;
+  end;
+  return opq_n[l] > 0;
+end;
+
+-- The LUN's program or group is in its array time with nothing behind it
+function running_alone(l: lun_t): boolean;
+begin
+  return dst[l] = D_PBUSY & !pending(l) & !slot(l) & !grp[l];
+end;
+
 function lun_free(l: lun_t): boolean;
 begin
   return ops[l] = 0 & !slot(l) & !grp[l];
@@ -288,6 +335,51 @@ ruleset l: lun_t do
     push_lop(head(l), true);
   end;
 
+  -- The read behind the program goes once the LUN is suspended. Reads
+  -- fetched after a program are its successors in the list, so we take the
+  -- first queued read rather than the head.
+  rule "suspend"
+    SUSPEND_RULE & running_alone(l) & !susp[l] & !nsusp[l] & read_queued(l)
+  ==>
+  begin
+    susp[l] := true;
+    nsusp[l] := true;
+    dst[l] := D_IDLE;
+  end;
+
+  rule "dispatch read while suspended"
+    susp[l] & dst[l] = D_IDLE & !pending(l) & read_queued(l) & fifo_n < FIFO
+  ==>
+  var r: tagx_t;
+  begin
+    r := NCMD;
+    for t: tag_t do
+      if r = NCMD & cmd[t].lun = l & cmd[t].st = C_QUEUED & cmd[t].kind = K_READ then
+        r := t;
+      end;
+    end;
+    push_lop(r, true);
+  end;
+
+  rule "resume"
+    susp[l] & dst[l] = D_IDLE & !pending(l)
+  ==>
+  begin
+    susp[l] := false;
+    dst[l] := D_PBUSY;
+  end;
+
+  rule "stage the next cache page"
+    CACHE_RULE & head(l) != NCMD & cmd[head(l)].kind = K_PROG & running_alone(l) & !susp[l]
+    & !read_queued(l) & !blocked(l) & !waited(l) & !form_other(l)
+  ==>
+  var h: tag_t;
+  begin
+    h := head(l);
+    cmd[h].st := C_STAGING;
+    cmd[h].more := false;
+  end;
+
   rule "dispatch program"
     head(l) != NCMD & cmd[head(l)].kind = K_PROG & !blocked(l) & !staging(l)
     & (grp[l] | (lun_free(l) & !waited(l) & !(pwait[l] & pair_busy(l))
@@ -344,6 +436,7 @@ ruleset l: lun_t do
 
   rule "seq starts"
     (dst[l] = D_IDLE | dst[l] = D_GROUP) & opq_n[l] > 0
+    & !(susp[l] & cmd[opq[l][0]].kind = K_PROG)
   ==>
   begin
     if cmd[opq[l][0]].kind = K_READ then
@@ -438,7 +531,8 @@ ruleset l: lun_t do
         members[l][g] := NCMD;
       end;
     end;
-    wrun[l] := false;
+    wrun[l] := write_queued(l);
+    nsusp[l] := false;
     dst[l] := D_IDLE;
   end;
 end;
@@ -522,6 +616,10 @@ begin
   cmd[5].kind := K_READ; cmd[5].lun := 2;
   cmd[6].kind := K_PROG; cmd[6].lun := 2;
   cmd[7].kind := K_PROG; cmd[7].lun := 2;
+  -- a fourth program of LUN 0 goes as the next cache page, and a read of
+  -- LUN 2 suspends that LUN's group
+  cmd[8].kind := K_PROG; cmd[8].lun := 0;
+  cmd[9].kind := K_READ; cmd[9].lun := 2;
   for l: lun_t do
     grp[l] := false;
     gcnt[l] := 0;
@@ -529,6 +627,8 @@ begin
     wrun[l] := false;
     pwait[l] := false;
     fwait[l] := false;
+    susp[l] := false;
+    nsusp[l] := false;
     opq_n[l] := 0;
     dst[l] := D_IDLE;
     lock[l] := false;
@@ -574,3 +674,13 @@ invariant "one staging job holds part of a page"
 
 invariant "one LUN of a target waits at a time"
   !(pwait[0] & pwait[1]);
+
+invariant "a suspended LUN has no staged page"
+  forall l: lun_t do susp[l] -> !slot(l) end;
+
+invariant "a suspended LUN takes only reads"
+  forall l: lun_t do
+    susp[l] -> forall t: tag_t do
+      (cmd[t].lun = l & cmd[t].st = C_LOP) -> cmd[t].kind = K_READ
+    end
+  end;
