@@ -45,6 +45,24 @@
   localparam int PH_OTHER = 11;
   localparam int PH_CLASSES = 12;
 
+  // Suspend conditions that were false while a host read waited in sched
+  // behind a write on its LUN. Every false condition of a cycle is counted,
+  // so the causes of one read can add up to more than its wait.
+  localparam int WAIT_OFF = 0;
+  localparam int WAIT_MIN_TIME = 1;
+  localparam int WAIT_MAX_COUNT = 2;
+  localparam int WAIT_CACHE = 3;
+  localparam int WAIT_BEHIND = 4;
+  localparam int WAIT_STAGED = 5;
+  localparam int WAIT_BARRIER = 6;
+  localparam int WAIT_HELD = 7;
+  localparam int WAIT_READS = 8;
+  localparam int WAIT_AGED_QUEUED = 9;
+  localparam int WAIT_TRANSIT = 10;
+  localparam int WAIT_ELIGIBLE = 11;
+  localparam int WAIT_SEQ = 12;
+  localparam int WAIT_CAUSES = 13;
+
   // Member phases, from the staging job to seq
   localparam int MEMBER_QUEUE = 0;
   localparam int MEMBER_UNITS = 1;
@@ -91,6 +109,8 @@
     bit write_ahead;
     bit suspended_ahead;
     longint latency;
+    longint write_wait;
+    longint causes[WAIT_CAUSES];
   endclass
 
   // One granted phase until the engine reaches its end marker
@@ -324,12 +344,16 @@
           if (slow) sums[1][k] += parts[k];
         end
         if (slow)
+          $display("%s slow read causes: %0d cycles behind a write, by cause %p", label, read.write_wait,
+                   read.causes);
+        if (slow)
           $display("%s slow read %s: %.1f us = %.1f, %.1f, %.1f, %.1f, %.1f, %.1f, %.1f; %0d suspends of its LUN while in sched, %s at its token, %0d polls, %0d recovery reads",
                    label, read.cmd.describe(), parts[7], parts[0], parts[1], parts[2], parts[3], parts[4],
                    parts[5], parts[6], read.suspends,
                    read.suspended_ahead ? "LUN suspended" : read.write_ahead ? "program or erase running" : "LUN free",
                    read.polls, read.recoveries);
       end
+      report_wait_causes(done, slowest);
       for (int g = 0; g < 2; g++)
         $display("%s read latency mean over %s: %.1f us = %.1f, %.1f, %.1f, %.1f, %.1f, %.1f, %.1f", label,
                  g == 0 ? $sformatf("all %0d reads", done.size()) : $sformatf("the slowest %0d", slowest),
@@ -337,6 +361,37 @@
                  sums[g][1] / (g == 0 ? done.size() : slowest), sums[g][2] / (g == 0 ? done.size() : slowest),
                  sums[g][3] / (g == 0 ? done.size() : slowest), sums[g][4] / (g == 0 ? done.size() : slowest),
                  sums[g][5] / (g == 0 ? done.size() : slowest), sums[g][6] / (g == 0 ? done.size() : slowest));
+    endfunction
+
+    // Suspend conditions over the slowest reads, in us of their time in sched
+    // behind a write, and how many of those reads saw each one false
+    function void report_wait_causes(perf_read done[$], int slowest);
+      string names[WAIT_CAUSES] = '{"suspend off", "minimum time not reached", "maximum count reached",
+                                    "cache page", "page behind a cache page",
+                                    "staged data in a unit", "barrier", "no issuable read (held)",
+                                    "reads-per-suspend limit", "aged write queued ahead",
+                                    "suspend or resume in flight", "all true, not picked",
+                                    "write in seq, not yet on the die"};
+      real sum[WAIT_CAUSES];
+      int reads_with[WAIT_CAUSES];
+      real wait_sum;
+      wait_sum = 0.0;
+      for (int k = 0; k < WAIT_CAUSES; k++) begin
+        sum[k] = 0.0;
+        reads_with[k] = 0;
+      end
+      for (int i = done.size() - slowest; i < done.size(); i++) begin
+        wait_sum += real'(done[i].write_wait) * 2.5e-3;
+        for (int k = 0; k < WAIT_CAUSES; k++) begin
+          sum[k] += real'(done[i].causes[k]) * 2.5e-3;
+          if (done[i].causes[k] != 0) reads_with[k]++;
+        end
+      end
+      $display("%s slowest %0d reads: %.1f us in sched behind a write, mean %.1f us", label, slowest, wait_sum,
+               wait_sum / slowest);
+      for (int k = 0; k < WAIT_CAUSES; k++)
+        $display("%s suspend blocked: %-34s %10.1f us, mean %7.1f us, %0d of %0d reads", label, names[k], sum[k],
+                 sum[k] / slowest, reads_with[k], slowest);
     endfunction
 
     function void report_bus(longint unsigned cycles);
@@ -800,6 +855,43 @@
     foreach (perf_lun_wait[lun][k]) perf_lun_wait[lun][k].suspends++;
   endfunction
 
+  // Suspend conditions of every LUN with a host read waiting in sched
+  function automatic void perf_wait_causes();
+    for (int lun = 0; lun < 128; lun++) begin
+      bit write;
+      bit false_cause[WAIT_CAUSES];
+      logic [1:0] state;
+      if (perf_lun_wait[lun].size() == 0) continue;
+      for (int k = 0; k < WAIT_CAUSES; k++) false_cause[k] = 0;
+      state = u_dut.u_sched.u_susp.state_reg[lun];
+      write = u_dut.u_sched.u_susp.run_reg[lun] || perf_ctx_write[lun/16][lun%16];
+      if (!write && !u_dut.u_sched.lun_aged[lun]) continue;
+      if (!u_dut.u_sched.u_susp.run_reg[lun]) begin
+        if (perf_ctx_write[lun/16][lun%16]) false_cause[WAIT_SEQ] = 1;
+        else false_cause[WAIT_AGED_QUEUED] = 1;
+      end else if (state == 2'd2) begin
+        if (u_dut.u_sched.u_susp.reads_reg[lun] >= u_dut.u_sched.u_susp.max_reads) false_cause[WAIT_READS] = 1;
+        else false_cause[WAIT_ELIGIBLE] = 1;
+      end else if (state != 2'd0) begin
+        false_cause[WAIT_TRANSIT] = 1;
+      end else begin
+        false_cause[WAIT_OFF] = !u_dut.u_sched.u_susp.enable;
+        false_cause[WAIT_MIN_TIME] = !u_dut.u_sched.u_susp.ripe_reg[lun];
+        false_cause[WAIT_MAX_COUNT] = u_dut.u_sched.u_susp.count_reg[lun] >= u_dut.u_sched.u_susp.max_count;
+        false_cause[WAIT_CACHE] = u_dut.u_sched.u_susp.cache_run_reg[lun];
+        false_cause[WAIT_BEHIND] = u_dut.u_sched.u_susp.behind_reg[lun];
+        false_cause[WAIT_STAGED] = !u_dut.u_sched.u_susp.no_stage[lun];
+        false_cause[WAIT_BARRIER] = u_dut.u_sched.u_susp.barrier[lun];
+        false_cause[WAIT_HELD] = !u_dut.u_sched.u_susp.read_ready[lun];
+        false_cause[WAIT_ELIGIBLE] = u_dut.u_sched.u_susp.suspend_ok[lun];
+      end
+      foreach (perf_lun_wait[lun][r]) begin
+        perf_lun_wait[lun][r].write_wait++;
+        for (int k = 0; k < WAIT_CAUSES; k++) if (false_cause[k]) perf_lun_wait[lun][r].causes[k]++;
+      end
+    end
+  endfunction
+
   // The watchdog ends the run with $fatal, which skips this block, so it
   // prints the reads itself
   final begin
@@ -933,6 +1025,7 @@
             perf_read_op[16 * c + 2 * op[`MNF_LOP_TGT] + op[`MNF_LOP_LUNSEL]] = 1'b0;
         end
       end
+      perf_wait_causes();
       if (u_dut.tok_valid && u_dut.tok_ready) begin
         logic [`MNF_TOK_W-1:0] token;
         logic [7:0] flags;
