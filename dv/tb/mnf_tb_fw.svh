@@ -32,6 +32,10 @@
     int coal_count = 4;
     int coal_timer = 400;
     bit [31:0] sched_ctrl = 32'h7;
+    bit [23:0] susp_min_time = 24'd4000;
+    bit [3:0] susp_max_count = 4'd4;
+    bit [3:0] susp_reads = 4'd4;
+    bit [31:0] aging_limit = 32'd400_000;
     bit [31:0] rr_ctrl = 32'h7;
 
     function new(virtual mnf_apb_if vif, scoreboard sb, ref_model model);
@@ -134,6 +138,10 @@
       for (int i = 0; i < 16; i++) write_reg(R_TIM_DDR + 16'(4 * i), {24'd0, tim_ddr[i]});
       for (int i = 0; i < 8; i++) write_reg(R_LTIM + 16'(4 * i), ltim[i]);
       write_reg(R_SCHED_CTRL, sched_ctrl);
+      write_reg(R_SUSP_MIN_TIME, {8'd0, susp_min_time});
+      write_reg(R_SUSP_MAX_COUNT, {28'd0, susp_max_count});
+      write_reg(R_SUSP_READS, {28'd0, susp_reads});
+      write_reg(R_AGING_LIMIT, aging_limit);
       write_reg(R_RR_CTRL, rr_ctrl);
       setup_rings();
       write_reg(R_CTRL, ctrl_value);

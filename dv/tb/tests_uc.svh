@@ -635,6 +635,12 @@
     fw.cq_log2 = 10;
     fw.ctrl_value = 32'h7;
     fw.sched_ctrl = sched_ctrl;
+
+    // Mixed-traffic firmware: a short minimum time, and enough suspends for
+    // the dozen reads that reach a LUN during one erase at 1:64:512
+    fw.susp_min_time = 24'd2000;
+    fw.susp_max_count = 4'd15;
+    fw.susp_reads = 4'd8;
     bring_up();
 
     // Read pages in blocks 0x200 to 0x203, programs from block 0x100, erases from 0x300
