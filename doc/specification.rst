@@ -222,7 +222,7 @@ Page in the cache register        ``CACHE_LEAD`` past the running page's expecte
                                   end
 Cache page handed to seq          its load, four page transfers and commands for   no
                                   a group
-Aged write                        never a reason                                   no
+Aged write                        never a reason                                   yes
 ================================= ================================================ ========
 
 Apart from a barrier, a disabled suspend and the maximum count, a read
@@ -230,6 +230,22 @@ therefore waits at most the larger of ``SUSP_MIN_TIME`` and ``CACHE_LEAD``,
 one RESUME and one ``Ts`` before its LUN takes it. The wait of a write is at
 most ``AGING_LIMIT`` plus ``SUSP_MAX_COUNT`` suspensions of ``SUSP_READS``
 reads each.
+
+Programming for mixed traffic
+-----------------------------
+
+Firmware that mixes host reads with programs and erases (use case 3) sets
+the scheduler registers as below. The rest keep their reset values.
+
+=================== ======== ===========================================================
+Register            Value    Reason
+=================== ======== ===========================================================
+``SUSP_MIN_TIME``   2,000    a read waits at most 5 us for the minimum time
+``SUSP_MAX_COUNT``  15       an erase of 2 ms sees about a dozen reads at 1:64:512
+``SUSP_READS``      8        reads that queued during one suspend go together
+``AGING_LIMIT``     400,000  the reset value, because an aged write is still suspended
+``SCHED_CTRL``      7        cache read, cache program and multi-plane on
+=================== ======== ===========================================================
 
 Performance
 ===========
