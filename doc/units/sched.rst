@@ -378,8 +378,9 @@ With ``SUSPEND_EN`` set, a LUN whose program or erase is running (its last
 plane has gone to seq) gets a SUSPEND when all of these hold: a read of that
 LUN could go at once (not held), the operation has run at least
 ``SUSP_MIN_TIME`` on the die, it has been suspended fewer than ``SUSP_MAX_COUNT``
-times, it did not go out aged, the LUN has no staging slot, and no barrier
-covers it. A cache page
+times, the LUN has no staging slot, and no barrier covers it. A write that
+went out aged is suspended like any other, so its delay is bounded by the
+maximum count and the reads per suspend. A cache page
 (15h) is never suspended, because the next page may sit in the die's cache
 register, and neither is a page sent behind a cache page. The last page of a
 chain goes only after the page before it has finished (see `Cache program`_),
@@ -440,6 +441,23 @@ LUN posted 700 cycles after it gives SUSPEND, two reads, RESUME, SUSPEND, two
 reads, RESUME. The other two reads go after the program's final event,
 including a read of the program's own page, which is held and never triggers
 a suspend.
+
+Why reads waited behind writes
+------------------------------
+
+The perf monitor in ``mnf_tb_perf.svh`` follows every host read from its
+token to its LUN operation. In each cycle that a read waits in sched while
+its LUN runs a program or erase, the monitor samples the suspend module and
+counts every condition of the suspend rule that is false. At the end of the
+run it prints, for the slowest 1 % of reads, the time each condition was
+false (``UC3 suspend blocked:`` lines). A read can see several causes in one
+cycle, so the causes add up to more than the wait.
+
+The causes of use case 3's slowest reads are not yet measured with this
+monitor, because no ``make uc3`` run with it has reached its end. Reading the
+design before aged writes became suspendable, a read queued behind an aged
+write could wait its whole tPROG or tBERS with no suspend, which matches the
+waits of 360 to 1,910 us with no suspend at 1:64:512.
 
 Channel soft reset
 ------------------
@@ -830,6 +848,19 @@ time. With ``WAIT_RULE`` false it explores 7,284 states. LUN 2 also has two
 programs of one page, and the constant ``FORM_RULE`` adds the form wait: a
 program that would open a group while another LUN of the channel forms one
 waits at its head instead of going alone.
+
+The constants ``SUSPEND_RULE`` and ``CACHE_RULE`` add suspend and the next
+page of a cache-program chain. A LUN whose program or group is in its array
+time with nothing behind it and no staged page is suspended once for a read
+queued behind it, takes that read (which needs a unit for its data), and
+resumes. The next program of a LUN whose program runs starts staging only
+while no read of that LUN is queued, and its units stay held until the
+running program ends. The workload gains a fourth program on LUN 0 and a
+read on LUN 2 behind its group. The model checks that no state is stuck, so
+held pages and suspended LUNs can never take every unit from the reads that
+would release them, and that a suspended LUN has no staged page and takes
+only reads. Probe invariants confirmed that both a suspended LUN waiting for
+a unit and a staged cache page holding units during a program are reached.
 
 Runs
 ----
