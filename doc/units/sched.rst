@@ -456,8 +456,8 @@ cycle, so the causes add up to more than the wait.
 The causes of use case 3's slowest reads are not yet measured with this
 monitor, because no ``make uc3`` run with it has reached its end. Reading the
 design before aged writes became suspendable, a read queued behind an aged
-write could wait its whole tPROG or tBERS with no suspend, which matches the
-waits of 360 to 1,910 us with no suspend at 1:64:512.
+write could wait its whole tPROG or tBERS with no suspend. That fits the
+waits of 360 to 1,910 us with no suspend at 1:64:512, but is not traced.
 
 Channel soft reset
 ------------------
