@@ -226,8 +226,11 @@ Aged write                        never a reason                                
 ================================= ================================================ ========
 
 Apart from a barrier, a disabled suspend and the maximum count, a read
-therefore waits at most the larger of ``SUSP_MIN_TIME`` and ``CACHE_LEAD``,
-one RESUME and one ``Ts`` before its LUN takes it. The wait of a write is at
+therefore waits at most ``CACHE_LEAD``, one ``LTIM_POLL`` for the end of the
+running page, ``SUSP_MIN_TIME`` of the page that follows it, one RESUME and
+one ``Ts`` before its LUN takes it. A die whose tPROG exceeds ``LTIM_TPROG``
+adds the difference. With no cache page on the LUN the first three terms are
+``SUSP_MIN_TIME`` alone. The wait of a write is at
 most ``AGING_LIMIT`` plus ``SUSP_MAX_COUNT`` suspensions of ``SUSP_READS``
 reads each.
 
