@@ -160,22 +160,32 @@ uc2: $(TB_BIN)
 	rc=$$?; grep -E "^(UC2|TEST uc2)" $$log; \
 	[ $$rc -eq 0 ] && grep -q "^TEST uc2 PASS" $$log && grep -Eq "^UC2 user throughput.*: +PASS$$" $$log
 
-# Use case 3 runs its three mixes side by side. Its write figure is relative
-# to use case 2's, which is not measured, so the target fails until it is.
-UC3_MIXES := 64:331 256:332 512:333
+# Use case 3: each mix on two seeds, three runs at a time. The write figure
+# is judged against the use case 2 figure in uc2.log, so make uc2 goes first,
+# and without that log the target fails.
+UC3_RUNS := 64:331 256:332 512:333 64:334 256:335 512:336
+UC3_PARALLEL := 3
 
 uc3: $(TB_BIN)
-	@for run in $(UC3_MIXES); do \
-		mix=$${run%%:*}; seed=$${run##*:}; \
+	@echo $(UC3_RUNS) | tr ' ' '\n' | xargs -P $(UC3_PARALLEL) -I{} sh -c 'mix=$${1%%:*}; seed=$${1##*:}; \
 		$(TB_BIN) +test=uc3_$$mix +seed=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed \
-			> $(TB_DIR)/uc3_$$mix.log 2>&1 & \
-	done; wait; \
-	ok=1; for run in $(UC3_MIXES); do \
-		mix=$${run%%:*}; log=$(TB_DIR)/uc3_$$mix.log; \
-		grep -E "^(UC3|TEST uc3)" $$log || echo "uc3_$$mix: no result in $$log"; \
+		> $(TB_DIR)/uc3_$$mix.$$seed.log 2>&1' uc3 {}; \
+	uc2=$$(sed -n 's/^UC2 user throughput \([0-9.]*\) GB\/s.*/\1/p' $(TB_DIR)/uc2.log 2>/dev/null | tail -1); \
+	ok=1; for run in $(UC3_RUNS); do \
+		mix=$${run%%:*}; seed=$${run##*:}; log=$(TB_DIR)/uc3_$$mix.$$seed.log; \
+		echo "uc3_$$mix seed $$seed:"; \
+		grep -E "^(UC3 .*(latency|write throughput|bus time|suspends)|TEST uc3)" $$log || echo "no result in $$log"; \
 		grep -q "^TEST uc3_$$mix PASS" $$log || ok=0; \
-		grep -Eq "^UC3 .*(MISS|NOT RUN|NOT JUDGED)" $$log && ok=0; \
 		grep -q "^UC3 .*latency.*PASS$$" $$log || ok=0; \
+		grep -q "^UC3 .*read bus time.*PASS$$" $$log || ok=0; \
+		gbps=$$(sed -n 's/^UC3 .* write throughput \([0-9.]*\) GB\/s.*/\1/p' $$log); \
+		if [ -z "$$uc2" ] || [ -z "$$gbps" ]; then \
+			echo "UC3 1:64:$$mix write throughput $${gbps:-none} GB/s against use case 2 $${uc2:-not measured}: NOT JUDGED"; ok=0; \
+		else \
+			awk -v w=$$gbps -v u=$$uc2 -v m=$$mix 'BEGIN { r = 100 * w / u; \
+				printf "UC3 1:64:%s write throughput %.2f GB/s, %.1f %% of use case 2 (%.2f GB/s), target 70 %%: %s\n", \
+				m, w, r, u, r >= 70 ? "PASS" : "MISS"; exit !(r >= 70) }' || ok=0; \
+		fi; \
 	done; [ $$ok -eq 1 ]
 
 # Use case 4 on the min-sum decoder alone: the RTL through tb_ms, checked

@@ -450,6 +450,10 @@
         use_ddr = 1;
         max_cycles = 1_000_000;
       end
+      "uc3_short": begin
+        use_ddr = 1;
+        max_cycles = 1_500_000;
+      end
       "uc2": begin
         use_ddr = 1;
         max_cycles = 4_000_000;
@@ -490,6 +494,7 @@
       "uc3_256_cache_prog_off": test_uc3(256, UC3_RUN_CYCLES, UC3_WARM_CYCLES, 1'b1, 32'h5);
       "uc3_512_cache_prog_off": test_uc3(512, UC3_RUN_CYCLES, UC3_WARM_CYCLES, 1'b1, 32'h5);
       "uc3_late_suspend": test_uc3_late_suspend();
+      "uc3_short": test_uc3(512, UC3_RUN_CYCLES / 4, UC3_WARM_CYCLES / 4, 1'b0);
       "uc2": test_uc2(UC2_RUN_CYCLES, UC2_WINDOW_CYCLES, 1'b1);
       "uc2_short": test_uc2(UC2_RUN_CYCLES / 4, UC2_WINDOW_CYCLES / 4, 1'b0);
       "uc2_cache_prog_off": test_uc2(UC2_RUN_CYCLES, UC2_WINDOW_CYCLES, 1'b1, 32'h5);
@@ -506,20 +511,42 @@
     nfc_cmd members[4];
   endclass
 
-  // Bus time of each read beside its data, from the die's chip-enable phases.
-  // A read owns the phases of its LUN from the one holding its 30h to the
-  // one that ends its data burst, which are its command, its polls and its
-  // output. Suspend and resume phases fall outside that span.
-  function automatic void uc3_read_bus_time(ref mnf_nand_pkg::mnf_nand_trace kept[$], output int reads,
-                                            output real mean_cycles, output longint worst_cycles,
-                                            output int suspends, output int resumes);
+  // Bus time of each read beside its data beats, from the die's chip-enable
+  // phases. A die phase is charged to the LUN selected at its end, so a read
+  // owns the phases of its LUN from the one holding its 30h to the one that
+  // ends its data burst, except program, erase, suspend and resume phases.
+  // We drop a phase that merged another LUN's program data with ours rather
+  // than guess its split. Each suspend, its polls until the read's command
+  // and its resume are shared by the reads sensed in that suspension.
+  // Reads of a cache-read chain (31h) are left out and counted apart.
+  function automatic bit uc3_foreign_opcode(bit [7:0] opcode);
+    case (opcode)
+      8'h80, 8'h85, 8'h60, 8'h61, 8'hd2, 8'hef, 8'hee, 8'hd5, 8'hd4, 8'hff, 8'h62: return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  function automatic longint uc3_phase_cost(mnf_nand_pkg::mnf_nand_trace phase);
+    longint beats;
+    beats = phase.ddr ? (longint'(phase.bytes) + 3) / 4 : longint'(phase.bytes);
+    return phase.cycle - phase.start_cycle - beats;
+  endfunction
+
+  function automatic void uc3_read_bus_time(ref mnf_nand_pkg::mnf_nand_trace kept[$], input longint window_begin,
+                                            input longint window_end, output int reads, output real mean_cycles,
+                                            output real own_cycles, output longint worst_cycles,
+                                            output int cache_reads, output int suspends, output int resumes);
     mnf_nand_pkg::mnf_nand_trace phases[64][$];
     mnf_nand_pkg::mnf_nand_trace confirms[64][$];
     mnf_nand_pkg::mnf_nand_trace bursts[64][$];
-    longint total;
+    mnf_nand_pkg::mnf_nand_trace marks[64][$];
+    longint own_total;
+    longint shared_total;
     reads = 0;
-    total = 0;
+    own_total = 0;
+    shared_total = 0;
     worst_cycles = 0;
+    cache_reads = 0;
     suspends = 0;
     resumes = 0;
     foreach (kept[i]) begin
@@ -531,26 +558,33 @@
         mnf_nand_pkg::TR_BUS: phases[key].push_back(entry);
         mnf_nand_pkg::TR_READ: confirms[key].push_back(entry);
         mnf_nand_pkg::TR_DATA_OUT: bursts[key].push_back(entry);
-        mnf_nand_pkg::TR_SUSPEND: if (entry.text == "") suspends++;
-        mnf_nand_pkg::TR_RESUME: if (entry.text == "") resumes++;
+        mnf_nand_pkg::TR_CACHE_READ:
+          if (entry.cycle >= window_begin && entry.cycle < window_end) cache_reads++;
+        mnf_nand_pkg::TR_SUSPEND, mnf_nand_pkg::TR_RESUME:
+          if (entry.text == "") begin
+            marks[key].push_back(entry);
+            if (entry.cycle >= window_begin && entry.cycle < window_end) begin
+              if (entry.kind == mnf_nand_pkg::TR_SUSPEND) suspends++;
+              else resumes++;
+            end
+          end
         default: ;
       endcase
     end
+
     for (int key = 0; key < 64; key++) begin
       int first_phase;
       int first_burst;
+
+      // The read's own phases
       first_phase = 0;
       first_burst = 0;
       foreach (confirms[key][r]) begin
         mnf_nand_pkg::mnf_nand_trace confirm;
         longint data_end;
-        longint beats;
         longint owned;
         int burst;
-        int phase;
         confirm = confirms[key][r];
-
-        // Its data burst: the first output of the LUN after the confirm
         burst = -1;
         for (int b = first_burst; b < bursts[key].size(); b++) begin
           if (bursts[key][b].start_cycle <= confirm.cycle) begin
@@ -564,25 +598,56 @@
         end
         if (burst < 0) continue;
         data_end = bursts[key][burst].cycle;
-        beats = (longint'(bursts[key][burst].bytes) + 3) / 4;
-
-        // The phase holding the 30h, then every phase of the LUN up to the data end
         while (first_phase < phases[key].size() && phases[key][first_phase].cycle < confirm.cycle) first_phase++;
+        if (confirm.cycle < window_begin || confirm.cycle >= window_end) continue;
         owned = 0;
-        for (phase = first_phase; phase < phases[key].size(); phase++) begin
-          mnf_nand_pkg::mnf_nand_trace entry;
-          entry = phases[key][phase];
-          if (entry.start_cycle > data_end) break;
-          if (entry.lun == confirm.lun || entry.start_cycle <= confirm.cycle)
-            owned += entry.cycle - entry.start_cycle;
+        for (int p = first_phase; p < phases[key].size(); p++) begin
+          mnf_nand_pkg::mnf_nand_trace phase;
+          phase = phases[key][p];
+          if (phase.start_cycle > data_end) break;
+          if (phase.lun != confirm.lun || uc3_foreign_opcode(phase.opcode)) continue;
+          owned += uc3_phase_cost(phase);
         end
-        owned -= beats;
         reads++;
-        total += owned;
+        own_total += owned;
         if (owned > worst_cycles) worst_cycles = owned;
       end
+
+      // Suspend, the polls until the first read command, and resume
+      foreach (marks[key][m]) begin
+        mnf_nand_pkg::mnf_nand_trace mark;
+        longint stop_cycle;
+        mark = marks[key][m];
+        if (mark.cycle < window_begin || mark.cycle >= window_end) continue;
+        stop_cycle = -1;
+        if (mark.kind == mnf_nand_pkg::TR_SUSPEND) begin
+          foreach (confirms[key][r])
+            if (confirms[key][r].lun == mark.lun && confirms[key][r].cycle > mark.cycle) begin
+              stop_cycle = confirms[key][r].cycle;
+              break;
+            end
+          for (int m2 = m + 1; m2 < marks[key].size(); m2++)
+            if (marks[key][m2].lun == mark.lun) begin
+              if (stop_cycle < 0 || marks[key][m2].cycle < stop_cycle) stop_cycle = marks[key][m2].cycle;
+              break;
+            end
+        end
+        foreach (phases[key][p]) begin
+          mnf_nand_pkg::mnf_nand_trace phase;
+          phase = phases[key][p];
+          if (phase.lun != mark.lun || phase.cycle < mark.cycle) continue;
+          if (phase.start_cycle <= mark.cycle) begin
+            shared_total += uc3_phase_cost(phase);
+            if (mark.kind == mnf_nand_pkg::TR_RESUME) break;
+            continue;
+          end
+          if (stop_cycle < 0 || phase.cycle >= stop_cycle) break;
+          if (!uc3_foreign_opcode(phase.opcode)) shared_total += uc3_phase_cost(phase);
+        end
+      end
     end
-    mean_cycles = reads == 0 ? 0.0 : real'(total) / real'(reads);
+    own_cycles = reads == 0 ? 0.0 : real'(own_total) / real'(reads);
+    mean_cycles = reads == 0 ? 0.0 : real'(own_total + shared_total) / real'(reads);
   endfunction
 
   task automatic test_uc3(int reads_per_64, longint unsigned run_cycles, longint unsigned warm_cycles, bit judge,
@@ -604,7 +669,10 @@
     int erase_groups;
     int bus_reads;
     real bus_mean;
+    real bus_own;
+    real monitor_ns;
     longint bus_worst;
+    int bus_cache_reads;
     int suspends;
     int resumes;
     real p99;
@@ -765,7 +833,8 @@
     p99 = latencies.size() == 0 ? 0.0 : latencies[index < 0 ? 0 : index];
     seconds = real'(run_cycles - warm_cycles) * 2.5e-9;
     gbps = real'(write_bytes) / seconds / 1.0e9;
-    uc3_read_bus_time(sb.kept_trace, bus_reads, bus_mean, bus_worst, suspends, resumes);
+    uc3_read_bus_time(sb.kept_trace, longint'(window_start), longint'(start + run_cycles), bus_reads, bus_mean,
+                      bus_own, bus_worst, bus_cache_reads, suspends, resumes);
     sb.kept_trace.delete();
 
     $display("UC3 1:64:%0d SCHED_CTRL %0h, %0d program groups, %0d reads, %0d erase groups posted over %0d cycles",
@@ -781,8 +850,15 @@
                reads_per_64, unfinished);
     $display("UC3 1:64:%0d write throughput %.2f GB/s over the last %.2f ms; target 70 %% of use case 2's figure, which is not measured, so the ratio is NOT JUDGED",
              reads_per_64, gbps, seconds * 1.0e3);
-    $display("UC3 1:64:%0d read bus time beside the data from the die trace: mean %.0f ns, worst %.0f ns over %0d reads, budget %.0f ns: %s",
-             reads_per_64, 2.5 * bus_mean, 2.5 * real'(bus_worst), bus_reads, UC3_BUS_BUDGET_US * 1.0e3,
+    // The monitor's figure with suspend and resume, for comparison
+    monitor_ns = 0.0;
+    if (perf.window_reads != 0) begin
+      for (int k = PH_READ_CMD; k <= PH_RESUME; k++) monitor_ns += real'(perf.phase_cycles[k]);
+      monitor_ns = 2.5 * monitor_ns / real'(perf.window_reads);
+    end
+    $display("UC3 1:64:%0d read bus time beside the data beats from the die trace: %.0f ns (own phases %.0f ns, worst %.0f ns) over %0d reads, monitor %.0f ns over %0d reads, %0d cache reads left out, budget %.0f ns: %s",
+             reads_per_64, 2.5 * bus_mean, 2.5 * bus_own, 2.5 * real'(bus_worst), bus_reads, monitor_ns,
+             perf.window_reads, bus_cache_reads, UC3_BUS_BUDGET_US * 1.0e3,
              !judge ? "not judged at this scale" : bus_reads == 0 ? "NOT RUN" :
              (2.5 * bus_mean <= UC3_BUS_BUDGET_US * 1.0e3) ? "PASS" : "MISS");
     $display("UC3 1:64:%0d suspends %0d, resumes %0d", reads_per_64, suspends, resumes);
