@@ -4,7 +4,8 @@ Design review
 
 The plan was reviewed before any design work by reviewers who had no part in
 it and worked from the requirements and the plan only. A second review of the
-plan later added cases 16 to 21. Each row gives the failing case, its
+plan later added cases 16 to 22, and the review of the changed suspend rules
+(scheduler rules 3 and 4) added cases 23 to 34. Each row gives the failing case, its
 severity, the fix the design carries, and the test or run that covers it. A
 row whose test does not exist yet says so.
 
@@ -127,3 +128,63 @@ row whose test does not exist yet says so.
      - serious
      - units are granted one at a time and a staging job fetches each codeword as soon as its unit is in. At most one job per channel holds part of its units, which the units model (``model/mnf_sched_units.m``, ``PART_RULE``) shows is needed to avoid a deadlock. A channel reset cuts such a job short once its issued bursts have landed
      - top-level ``stage_overlap`` (seed 1) checks that a job with part of its units fetches while its channel sends program data, that no channel has two such jobs, and the data of every page. ``make uc2`` at seed 301 gives 7.22 GB/s, up from 6.89 GB/s
+   * - 23
+     - Chained programs stage the next page as soon as the running one enters its array, so a read in the rest of tPROG finds the cache register full and cannot suspend
+     - serious
+     - the next page or group starts staging no earlier than its lead (staging plus load) before the running one's expected end, and only while no issuable read is queued. A cache page whose cache register has emptied is suspendable like a plain program
+     - top-level ``bound_cache_empty`` (seed 883): a read 4,000 cycles after the first 15h of a three-page chain must complete within a suspend and a read. RESULT_883
+   * - 24
+     - Two LUNs of a channel each hold a staged chain page, which is all eight units, when reads arrive for both
+     - blocker
+     - a page whose staging has started is loaded next, ahead of reads
+     - no top-level test yet. Case 28 is a variant that the fix does not cover
+   * - 25
+     - Plane 0 of the next chain group is loaded when a read arrives, and the held planes leave an open group
+     - blocker
+     - the load-or-hold choice is made before the first plane, and a group whose first plane is loaded is completed
+     - top-level ``bound_chain_staged`` (seed 884): the read goes out when plane 0 of the next four-plane group is on the die, and must complete within the bound of case 33. RESULT_884
+   * - 26
+     - A held read, or a steady stream of reads, keeps the next chain page out for ever
+     - serious
+     - only issuable reads count, and an aged page ignores the condition
+     - no top-level test yet. See case 31 for a held head
+   * - 27
+     - A suspend reaches seq while it holds the next cache page. The page is loaded with 15h and the read's data goes through the cache register into the program
+     - blocker
+     - no suspend while a cache page is in seq until seq reports it in the array or returns it unloaded. seq latches FAILC before the suspend and takes ARDY as suspended
+     - top-level ``bound_cache_handed`` (seed 885), which posts the read as the next page's last codeword is fetched and requires it to arrive before that page's load. The die model fails a read that would overwrite a cache register holding program data. RESULT_885
+   * - 28
+     - LUNs A and B of one channel are suspended for reads, and both next chain pages are aged. They ignore the read condition, and since the expected end does not move while suspended, both start staging and hold all eight units. Their data loads only after the resume, and the reads of the suspensions need units for their output
+     - blocker
+     - proposed: no staging while the LUN is suspended or has a SUSPEND outstanding, and the expected end moves by the time spent suspended
+     - no test yet
+   * - 29
+     - An aged chain page ignores the read condition, so it passes reads fetched before it, which rule 4 does not allow. Where tPROG is no longer than the lead (a four-plane group below about 25,000 cycles of LTIM_TPROG) every page stages as soon as the one before enters the array, and no read can suspend the chain
+     - serious
+     - proposed: the aged exception counts only reads fetched after the page
+     - no test yet
+   * - 30
+     - The expected end is taken from BUSY and LTIM_TPROG. Where the die is slower than LTIM_TPROG, or the running page was suspended, the next page stages early and a read waits longer than the lead
+     - moderate
+     - proposed: the expected end moves by the time suspended, and the specification states the bound against LTIM_TPROG
+     - no test yet
+   * - 31
+     - A read held by rule 6 heads the LUN's read list and an unrelated read waits behind it. If that read counts as issuable, the next chain page, which the held read waits for, waits for the aging limit (400,000 cycles at reset)
+     - serious
+     - proposed: the condition uses the read that dispatch could send, as the suspend trigger does
+     - no test yet
+   * - 32
+     - A group's four planes are four staging jobs and a channel has eight units, so planes 1 to 3 stage after plane 0 is loaded. A per-plane read condition, or a return-unloaded request for a later plane, leaves the group open
+     - blocker if the condition is per plane
+     - proposed: the condition and the return request apply to the first plane only
+     - ``bound_chain_staged`` (seed 884) posts its read after plane 0 is loaded
+   * - 33
+     - The specification bounds the wait by the larger of SUSP_MIN_TIME and CACHE_LEAD, one RESUME and Ts. A read that arrives as the next page starts staging waits the lead, then the poll that shows the running page ended, and then SUSP_MIN_TIME again, because the next page's minimum time counts from its own 15h near the end of the lead
+     - moderate
+     - proposed: the bound is the sum of CACHE_LEAD, LTIM_POLL and SUSP_MIN_TIME, or the minimum time of a cache page counts from the start of the page before it
+     - ``bound_chain_staged`` and ``bound_cache_handed`` check the specification's bound, but with SUSP_MIN_TIME 2,000 the difference stays inside the slack of their read term. No test runs a long minimum time yet
+   * - 34
+     - At 1:64:512 with writes at 70 %, a LUN sees about 6,200 reads a second and spends 2.4 % of its time in 2 ms erases. An erase sees about 12 reads, nearly one per suspension, so SUSP_MAX_COUNT 4 leaves about 1.6 % of all reads waiting for the rest of an erase, and the p99 misses (about 0.85 % at 1:64:256)
+     - serious
+     - proposed: use case 3 runs with SUSP_MAX_COUNT 15, which leaves about 0.1 %
+     - ``make uc3``; top-level ``bound_max_count`` (seed 886) checks that a read after the last suspend goes as soon as the program ends. RESULT_886

@@ -454,7 +454,8 @@ list, and no throughput figure has been measured yet.
 Use case 3
 ----------
 
-``make uc3`` runs tests ``uc3_64``, ``uc3_256`` and ``uc3_512`` side by side,
+``make uc3`` runs tests ``uc3_64``, ``uc3_256`` and ``uc3_512`` on two seeds
+each (331 and 334, 332 and 335, 333 and 336), three runs at a time,
 one for each mix of the requirements. We read the mixes as the specification
 does: a read is one 4 KiB codeword, P is a four-plane program group and E a
 four-plane erase group. The dies get tR 50 us, tPROG 300 us and tBERS 2 ms,
@@ -476,22 +477,32 @@ The figures are taken after a warm-up of 200,000 cycles:
   read to the firmware taking its completion, over the reads posted after
   the warm-up, against 150 us,
 * the write throughput, 16 KiB for each program completed after the
-  warm-up. Its target is 70 % of use case 2's figure, which has not been
-  measured, so the run prints the figure and reports the ratio as
-  ``NOT JUDGED``, and ``make uc3`` fails until use case 2 has a figure,
-* the bus time of each read beside its data, from the die trace, against
-  the 0.9 us budget,
-* the number of suspends and resumes the dies saw.
+  warm-up. The test prints it, and ``make uc3`` divides it by the figure in
+  the ``UC2 user throughput`` line of ``build/tb_top/uc2.log`` and judges
+  the ratio against 70 %. Without that log the ratio is ``NOT JUDGED`` and
+  the target fails, so ``make uc2`` must run first,
+* the bus time of each read beside its data beats, from the die trace,
+  against the 0.9 us budget, printed next to the perf monitor's figure
+  with suspend and resume,
+* the number of suspends and resumes the dies saw in the window.
 
 For the bus time the dies log every chip-enable phase (``TR_BUS``, turned
-on by ``nand_cfg().trace_bus``) with its first and last cycle and the LUN
-selected at its end. A read owns the phase that holds its 30h and every
-later phase charged to its LUN up to the one that ends its data burst, which
-covers its command, its status polls and its output. Its data beats (four
-bytes a cycle) are taken off. Suspends and resumes are outside that span and
-are counted on their own. A phase that serves both LUNs of a target is
-charged to the LUN selected at its end, so the split between two LUNs of
-one target is approximate.
+on by ``nand_cfg().trace_bus``) with its first and last cycle, its data
+bytes, its first opcode and the LUN selected at its end. A read owns the
+phase that holds its 30h and every later phase charged to its LUN up to the
+one that ends its data burst, which covers its command, its status polls,
+its output command and the preamble of its output. We take off its data
+beats (four bytes a cycle) and skip program, erase, suspend, resume,
+feature, reset and training phases, because those belong to other
+operations even when the die charges them to the read's LUN. A phase in
+which another LUN's program data and our poll share one chip-enable low
+stretch is dropped rather than split. Each suspend phase, the polls that
+follow it up to the first read's command, and the matching resume phase are
+added up and divided among all reads of the window, which is each read's
+share when every suspension serves at least one read. Reads of a cache-read
+chain (31h) are not counted, and the line gives their number. ``uc3_short``
+runs the 1:64:512 mix for a quarter of the time without judging, to check
+the figure code.
 
 Suspend, barrier and multi-plane tests
 ======================================
@@ -560,6 +571,68 @@ of the other LUN in that span, which catches an output resumed with 00h
 without an address.
 The die model's self-test (``make test-models``) passes with the phase
 record and the data check added.
+
+Suspend bound tests
+===================
+
+These tests are in ``tests_bound.svh`` and run in NV-DDR3 with tR 8,000
+cycles, tPROG 200,000 and tBERS 400,000, ``LTIM_TR``, ``LTIM_TPROG`` and
+``LTIM_TBERS`` set to match, ``SUSP_MIN_TIME`` 2,000 and suspend on. Each
+builds one case in which the scheduler rules 3 and 4 let a running write be
+suspended, or not, and checks the completion time of a read (from posting
+to the firmware taking its completion) against the bound of the
+specification (Scheduler rules, Writes that cannot be suspended), with the
+read's own service added:
+
+================ ============================================================
+Term             Cycles
+================ ============================================================
+suspend          one RESUME and Ts, so tSUS of the die (4,000) +
+                 2 x ``LTIM_POLL`` + 200
+read             tR + ``LTIM_POLL`` + 1,152 (one codeword on the bus) +
+                 5,260 (BF wait bound) + 1,000 (fetch, DMA, completion)
+chain, n planes  the larger of ``SUSP_MIN_TIME`` and ``CACHE_LEAD``, then
+                 suspend and read. ``CACHE_LEAD`` is not a register yet, so
+                 we take n x 7,000 from the specification's example of
+                 28,000 for four planes
+================ ============================================================
+
+With the testbench's ``LTIM_POLL`` of 200 the suspend term is 4,600 cycles
+and the read term 15,612. A read that waits for a whole tPROG misses every
+bound by more than 100,000 cycles.
+
+====================== ================================================ ================================================
+Test                   Drives                                           Checks
+====================== ================================================ ================================================
+bound_aged_program     ``AGING_LIMIT`` 4,096: three reads, a program,   the program went out past the limit and before
+                       a read fetched 1,000 cycles later, and a probe   the later read, at least one suspend, the later
+                       read once that one is done                       read within ``SUSP_MIN_TIME`` + suspend + read
+                                                                        of the confirm, the probe within suspend + read
+                                                                        and before the program completes
+bound_aged_erase       the same with an erase                           the same
+bound_cache_empty      three programs of consecutive pages of one LUN,  the first page went with 15h, a suspend of it,
+                       a probe read 4,000 cycles after the first 15h    the probe sensed inside its array time and
+                                                                        within suspend + read, no ``cache_hazard``
+bound_chain_staged     three four-plane groups on one LUN, a probe      the first group went as a four-plane 15h, the
+                       read once the first plane of the second group    second group loaded no earlier than the lead of
+                       has been loaded                                  four planes before the first group's expected
+                                                                        end and with four planes, the probe posted
+                                                                        before its confirm and done within the chain
+                                                                        bound of four planes, no ``cache_hazard`` or
+                                                                        ``multi_lun``
+bound_cache_handed     three programs of consecutive pages of one LUN,  the first page went with 15h, the probe posted
+                       a probe read when the AR of the second page's    before the second page's load and done within
+                       last codeword goes out                           the chain bound of one plane, no
+                                                                        ``cache_hazard``
+bound_max_count        ``SUSP_MAX_COUNT`` 2, ``SUSP_READS`` 1: a        exactly two suspends, the first two reads
+                       program, then three reads one after another,     within suspend + read, the third sensed after
+                       each posted when the one before is done          the program's array end and done within
+                                                                        ``LTIM_POLL`` + read of it
+====================== ================================================ ================================================
+
+The read in ``bound_cache_handed`` is aimed at the moment the next page
+leaves buf for seq. From the ports we cannot tell whether it reached sched
+before or after that moment, only that it came before the load began.
 
 Results
 -------

@@ -5,11 +5,9 @@
   localparam longint BOUND_T_BERS = 400_000;
   localparam int BOUND_MIN_TIME = 2_000;
 
-  // One page on the NV-DDR3 bus, and one staging job as the wait bounds
-  // count it with the AXI model's default latency (2 L + 2 x 528 + 4 x 192 +
-  // 2 x 576, L = 40)
-  localparam longint BOUND_PAGE_LOAD = 4_608;
-  localparam longint BOUND_STAGING = 3_056;
+  // CACHE_LEAD per plane. It is not a register yet, and the specification's
+  // example gives 28,000 cycles for a four-plane group in NV-DDR3.
+  localparam longint BOUND_LEAD_PER_PLANE = 7_000;
 
   // Array times long enough that a read waiting for a whole write shows
   task automatic bound_dies();
@@ -24,7 +22,7 @@
     fw.ctrl_value = 32'h7;
   endtask
 
-  // Suspend command, tSUS and the polls until the die shows ARDY
+  // One RESUME and Ts = tSUS + 2 x LTIM_POLL
   function automatic longint bound_suspend();
     return mnf_nand_pkg::nand_cfg().t_sus + 2 * longint'(fw.ltim[6]) + 200;
   endfunction
@@ -35,9 +33,15 @@
     return BOUND_T_R + longint'(fw.ltim[6]) + 1_152 + 5_260 + 1_000;
   endfunction
 
-  // Staging plus load of a chain page or group
   function automatic longint bound_lead(int planes);
-    return longint'(planes) * (BOUND_STAGING + BOUND_PAGE_LOAD + 100);
+    return longint'(planes) * BOUND_LEAD_PER_PLANE;
+  endfunction
+
+  // Wait for a LUN whose write is held off by a chain page, then the read
+  function automatic longint bound_chain(int planes);
+    longint held;
+    held = bound_lead(planes) > BOUND_MIN_TIME ? bound_lead(planes) : BOUND_MIN_TIME;
+    return held + bound_suspend() + bound_read();
   endfunction
 
   function automatic void bound_judge(string what, nfc_cmd cmd, longint from, longint bound);
@@ -263,7 +267,7 @@
              "the probe read came after the next group was loaded, so the case was not reached");
     if (second != null)
       sb.check(second.plane_mask == 4'hf, $sformatf("the next group went with planes %b", second.plane_mask));
-    bound = bound_lead(4) + BOUND_MIN_TIME + longint'(fw.ltim[6]) + bound_suspend() + bound_read();
+    bound = bound_chain(4);
     bound_judge("probe read at a partly loaded chain group", probe, longint'(probe.submit_cycle), bound);
     sb.check(mnf_nand_pkg::error_count("cache_hazard") == 0, "a read overwrote a cache register holding program data");
     sb.check(mnf_nand_pkg::error_count("multi_lun") == 0, "another LUN was addressed inside a group");
@@ -319,7 +323,7 @@
              load == null ? -1 : load.start_cycle);
     sb.check(load != null && longint'(probe.submit_cycle) < load.start_cycle,
              "the probe read came after the next page's load had started, so the case was not reached");
-    bound = bound_lead(1) + BOUND_MIN_TIME + longint'(fw.ltim[6]) + bound_suspend() + bound_read();
+    bound = bound_chain(1);
     bound_judge("probe read at a cache page handed to seq", probe, longint'(probe.submit_cycle), bound);
     sb.check(mnf_nand_pkg::error_count("cache_hazard") == 0, "a read overwrote a cache register holding program data");
     fw.wait_idle(int'(4 * BOUND_T_PROG));
