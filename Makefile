@@ -184,7 +184,7 @@ uc3: $(TB_BIN)
 		else \
 			awk -v w=$$gbps -v u=$$uc2 -v m=$$mix 'BEGIN { r = 100 * w / u; \
 				printf "UC3 1:64:%s write throughput %.2f GB/s, %.1f %% of use case 2 (%.2f GB/s), target 70 %%: %s\n", \
-				m, w, r, u, r >= 70 ? "PASS" : "MISS"; exit !(r >= 70) }' || ok=0; \
+				m, w, r, u, (r >= 70) ? "PASS" : "MISS"; exit (r >= 70) ? 0 : 1 }' || ok=0; \
 		fi; \
 	done; [ $$ok -eq 1 ]
 

@@ -501,8 +501,8 @@ follow it up to the first read's command, and the matching resume phase are
 added up and divided among all reads of the window, which is each read's
 share when every suspension serves at least one read. Reads of a cache-read
 chain (31h) are not counted, and the line gives their number. ``uc3_short``
-runs the 1:64:512 mix for a quarter of the time without judging, to check
-the figure code.
+runs the 1:64:512 mix for a quarter of the time, with no warm-up and
+without judging, to check the figure code.
 
 Suspend, barrier and multi-plane tests
 ======================================

@@ -94,9 +94,19 @@
     return found;
   endfunction
 
-  // Die end of the array operation running on a LUN after a cycle
+  // Die end of a program on a LUN after a cycle. A resumed cache page ends
+  // with 10h, so both confirms count, and the reads' own ends do not.
   function automatic susp_entry_t bound_array_end(int ch, int tgt, int lunsel, longint from);
-    return susp_find(mnf_nand_pkg::TR_DONE, ch, tgt, lunsel, from);
+    susp_entry_t found;
+    found = null;
+    foreach (sb.kept_trace[i]) begin
+      susp_entry_t entry;
+      entry = sb.kept_trace[i];
+      if (entry.kind != mnf_nand_pkg::TR_DONE || !susp_on_lun(entry, ch, tgt, lunsel) || entry.cycle < from) continue;
+      if (entry.opcode != 8'h10 && entry.opcode != 8'h15) continue;
+      if (found == null || entry.cycle < found.cycle) found = entry;
+    end
+    return found;
   endfunction
 
   // An aged write and the reads behind it. Three reads go first, so that

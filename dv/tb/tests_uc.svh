@@ -494,7 +494,7 @@
       "uc3_256_cache_prog_off": test_uc3(256, UC3_RUN_CYCLES, UC3_WARM_CYCLES, 1'b1, 32'h5);
       "uc3_512_cache_prog_off": test_uc3(512, UC3_RUN_CYCLES, UC3_WARM_CYCLES, 1'b1, 32'h5);
       "uc3_late_suspend": test_uc3_late_suspend();
-      "uc3_short": test_uc3(512, UC3_RUN_CYCLES / 4, UC3_WARM_CYCLES / 4, 1'b0);
+      "uc3_short": test_uc3(512, UC3_RUN_CYCLES / 4, 0, 1'b0);
       "uc2": test_uc2(UC2_RUN_CYCLES, UC2_WINDOW_CYCLES, 1'b1);
       "uc2_short": test_uc2(UC2_RUN_CYCLES / 4, UC2_WINDOW_CYCLES / 4, 1'b0);
       "uc2_cache_prog_off": test_uc2(UC2_RUN_CYCLES, UC2_WINDOW_CYCLES, 1'b1, 32'h5);
