@@ -453,11 +453,38 @@ run it prints, for the slowest 1 % of reads, the time each condition was
 false (``UC3 suspend blocked:`` lines). A read can see several causes in one
 cycle, so the causes add up to more than the wait.
 
-The causes of use case 3's slowest reads are not yet measured with this
-monitor, because no ``make uc3`` run with it has reached its end. Reading the
-design before aged writes became suspendable, a read queued behind an aged
-write could wait its whole tPROG or tBERS with no suspend. That fits the
-waits of 360 to 1,910 us with no suspend at 1:64:512, but is not traced.
+The table gives the causes of the slowest 1 % of reads (9 reads) in the
+1:64:512 single run of ``make uc3`` (seed 333) on the design before aged
+writes became suspendable, with the reset values of ``SUSP_MIN_TIME`` (4,000),
+``SUSP_MAX_COUNT`` (4) and ``SUSP_READS`` (4). Those reads waited 882 us on
+average in sched behind a write. The runs of 1:64:64 and 1:64:256 did not
+reach their end with the monitor, so their columns are not measured.
+
+=================================== ================ ==========
+Condition false                     Mean per read    Reads
+=================================== ================ ==========
+suspend off                         0.0 us           0 of 9
+minimum time not reached            37.1 us          9 of 9
+maximum count reached               500.6 us         3 of 9
+running write aged                  331.4 us         9 of 9
+cache page                          0.0 us           0 of 9
+page behind a cache page            0.0 us           0 of 9
+staged data in a unit               0.0 us           0 of 9
+barrier                             0.0 us           0 of 9
+held read                           0.0 us           1 of 9
+reads-per-suspend limit             0.0 us           0 of 9
+aged write queued ahead             14.0 us          4 of 9
+suspend or resume in flight         0.0 us           0 of 9
+all true, not picked                0.0 us           0 of 9
+write in seq, not yet on the die    35.8 us          9 of 9
+=================================== ================ ==========
+
+Two causes dominate. Every slow read waited behind a write that had gone out
+aged, which was never suspended, and three of them waited behind an erase
+that had used its four suspends (a 2 ms erase sees about a dozen reads at
+this mix). Cache program played no part, because use case 3 keeps at most
+one program group in flight per LUN, so no chain forms. Aged writes are now
+suspendable, and the use case 3 firmware sets ``SUSP_MAX_COUNT`` to 15.
 
 Channel soft reset
 ------------------
