@@ -1954,7 +1954,8 @@ module tb_sched;
   task automatic test_a2();
     int p, r[$];
     longint limit = 1024;
-    begin_test("a2_aged_not_suspended", 53);
+    int suspends = 0;
+    begin_test("a2_aged_suspended", 53);
     cfg_ctrl <= 32'h3;
     set_sched(0, 4, 4, limit, 1);
     read_min = 80;
@@ -1966,11 +1967,13 @@ module tb_sched;
     for (int i = 0; i < 60; i++) r.push_back(send(`MNF_OP_READ, 25, 20'h10000 + ((i % 16) << 8) + i));
     drain(60000);
     foreach (lop_log[i])
-      if (lop_log[i].lun == 25 && lop_log[i].op == `MNF_LOPC_SUSPEND) fail("A2: aged program suspended");
+      if (lop_log[i].lun == 25 && lop_log[i].op == `MNF_LOPC_SUSPEND) suspends++;
+    if (suspends < 1 || suspends > 4)
+      fail($sformatf("A2: aged program suspended %0d times, expected 1 to 4", suspends));
     if (stg_time[p] < 0) fail("A2: program never staged");
     else if (stg_time[p] - cmd[p].t_fetch > limit + read_max + MARGIN)
       fail($sformatf("A2: program waited %0d cycles", stg_time[p] - cmd[p].t_fetch));
-    end_test("a2_aged_not_suspended");
+    end_test("a2_aged_suspended");
   endtask
 
   // Channel reset while a SUSPEND waits in seq behind the running program
