@@ -1137,9 +1137,9 @@ U6   as U1 with ``SUSP_READS`` 1 and five READs, but the     one SUSPEND and
      the RESUME                                              event after the
                                                              RESUME
 A2   ``SUSPEND_EN`` set, ``SUSP_MIN_TIME`` 0,                the program goes
-     ``AGING_LIMIT`` 1,024: three READs, a PROGRAM with      aged and is never
-     tPROG 3,000 cycles and 60 more READs, all on one LUN,   suspended
-     reads taking 80 cycles at the die
+     ``AGING_LIMIT`` 1,024: three READs, a PROGRAM with      aged and is
+     tPROG 3,000 cycles and 60 more READs, all on one LUN,   suspended one to
+     reads taking 80 cycles at the die                       four times
 B1   READ on LUN 96, MODE_SWITCH on LUN 97, READs on LUNs 98 the MODE_SW goes
      and 100                                                 after the first
                                                              read's final
