@@ -453,31 +453,33 @@ run it prints, for the slowest 1 % of reads, the time each condition was
 false (``UC3 suspend blocked:`` lines). A read can see several causes in one
 cycle, so the causes add up to more than the wait.
 
-The table gives the causes of the slowest 1 % of reads (9 reads) in the
-1:64:512 single run of ``make uc3`` (seed 333) on the design before aged
-writes became suspendable, with the reset values of ``SUSP_MIN_TIME`` (4,000),
-``SUSP_MAX_COUNT`` (4) and ``SUSP_READS`` (4). Those reads waited 882 us on
-average in sched behind a write. The runs of 1:64:64 and 1:64:256 did not
-reach their end with the monitor, so their columns are not measured.
+The table gives the causes of the slowest 1 % of reads in the single runs
+of ``make uc3`` at 1:64:256 (seed 332, 6 reads, taken at its watchdog) and
+1:64:512 (seed 333, 9 reads) on the design before aged writes became
+suspendable, with the reset values of ``SUSP_MIN_TIME`` (4,000),
+``SUSP_MAX_COUNT`` (4) and ``SUSP_READS`` (4). Each entry is the mean time per
+read that the condition was false, and how many of the reads saw it. Those
+reads waited 216 and 882 us on average in sched behind a write. The 1:64:64
+run was stopped before its end, so it has no column.
 
-=================================== ================ ==========
-Condition false                     Mean per read    Reads
-=================================== ================ ==========
-suspend off                         0.0 us           0 of 9
-minimum time not reached            37.1 us          9 of 9
-maximum count reached               500.6 us         3 of 9
-running write aged                  331.4 us         9 of 9
-cache page                          0.0 us           0 of 9
-page behind a cache page            0.0 us           0 of 9
-staged data in a unit               0.0 us           0 of 9
-barrier                             0.0 us           0 of 9
-held read                           0.0 us           1 of 9
-reads-per-suspend limit             0.0 us           0 of 9
-aged write queued ahead             14.0 us          4 of 9
-suspend or resume in flight         0.0 us           0 of 9
-all true, not picked                0.0 us           0 of 9
-write in seq, not yet on the die    35.8 us          9 of 9
-=================================== ================ ==========
+=================================== ==================== ====================
+Condition false                     1:64:256             1:64:512
+=================================== ==================== ====================
+suspend off                         0.0 us, 0 of 6       0.0 us, 0 of 9
+minimum time not reached            0.0 us, 0 of 6       37.1 us, 9 of 9
+maximum count reached               0.0 us, 0 of 6       500.6 us, 3 of 9
+running write aged                  181.3 us, 5 of 6     331.4 us, 9 of 9
+cache page                          0.0 us, 0 of 6       0.0 us, 0 of 9
+page behind a cache page            0.0 us, 0 of 6       0.0 us, 0 of 9
+staged data in a unit               0.0 us, 0 of 6       0.0 us, 0 of 9
+barrier                             0.0 us, 0 of 6       0.0 us, 0 of 9
+held read                           0.0 us, 3 of 6       0.0 us, 1 of 9
+reads-per-suspend limit             9.5 us, 1 of 6       0.0 us, 0 of 9
+aged write queued ahead             0.0 us, 0 of 6       14.0 us, 4 of 9
+suspend or resume in flight         2.4 us, 1 of 6       0.0 us, 0 of 9
+all true, not picked                23.1 us, 1 of 6      0.0 us, 0 of 9
+write in seq, not yet on the die    0.0 us, 5 of 6       35.8 us, 9 of 9
+=================================== ==================== ====================
 
 Two causes dominate. Every slow read waited behind a write that had gone out
 aged, which was never suspended, and three of them waited behind an erase
