@@ -481,7 +481,8 @@ all true, not picked                23.1 us, 1 of 6      0.0 us, 0 of 9
 write in seq, not yet on the die    0.0 us, 5 of 6       35.8 us, 9 of 9
 =================================== ==================== ====================
 
-Two causes dominate. Every slow read waited behind a write that had gone out
+Two causes dominate. At 1:64:512 every slow read (and five of six at
+1:64:256) waited behind a write that had gone out
 aged, which was never suspended, and three of them waited behind an erase
 that had used its four suspends (a 2 ms erase sees about a dozen reads at
 this mix). Cache program played no part, because use case 3 keeps at most
