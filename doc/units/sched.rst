@@ -378,8 +378,9 @@ With ``SUSPEND_EN`` set, a LUN whose program or erase is running (its last
 plane has gone to seq) gets a SUSPEND when all of these hold: a read of that
 LUN could go at once (not held), the operation has run at least
 ``SUSP_MIN_TIME`` on the die, it has been suspended fewer than ``SUSP_MAX_COUNT``
-times, it did not go out aged, the LUN has no staging slot, and no barrier
-covers it. A cache page
+times, the LUN has no staging slot, and no barrier covers it. A write that
+went out aged is suspended like any other, so its delay is bounded by the
+maximum count and the reads per suspend. A cache page
 (15h) is never suspended, because the next page may sit in the die's cache
 register, and neither is a page sent behind a cache page. The last page of a
 chain goes only after the page before it has finished (see `Cache program`_),
@@ -440,6 +441,53 @@ LUN posted 700 cycles after it gives SUSPEND, two reads, RESUME, SUSPEND, two
 reads, RESUME. The other two reads go after the program's final event,
 including a read of the program's own page, which is held and never triggers
 a suspend.
+
+Why reads waited behind writes
+------------------------------
+
+The perf monitor in ``mnf_tb_perf.svh`` follows every host read from its
+token to its LUN operation. In each cycle that a read waits in sched while
+its LUN runs a program or erase, the monitor samples the suspend module and
+counts every condition of the suspend rule that is false. At the end of the
+run it prints, for the slowest 1 % of reads, the time each condition was
+false (``UC3 suspend blocked:`` lines). A read can see several causes in one
+cycle, so the causes add up to more than the wait.
+
+The table gives the causes of the slowest 1 % of reads in the single runs
+of ``make uc3`` at 1:64:256 (seed 332, 6 reads, taken at its watchdog) and
+1:64:512 (seed 333, 9 reads) on the design before aged writes became
+suspendable, with the reset values of ``SUSP_MIN_TIME`` (4,000),
+``SUSP_MAX_COUNT`` (4) and ``SUSP_READS`` (4). Each entry is the mean time per
+read that the condition was false, and how many of the reads saw it. Those
+reads waited 216 and 882 us on average in sched behind a write. The 1:64:64
+run was stopped before its end, so it has no column.
+
+=================================== ==================== ====================
+Condition false                     1:64:256             1:64:512
+=================================== ==================== ====================
+suspend off                         0.0 us, 0 of 6       0.0 us, 0 of 9
+minimum time not reached            0.0 us, 0 of 6       37.1 us, 9 of 9
+maximum count reached               0.0 us, 0 of 6       500.6 us, 3 of 9
+running write aged                  181.3 us, 5 of 6     331.4 us, 9 of 9
+cache page                          0.0 us, 0 of 6       0.0 us, 0 of 9
+page behind a cache page            0.0 us, 0 of 6       0.0 us, 0 of 9
+staged data in a unit               0.0 us, 0 of 6       0.0 us, 0 of 9
+barrier                             0.0 us, 0 of 6       0.0 us, 0 of 9
+held read                           0.0 us, 3 of 6       0.0 us, 1 of 9
+reads-per-suspend limit             9.5 us, 1 of 6       0.0 us, 0 of 9
+aged write queued ahead             0.0 us, 0 of 6       14.0 us, 4 of 9
+suspend or resume in flight         2.4 us, 1 of 6       0.0 us, 0 of 9
+all true, not picked                23.1 us, 1 of 6      0.0 us, 0 of 9
+write in seq, not yet on the die    0.0 us, 5 of 6       35.8 us, 9 of 9
+=================================== ==================== ====================
+
+Two causes dominate. At 1:64:512 every slow read (and five of six at
+1:64:256) waited behind a write that had gone out
+aged, which was never suspended, and three of them waited behind an erase
+that had used its four suspends (a 2 ms erase sees about a dozen reads at
+this mix). Cache program played no part, because use case 3 keeps at most
+one program group in flight per LUN, so no chain forms. Aged writes are now
+suspendable, and the use case 3 firmware sets ``SUSP_MAX_COUNT`` to 15.
 
 Channel soft reset
 ------------------
@@ -831,6 +879,19 @@ programs of one page, and the constant ``FORM_RULE`` adds the form wait: a
 program that would open a group while another LUN of the channel forms one
 waits at its head instead of going alone.
 
+The constants ``SUSPEND_RULE`` and ``CACHE_RULE`` add suspend and the next
+page of a cache-program chain. A LUN whose program or group is in its array
+time with nothing behind it and no staged page is suspended once for a read
+queued behind it, takes that read (which needs a unit for its data), and
+resumes. The next program of a LUN whose program runs starts staging only
+while no read of that LUN is queued, and its units stay held until the
+running program ends. The workload gains a fourth program on LUN 0 and a
+read on LUN 2 behind its group. The model checks that no state is stuck, so
+held pages and suspended LUNs can never take every unit from the reads that
+would release them, and that a suspended LUN has no staged page and takes
+only reads. Probe invariants confirmed that both a suspended LUN waiting for
+a unit and a staged cache page holding units during a program are reached.
+
 Runs
 ----
 
@@ -1079,9 +1140,9 @@ U6   as U1 with ``SUSP_READS`` 1 and five READs, but the     one SUSPEND and
      the RESUME                                              event after the
                                                              RESUME
 A2   ``SUSPEND_EN`` set, ``SUSP_MIN_TIME`` 0,                the program goes
-     ``AGING_LIMIT`` 1,024: three READs, a PROGRAM with      aged and is never
-     tPROG 3,000 cycles and 60 more READs, all on one LUN,   suspended
-     reads taking 80 cycles at the die
+     ``AGING_LIMIT`` 1,024: three READs, a PROGRAM with      aged and is
+     tPROG 3,000 cycles and 60 more READs, all on one LUN,   suspended one to
+     reads taking 80 cycles at the die                       four times
 B1   READ on LUN 96, MODE_SWITCH on LUN 97, READs on LUNs 98 the MODE_SW goes
      and 100                                                 after the first
                                                              read's final
