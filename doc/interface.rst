@@ -647,8 +647,10 @@ PROG_PARITY of a context          waits until every member fetched before it
 REGEN_PARITY and a command        not supported: a program or PROG_PARITY
   naming its context before it    naming the context must be posted after
   completes                       the REGEN_PARITY completes
-REGEN_PARITY and a program of a   not supported: the member pages must have
-  member page                     completed before the REGEN_PARITY is posted
+REGEN_PARITY and a program of a   each member read waits for the programs of
+  member page                     its page fetched before it, so the
+                                  REGEN_PARITY can be posted before they
+                                  complete, as long as they are fetched first
 page programmed twice without an   not supported; a read may return either
   erase of its block               data
 two LUNs of one target            no other LUN of the target is addressed

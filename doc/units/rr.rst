@@ -11,8 +11,8 @@ a queue and several jobs in flight.
 
 A codeword that fails its first decode gives its channel unit back at once
 and, with recovery on, is recovered by the retry ladder, the soft read and
-the rebuild (see `Recovery`_ and `Rebuild`_). Parity regeneration is not
-built yet.
+the rebuild (see `Recovery`_ and `Rebuild`_). The member walk of the
+rebuild also regenerates a stripe's parity (see `Parity regeneration`_).
 
 Ports
 =====
@@ -318,11 +318,17 @@ from die 0 up:
    unit, and the offset is left as it was.
 2. The member is decoded by BF like a ladder step, with CRC checking off
    for the parity page, whose CRC slots hold the XOR of its members' CRCs.
-   If it fails, the rebuild ends and the codeword is uncorrectable.
+   A member that fails is recovered on its own die as in `Recovery`_. It
+   walks the ladder into the same slot and then, with ``RR_CTRL.SOFT`` set,
+   takes a soft region for three soft reads and a min-sum decode. A member
+   is never rebuilt itself. If every step fails, the rebuild ends and the
+   codeword is uncorrectable.
 3. ``mnf_rr_rbld`` XORs the 132 corrected information words of the slot
-   into the accumulator (the first member is copied). Each word takes a
-   read of the slot, a read of the accumulator and a write, about three
-   cycles on the ``rr`` port.
+   into the accumulator (the first member is copied). A member saved by the
+   soft read is taken from read 0 of its soft region instead, and the
+   region is given back when the pass ends. Each word takes a read of the
+   member, a read of the accumulator and a write, about three cycles on the
+   ``rr`` port.
 
 After the last member a check pass reads the accumulator and compares the
 eight sector CRCs with the slots it carries. If they all match, the context
@@ -333,10 +339,18 @@ count.
 
 sched holds one recovery read per LUN. A member read therefore waits while
 another context has a read in flight on that LUN, and the other contexts
-wait for the member read the same way. A member read of a LUN that is
-running a program waits for the program like any recovery read, so a
-parity page that is still programming is read only after its program has
-finished.
+wait for the member read the same way.
+
+Every recovery read is held by the read-after-program rule. When it reaches
+sched's recovery entries, it takes the hold marks of its LUN at the next
+event of that LUN (``rcv_take_marks`` in ``mnf_sched_pipe``) and then waits,
+like a host read fetched at that point, for every program of its page and
+every erase of its block fetched before it (``lun_rcv_held``). Ladder, soft,
+member and regeneration reads are all recovery reads. A parity page that is
+still programming, or whose PROG_PARITY is still queued, is therefore read
+only after its program has completed. Note that a recovery step can return
+the data of a program fetched after the host read that failed, which the
+ordering rules of the interface allow.
 
 A member read that ends in seq without landing its codeword ends the
 rebuild. The part carries RBLD_ABORT when the read was ABORTED by a channel
@@ -357,7 +371,10 @@ context ahead of the pending table, as long as no other context works on its
 LUN, and then queues for the rebuild region like a codeword whose last soft
 step has failed. So regenerations and rebuilds run one at a time.
 
-The walk is the rebuild walk with three changes. The lookup on ``rlk`` also
+The walk is the rebuild walk with three changes, and its members are read
+under the read-after-program hold above. Firmware can therefore post a
+REGEN_PARITY before the programs of its member pages have completed, as long
+as they were fetched first. The lookup on ``rlk`` also
 gives the XOR context, and the walk starts only if ``xor_ctx_free`` shows it
 free. The context is then taken with ``xrg_take_valid``, which makes
 ``mnf_xor`` read it busy. The accumulator is the context's share of
@@ -367,7 +384,8 @@ die, the one whose parity page failed, is never read. There is no CRC check
 at the end, because the context holds the members' sector CRCs XORed
 together, as a parity page does.
 
-Every member is decoded with its CRC check on. The outcome leaves through
+Every member is decoded with its CRC check on, through the ladder and the
+soft read when its BF decode fails. The outcome leaves through
 the lost-read path as one part with ``COUNT`` 1 and no ``UNC`` bit:
 
 ====================================== ==========================================
@@ -376,7 +394,7 @@ Case                                   Part status, context
 all 4 walks done                       OK, ``xrg_end_fill`` opens the context
 context not free at the lookup         INV_CTX, nothing taken
 no die in the mask but its own         INVALID, nothing taken
-member fails its decode                UNCORR, the context is given back empty
+member fails every step                UNCORR, the context is given back empty
 member read ends without landing       RBLD_ABORT, TIMEOUT or LUN_FAILED, the
                                        context is given back empty
 ====================================== ==========================================
@@ -450,23 +468,15 @@ count underflows and ``a_flight_leave`` of ``mnf_sched_chk`` stops the run
 Known gaps
 ==========
 
-* A recovery read is not held by the read-after-program rule. A program of the
-  same page fetched after the read and finished before a recovery step gives
-  that step the new data.
-* Because recovery reads are not held by the read-after-program rule, a
-  rebuild that reaches the parity page's LUN before sched has dispatched
-  the PROG_PARITY reads the erased page, and the codeword ends
-  uncorrectable. ``rec_rebuild_busy`` covers only the case where the
-  parity program is already running.
 * Soft reads take 93 % of a soft step (see `Soft regions`_), and with two
   regions only two of the four contexts can read at once. A third region
   does not fit, because 64 words are left above the rebuild region.
-* A stripe member that fails its BF decode ends the rebuild. The ladder and
-  the soft read are not run on members.
 * Member reads go one at a time, so a rebuild of a 32-die stripe takes about
   31 page reads in a row.
-* A regeneration does not check that the member pages it reads have
-  completed their programs. Firmware posts it after they have.
+* A member that needs the soft read waits for a soft region while its
+  context holds the rebuild region. If both soft regions are held by moves
+  waiting for the rebuild region to copy their soft result, neither side can
+  go on. This follows from the code and has not been run.
 
 Tests
 =====

@@ -203,6 +203,7 @@ module mnf_rr_rcv (
   reg  [          1:0] read_reg         [0:CONTEXTS-1];
   reg  [ CONTEXTS-1:0] soft_reg;
   reg  [ CONTEXTS-1:0] rbld_reg;
+  reg  [ CONTEXTS-1:0] member_ladder_reg;
   reg  [ CONTEXTS-1:0] parity_read_reg;
   reg  [ CONTEXTS-1:0] regen_reg;
   reg  [ CONTEXTS-1:0] claimed_reg;
@@ -231,6 +232,7 @@ module mnf_rr_rcv (
   reg                  rb_pass_reg;
   reg  [     DIES-1:0] rb_stripe_reg;
   reg  [          2:0] rb_xctx_reg;
+  reg                  rb_soft_src_reg;
 
   // REGEN_PARITY waiting for a context
   reg                  rg_valid_reg;
@@ -425,23 +427,25 @@ module mnf_rr_rcv (
   wire [1:0] req_read = read_reg[req_context];
   wire req_soft = soft_reg[req_context];
   wire req_rbld = rbld_reg[req_context];
+  wire req_default = req_rbld && !member_ladder_reg[req_context];
   reg [`MNF_RCV_W-1:0] rcv_word;
 
-  // A stripe member is read at the default offset. LEVEL stays nonzero so
-  // seq lands it in the slot without a channel unit.
+  // A stripe member is read first at the default offset, then down the
+  // ladder. LEVEL stays nonzero so seq lands it in the slot without a
+  // channel unit.
   always @* begin
     rcv_word                  = {`MNF_RCV_W{1'b0}};
     rcv_word[`MNF_RCV_TAG]    = tag_reg[req_context];
     rcv_word[`MNF_RCV_LUN]    = read_lun_reg[req_context];
     rcv_word[`MNF_RCV_ROW]    = row_reg[req_context];
     rcv_word[`MNF_RCV_CWIDX]  = cwidx_reg[req_context];
-    rcv_word[`MNF_RCV_LEVEL]  = req_soft ? `MNF_RCV_SOFT_LEVEL : req_rbld ? 4'd1 : req_level + 4'd1;
+    rcv_word[`MNF_RCV_LEVEL]  = req_soft ? `MNF_RCV_SOFT_LEVEL : req_default ? 4'd1 : req_level + 4'd1;
     rcv_word[`MNF_RCV_ADDR]   = req_soft ? soft_base(region_reg[req_context], req_read) :
                                 (move_reg[req_context] && !req_rbld) ? move_addr_reg[req_context] :
                                 slot_base(req_context);
     rcv_word[`MNF_RCV_FADDR]  = cfg_rr[`MNF_RRCFG_FADDR];
     rcv_word[`MNF_RCV_FDATA]  = req_soft ? cfg_rr[`MNF_RRCFG_SOFT0+32*req_read+:32] :
-                                req_rbld ? cfg_rr[`MNF_RRCFG_DEFAULT] :
+                                req_default ? cfg_rr[`MNF_RRCFG_DEFAULT] :
                                 cfg_rr[`MNF_RRCFG_LEVEL0+32*req_level+:32];
     rcv_word[`MNF_RCV_FDEF]   = cfg_rr[`MNF_RRCFG_DEFAULT];
   end
@@ -463,16 +467,23 @@ module mnf_rr_rcv (
   // with NO_CRC keeps it for its own ladder reads but not for stripe members.
   assign find_nocrc = parity_read_reg[find_index] || (nocrc_reg[find_index] && !rbld_reg[find_index]);
 
-  // Step outcome. A stripe member that decodes goes into the accumulator and
-  // one that fails ends the rebuild, so neither sends anything here. Nor
-  // does any step of a move.
+  // Step outcome. A stripe member that decodes goes into the accumulator,
+  // and one that fails walks its own ladder and soft read but never a nested
+  // rebuild. No member step sends anything here, nor does any step of a move.
   wire [1:0] step_index = step_soft ? owner_reg : step_context;
-  wire step_rbld = !step_soft && rbld_reg[step_index];
+  wire step_rbld = rbld_reg[step_index];
   wire [6:0] iter_seen = iter_reg[step_index];
   wire [6:0] iter_max = (step_iter > iter_seen) ? step_iter : iter_seen;
   wire ladder_more = !step_soft && !step_rbld && ((level_reg[step_index] + 4'd1) < levels);
   wire go_soft = !step_soft && !step_rbld && !ladder_more && soft_on;
   wire go_rbld = !step_rbld && !ladder_more && !go_soft && rebuild_on;
+
+  // Member steps
+  wire member_ladder_more = step_rbld && !step_soft && ladder_on &&
+                            (!member_ladder_reg[step_index] || ((level_reg[step_index] + 4'd1) < levels));
+  wire member_go_soft = step_rbld && !step_soft && !member_ladder_more && soft_on;
+  wire member_fail = step_rbld && !step_pass && !member_ladder_more && !member_go_soft;
+  wire member_retry = step_valid && step_rbld && !step_pass && !member_fail;
 
   assign step_final    = !step_pass && !step_rbld && !ladder_more && !go_soft && !go_rbld;
   assign step_hold     = step_rbld;
@@ -519,8 +530,9 @@ module mnf_rr_rcv (
 
   // Min-sum job of the decoder owner
   assign msj_valid = rst_n && owner_valid_reg && (state_reg[owner_reg] == C_MS_JOB);
+  wire owner_nocrc = parity_read_reg[owner_reg] || (nocrc_reg[owner_reg] && !rbld_reg[owner_reg]);
   assign msj_data = {
-    {(`MNF_DJ_W - 19) {1'b0}}, {2'b00, owner_reg}, !nocrc_reg[owner_reg], region_base(region_reg[owner_reg])
+    {(`MNF_DJ_W - 19) {1'b0}}, {2'b00, owner_reg}, !owner_nocrc, region_base(region_reg[owner_reg])
   };
   wire msj_fire = msj_valid && msj_ready;
 
@@ -551,8 +563,12 @@ module mnf_rr_rcv (
   assign drop_addr   = move_addr_reg[drop_index];
   wire drop_fire = drop_valid && drop_ready;
 
+  wire [3:0] rb_state = state_reg[rb_owner_reg];
+  wire acc_done;
+
   // A region is given back when its codeword has gone to the host, when the
-  // decode fails, or when its context ends on a lost read or a move's copy
+  // decode fails, when a member has been accumulated from it, or when its
+  // context ends on a lost read or a move's copy
   wire [REGIONS-1:0] region_release;
   wire [REGIONS-1:0] region_freed;
   generate
@@ -561,7 +577,8 @@ module mnf_rr_rcv (
       wire freed = (state_reg[holder] == C_DMA) && slot_free_valid && (slot_free_addr == region_base(g));
       wire failed = step_valid && step_soft && !step_pass && (owner_reg == holder);
       wire dropped = drop_fire && (drop_index == holder);
-      assign region_release[g] = region_valid_reg[g] && (freed || failed || dropped);
+      wire accumulated = acc_done && (rb_state == C_RB_ACC) && rb_soft_src_reg && (rb_owner_reg == holder);
+      assign region_release[g] = region_valid_reg[g] && (freed || failed || dropped || accumulated);
       assign region_freed[g] = region_valid_reg[g] && freed;
     end
   endgenerate
@@ -577,7 +594,6 @@ module mnf_rr_rcv (
     for (i = 0; i < CONTEXTS; i = i + 1) if (rb_pick[i]) rb_index = i[1:0];
   end
 
-  wire [3:0] rb_state = state_reg[rb_owner_reg];
 
   // Stripe lookup
   assign rlk_valid = rst_n && rb_valid_reg && (rb_state == C_RB_LOOK) && !rb_look_sent_reg;
@@ -614,14 +630,13 @@ module mnf_rr_rcv (
   wire rg_walked = rb_check && rb_regen;
   wire rg_next_cw = rg_walked && (cwidx_reg[rb_owner_reg] != 2'd3);
   wire rg_filled = rg_walked && (cwidx_reg[rb_owner_reg] == 2'd3);
-  wire rg_member_fail = step_valid && step_rbld && !step_pass && regen_reg[step_index];
+  wire rg_member_fail = step_valid && member_fail && regen_reg[step_index];
 
   // Accumulator passes
   wire acc_start = step_valid && step_rbld && step_pass;
   // The soft read of a move is corrected in the soft region, so it is
   // copied to the relocation slot under the rebuild region's accumulator
   wire copy_start = rb_valid_reg && (rb_state == C_CP_WAIT);
-  wire acc_done;
   wire acc_crc_ok;
   wire [1:0] rb_cwidx = cwidx_reg[rb_owner_reg];
   wire [ADDR_W-1:0] regen_acc = `MNF_REG_XOR_BASE + {2'd0, rb_xctx_reg, 9'd0} + {7'd0, rb_xctx_reg, 4'd0} +
@@ -633,7 +648,7 @@ module mnf_rr_rcv (
       .start_acc   (acc_start || copy_start),
       .start_check (rb_check && !rb_regen),
       .first       (rb_first_reg || copy_start),
-      .src_addr    (copy_start ? region_base(region_reg[rb_owner_reg]) : slot_base(step_index)),
+      .src_addr    (copy_start ? region_base(region_reg[rb_owner_reg]) : step_addr),
       .acc_addr    (rb_regen ? regen_acc : rb_move ? move_addr_reg[rb_owner_reg] : `MNF_REG_RBLD_BASE),
       .done        (acc_done),
       .crc_ok      (acc_crc_ok),
@@ -695,6 +710,8 @@ module mnf_rr_rcv (
       end
       soft_reg         <= {CONTEXTS{1'b0}};
       rbld_reg         <= {CONTEXTS{1'b0}};
+      member_ladder_reg <= {CONTEXTS{1'b0}};
+      rb_soft_src_reg  <= 1'b0;
       parity_read_reg  <= {CONTEXTS{1'b0}};
       owner_valid_reg  <= 1'b0;
       owner_reg        <= 2'd0;
@@ -743,7 +760,9 @@ module mnf_rr_rcv (
 
       if (step_valid) begin
         if (rg_member_fail) state_reg[step_index] <= C_LOST;
-        else if (step_rbld) state_reg[step_index] <= step_pass ? C_RB_ACC : C_RB_RESULT;
+        else if (step_rbld && step_pass) state_reg[step_index] <= C_RB_ACC;
+        else if (step_rbld) state_reg[step_index] <= member_ladder_more ? C_REQ :
+                                                     member_go_soft ? C_SOFT_WAIT : C_RB_RESULT;
         else if (step_pass && step_move) state_reg[step_index] <= step_soft ? C_CP_WAIT : C_LOST;
         else if (step_pass) state_reg[step_index] <= C_DMA;
         else if (ladder_more) state_reg[step_index] <= C_REQ;
@@ -792,12 +811,16 @@ module mnf_rr_rcv (
       end
       if (rb_member) begin
         rbld_reg[rb_owner_reg] <= 1'b1;
+        member_ladder_reg[rb_owner_reg] <= 1'b0;
         parity_read_reg[rb_owner_reg] <= (die_index == rb_parity_reg);
         state_reg[rb_owner_reg] <= C_REQ;
       end
       if (rb_check && !rb_regen) state_reg[rb_owner_reg] <= C_RB_CHECK;
       if (rg_next_cw) rb_first_reg <= 1'b1;
       if (rg_filled) state_reg[rb_owner_reg] <= C_LOST;
+      if (member_retry && member_ladder_more) member_ladder_reg[step_index] <= 1'b1;
+      if (acc_start) rb_soft_src_reg <= step_soft;
+
       if (acc_done && (rb_state == C_RB_ACC)) begin
         rb_first_reg <= 1'b0;
         state_reg[rb_owner_reg] <= C_RB_NEXT;
@@ -867,6 +890,8 @@ module mnf_rr_rcv (
       iter_reg[step_index] <= iter_max;
       if (ladder_more) level_reg[step_index] <= level_reg[step_index] + 4'd1;
     end
+    if (member_retry && member_ladder_more)
+      level_reg[step_index] <= member_ladder_reg[step_index] ? level_reg[step_index] + 4'd1 : 4'd0;
     if (region_claim) read_reg[region_index] <= 2'd0;
     for (i = 0; i < CONTEXTS; i = i + 1) begin
       if (lost_match[i]) lost_status_reg[i] <= lost_status;
