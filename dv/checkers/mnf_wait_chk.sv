@@ -71,7 +71,9 @@ module mnf_wait_chk (
   localparam longint DDR_PAGE_CYCLES = PAGE_BYTES / 4;
   localparam longint AXI_IDS = 30;
   localparam longint NEVER = -1;
-  localparam longint RECOVERY_STEPS = 15 + 3 + 33;
+  // A stripe member can take its default read, the ladder and the soft read
+  localparam longint MEMBERS = 33;
+  localparam longint RECOVERY_STEPS = 15 + 3 + MEMBERS * (1 + 15 + 3);
   localparam longint CODEWORDS = 2048;
 
   typedef struct {
@@ -139,7 +141,8 @@ module mnf_wait_chk (
     recovery_bound = 0;
     for (int c = 0; c < 8; c++)
       if (lun_op_bound[c] > recovery_bound) recovery_bound = lun_op_bound[c];
-    recovery_bound = CODEWORDS * (RECOVERY_STEPS * (3 * recovery_bound + bf_bound + 400) + ms_bound + dma_bound);
+    recovery_bound = CODEWORDS * (RECOVERY_STEPS * (3 * recovery_bound + bf_bound + 400) + (1 + MEMBERS) * ms_bound +
+                                  dma_bound);
   end
 
   // A command queued in sched passes its LUN operation or drop once every
