@@ -56,6 +56,7 @@
     int ms_decodes;
     int rebuilds;
     int member_reads;
+    int member_fixed[STEP_REBUILD+1];
     static rec_model current;
 
     static function rec_model get();
@@ -94,24 +95,20 @@
       return (ctrl[0] && levels != 0) || ctrl[1] || (ctrl[2] && cmd.flags[FLAG_XOR]);
     endfunction
 
-    // Steps after a failed first decode. Returns the step that passed (1 + level,
-    // STEP_SOFT or STEP_REBUILD) or STEP_UNC.
-    // iter is the highest iteration count of the decodes run.
-    function int recover(nfc_cmd cmd, bit scramble, int bf_max_iter, bit crc_en, int k,
-                         bit count, output cw_image decided, output int iter);
+    // Ladder and soft read of a codeword that failed its first decode.
+    // Returns 1 + level, STEP_SOFT or STEP_UNC, and in iter the highest
+    // iteration count of the decodes run.
+    function int ladder_soft(nfc_cmd cmd, bit scramble, int bf_max_iter, bit crc_en, int k, bit count,
+                             output cw_image decided, output int iter);
       int step_iter;
       iter = 0;
-      if (count) entered++;
       if (ctrl[0]) begin
         for (int n = 0; n < levels; n++) begin
           bit pass;
           if (count) level_reads[n]++;
           pass = bf_step(cmd, scramble, k, level[n][7:0], bf_max_iter, crc_en, decided, step_iter);
           if (step_iter > iter) iter = step_iter;
-          if (pass) begin
-            if (count) fixed[1+n]++;
-            return 1 + n;
-          end
+          if (pass) return 1 + n;
         end
       end
       if (ctrl[1]) begin
@@ -132,19 +129,27 @@
         if (pass) begin
           decided = new();
           for (int i = 0; i < INFO_BYTES; i++) decided.bytes[i] = out[i];
-          if (count) fixed[STEP_SOFT]++;
           return STEP_SOFT;
         end
       end
-      if (ctrl[2] && cmd.flags[FLAG_XOR]) begin
-        if (count) rebuilds++;
-        if (rebuild(cmd, scramble, bf_max_iter, k, count, decided)) begin
-          if (count) fixed[STEP_REBUILD]++;
-          return STEP_REBUILD;
-        end
-      end
-      if (count) fixed[STEP_UNC]++;
       return STEP_UNC;
+    endfunction
+
+    // Steps after a failed first decode. Returns the step that passed (1 + level,
+    // STEP_SOFT or STEP_REBUILD) or STEP_UNC.
+    // iter is the highest iteration count of the decodes run. Member decodes
+    // of a rebuild do not count.
+    function int recover(nfc_cmd cmd, bit scramble, int bf_max_iter, bit crc_en, int k,
+                         bit count, output cw_image decided, output int iter);
+      int step;
+      if (count) entered++;
+      step = ladder_soft(cmd, scramble, bf_max_iter, crc_en, k, count, decided, iter);
+      if (step == STEP_UNC && ctrl[2] && cmd.flags[FLAG_XOR]) begin
+        if (count) rebuilds++;
+        if (rebuild(cmd, scramble, bf_max_iter, k, count, decided)) step = STEP_REBUILD;
+      end
+      if (count) fixed[step]++;
+      return step;
     endfunction
 
     // Dies of a read's stripe, from the descriptor fields that carry them
@@ -160,9 +165,25 @@
       return cmd.dch * 8 + cmd.dtgt;
     endfunction
 
-    // Rebuild: the same codeword of every other page of the stripe, each
-    // decoded on its own, the parity page with its CRCs unchecked. The XOR of
-    // their information bytes must carry eight good CRCs.
+    // A stripe member as a rebuild decodes it: the first read at the default
+    // offset, then the ladder and the soft read, never a nested rebuild
+    function int member_step(nfc_cmd member, bit scramble, int bf_max_iter, int k, bit crc_en, bit count,
+                             output cw_image decided);
+      int iter;
+      int step;
+      if (count) member_reads++;
+      if (bf_step(member, scramble, k, default_offset[7:0], bf_max_iter, crc_en, decided, iter))
+        step = STEP_FIRST;
+      else
+        step = ladder_soft(member, scramble, bf_max_iter, crc_en, k, count, decided, iter);
+      if (count) member_fixed[step]++;
+      return step;
+    endfunction
+
+    // Rebuild: the same codeword of every other page of the stripe, walked
+    // from die 0 up, the parity page with its CRCs unchecked. The first member
+    // that stays uncorrectable ends the walk. The XOR of the members'
+    // information bytes must carry eight good CRCs.
     function bit rebuild(nfc_cmd cmd, bit scramble, int bf_max_iter, int k, bit count,
                          output cw_image decided);
       bit [63:0] dies;
@@ -176,16 +197,13 @@
       for (int d = 0; d < 64; d++) begin
         nfc_cmd member;
         cw_image part;
-        int iter;
         if (!dies[d] || d == own) continue;
         member = new();
         member.ch = d / 8;
         member.tgt = d % 8;
         member.lunsel = cmd.lunsel;
         member.row = cmd.row;
-        if (count) member_reads++;
-        if (!bf_step(member, scramble, k, default_offset[7:0], bf_max_iter, d != stripe_parity_die(cmd), part,
-                     iter))
+        if (member_step(member, scramble, bf_max_iter, k, d != stripe_parity_die(cmd), count, part) == STEP_UNC)
           return 0;
         for (int i = 0; i < INFO_BYTES; i++) sum.bytes[i] ^= part.bytes[i];
         members++;
@@ -210,12 +228,15 @@
 
     function string summary();
       string text;
+      int member_ladder;
       text = $sformatf("%0d codewords entered recovery:", entered);
       for (int n = 0; n < levels; n++) text = {text, $sformatf(" level %0d fixed %0d (%0d reads),", n,
                                                                fixed[1+n], level_reads[n])};
-      return {text, $sformatf(" soft read fixed %0d of %0d, rebuild fixed %0d of %0d (%0d member reads), %0d uncorrectable",
+      member_ladder = 0;
+      for (int n = 1; n <= 15; n++) member_ladder += member_fixed[n];
+      return {text, $sformatf(" soft read fixed %0d of %0d, rebuild fixed %0d of %0d (%0d member reads, %0d members fixed by the ladder, %0d by the soft read, %0d uncorrectable), %0d uncorrectable",
                               fixed[STEP_SOFT], soft_steps, fixed[STEP_REBUILD], rebuilds, member_reads,
-                              fixed[STEP_UNC])};
+                              member_ladder, member_fixed[STEP_SOFT], member_fixed[STEP_UNC], fixed[STEP_UNC])};
     endfunction
   endclass
 
