@@ -482,7 +482,7 @@ Tests
 =====
 
 The top-level tests of recovery are in ``dv/tb/tests_rec.svh``,
-``dv/tb/tests_rr.svh`` and ``dv/tb/tests_rr2.svh``. Each posts reads of pages whose error rates are set
+``dv/tb/tests_rr.svh``, ``dv/tb/tests_rr2.svh`` and ``dv/tb/tests_rbld.svh``. Each posts reads of pages whose error rates are set
 in the die model and compares every completion with the reference model,
 which runs the C decoders on what the die returns at each step's offset and,
 for a rebuild, on the other pages of the stripe.
@@ -508,6 +508,15 @@ Test                        What it shows
                             pages in one stripe end uncorrectable
 ``rec_rebuild_busy``        the rebuild starts while the parity page is
                             programming and reads it after the program ends
+``rbld_member_ladder``      a dead page is rebuilt although one member
+                            decodes only at a ladder level
+``rbld_member_soft``        the same with a member that decodes only with the
+                            soft read
+``rbld_regen_early``        REGEN_PARITY is posted before its members'
+                            programs have completed, and every member is read
+                            after its program
+``rbld_stripe32``           one codeword of a 32-die stripe is rebuilt, timed
+                            from the first member read to the completion
 =========================== ===================================================
 
 On the present revision ``make top-one-rec_rebuild:407`` passes with two
