@@ -27,8 +27,8 @@ Port                     Width Direction Meaning
                                          mode, base word address of codewords
                                          0 to 3
 ``xjd_valid/ready``      1     out/in    XOR done
-``xjd_data``             16    out       ``MNF_JD_`` fields: tag (``ERR`` is
-                                         always 0)
+``xjd_data``             16    out       ``MNF_JD_`` fields: tag, and
+                                         ``ERR`` set for a CANCEL
 ``xor_rd_req_valid``     1     out       buffer read request, context words
                                          (and page words of a first member)
 ``xor_rd_req_ready``     1     in        read request granted
@@ -100,11 +100,15 @@ after the first member of the same context already accumulates. For example,
 a stripe of three data pages and one parity page runs ACC (fill), ACC, ACC,
 and then COPY into the parity page's channel units, which the stager encodes
 with NOCRC. The stager sends CANCEL for a member whose staging ended with an
-AXI error or was aborted by a channel reset before its units were taken.
+AXI error or was cut short by a channel reset before it held all four units.
+Such a member never reaches ACC, so its page is either wholly in the context
+or not in it at all.
 
 ``xjd`` answers come back in job order. A job's answer goes out when its last
 write has been granted, so the words are visible to any later read. DROP and
-CANCEL wait until every earlier job has finished.
+CANCEL wait until every earlier job has finished. The answer to a CANCEL has
+``ERR`` set, so a member's ``xjd`` tells whether its page went into the
+context. The stager does not look at ``ERR``.
 
 A COPY of an empty context writes zeros, the parity of a stripe with no page
 in it. This happens when a channel reset cancels every member of a stripe

@@ -542,9 +542,16 @@ module mnf_xor (
   assign xor_wr_req_wdata = wr_data_reg;
 
   // Job done, DROP and CANCEL at once
+  //
+  // A CANCEL answers with ERR set, so the answer of a member tells whether
+  // its page went into the context.
   wire job_end_grant = wr_valid_reg && xor_wr_req_ready && wr_last_reg;
   wire xjd_push = job_end_grant || direct_take;
-  wire [`MNF_JD_W-1:0] xjd_in = {{(`MNF_JD_W - TAG_W) {1'b0}}, job_end_grant ? wr_tag_reg : xj_data[`MNF_XJ_TAG]};
+  wire [`MNF_JD_W-1:0] xjd_in = {
+    {(`MNF_JD_W - TAG_W - 1) {1'b0}},
+    !job_end_grant && job_cancel,
+    job_end_grant ? wr_tag_reg : xj_data[`MNF_XJ_TAG]
+  };
   wire xjd_pop = xjd_valid && xjd_ready;
   wire xjd_fifo_valid;
   /* verilator lint_off UNUSEDSIGNAL */
