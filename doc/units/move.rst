@@ -129,8 +129,13 @@ like any staged program, it is programmed after the reset.
 
 A move whose program is still queued in sched when a reset of its source or
 destination channel starts is aborted instead. We mark its slot entry
-doomed, and a move granted a slot later finds itself doomed when the
-channel epochs stored at its fetch no longer match. A doomed source read
+doomed, and a move granted a slot later finds itself doomed when it was
+placed in the slot queue before the latest reset of either channel. Each
+queued move carries its push number, and a reset start keeps the push
+number it cuts at, so a move stays doomed through any number of resets.
+For example, a move that waits for a slot through two resets of its source
+channel is still aborted, although a one-bit epoch would be back at its
+fetch value. A doomed source read
 that has not left for seq ends at once as ABORTED, without touching the
 die, and one already with seq ends as seq reports it. Once the read and its
 verdict are in, the program is dropped like a failed move, with status

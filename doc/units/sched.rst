@@ -477,8 +477,9 @@ stager.
 
 A move leaves through its own path. mnf_sched_move marks a slot entry doomed
 when a reset of its source or destination channel starts, or, for a move
-that waited in the slot queue, when the channel epochs stored with it at
-fetch differ from the current ones at its grant. A doomed entry whose source
+that waited in the slot queue, when a reset of either channel started
+after it was queued (each queued move carries its push number, and each
+channel keeps the push number of its latest reset start). A doomed entry whose source
 read has not been loaded ends the read at once as ABORTED. A loaded read
 leaves with the recovery entries (below), and a read already with seq ends
 with seq's own abort or, on another channel, normally. Once the read and

@@ -804,7 +804,6 @@ module mnf_sched (
       .lop_copyback(lop_copyback),
       .ch_reset_req(ch_reset_req),
       .ch_reset_start(reset_start),
-      .ch_epoch(epoch_reg),
       .read_abort(rcv_drop && rcv_drop_move),
       .read_abort_tag(rcv_drop_tag),
       .ch_move_left(move_left)

@@ -73,7 +73,6 @@ module mnf_sched_move #(
 
     input wire [`MNF_NCH-1:0] ch_reset_req,
     input wire [`MNF_NCH-1:0] ch_reset_start,
-    input wire [`MNF_NCH-1:0] ch_epoch,
 
     // a loaded source read dropped from the recovery table at a reset
     input wire                  read_abort,
@@ -88,13 +87,16 @@ module mnf_sched_move #(
   localparam ROW_W = `MNF_ROW_W;
   localparam NLUN = `MNF_NLUN;
   localparam CH_W = `MNF_CH_W;
-  localparam WAIT_W = 2 + TAG_W + LUN_W + ROW_W + LUN_W + ROW_W;
+  localparam SEQ_W = CNT_W;
+  localparam MOVE_W = TAG_W + LUN_W + ROW_W + LUN_W + ROW_W;
+  localparam WAIT_W = SEQ_W + MOVE_W;
   localparam [`MNF_BADDR_W-1:0] SLOT_SIZE = 14'd576;
 
   integer              i;
   integer              e;
 
   // Moves waiting for a slot
+  reg     [ SEQ_W-1:0] push_seq_reg;
   wire                 wait_valid;
   wire                 wait_pop;
   wire    [WAIT_W-1:0] wait_head;
@@ -112,8 +114,7 @@ module mnf_sched_move #(
       .s_valid(push_valid),
       .s_ready(push_ready),
       .s_data ({
-        ch_epoch[push_src_lun[LUN_W-1-:CH_W]],
-        ch_epoch[push_dst_lun[LUN_W-1-:CH_W]],
+        push_seq_reg,
         push_tag,
         push_src_lun,
         push_src_row,
@@ -159,14 +160,44 @@ module mnf_sched_move #(
   // Source channel in reset
   wire [1:0] src_reset = {ch_reset_req[src_reg[1][LUN_W-1-:CH_W]], ch_reset_req[src_reg[0][LUN_W-1-:CH_W]]};
 
-  // Doomed by a reset that starts now, or by one that started while the
-  // move waited for its slot (its fetch epoch differs)
+  // Resets while moves wait
+  //
+  // Each waiting move carries its push number, and a reset start of a
+  // channel keeps the push number it cuts at. A move pushed before the cut
+  // of its source or destination channel is doomed at its grant. A one-bit
+  // epoch would come back to its fetch value after two resets.
+  wire [ SEQ_W-1:0] wait_seq = wait_head[WAIT_W-1-:SEQ_W];
+  wire              push_take = push_valid && push_ready;
+  reg  [ SEQ_W-1:0] pop_seq_reg;
+  reg  [ SEQ_W-1:0] cut_reg          [0:`MNF_NCH-1];
+  reg  [`MNF_NCH-1:0] cut_valid_reg;
+
+  always @(posedge clk) begin : reset_cut
+    integer c;
+    if (!rst_n) begin
+      push_seq_reg  <= {SEQ_W{1'b0}};
+      pop_seq_reg   <= {SEQ_W{1'b0}};
+      cut_valid_reg <= {`MNF_NCH{1'b0}};
+    end else begin
+      push_seq_reg <= push_seq_reg + {{(SEQ_W - 1) {1'b0}}, push_take};
+      pop_seq_reg  <= pop_seq_reg + {{(SEQ_W - 1) {1'b0}}, wait_pop};
+      for (c = 0; c < `MNF_NCH; c = c + 1) begin
+        if (ch_reset_start[c]) begin
+          cut_valid_reg[c] <= 1'b1;
+          cut_reg[c] <= push_seq_reg + {{(SEQ_W - 1) {1'b0}}, push_take};
+        end else if (pop_seq_reg == cut_reg[c]) begin
+          cut_valid_reg[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
   wire [CH_W-1:0] wait_src_ch = wait_head[ROW_W+LUN_W+ROW_W+LUN_W-1-:CH_W];
   wire [CH_W-1:0] wait_dst_ch = wait_head[ROW_W+LUN_W-1-:CH_W];
-  wire wait_src_epoch = wait_head[WAIT_W-1];
-  wire wait_dst_epoch = wait_head[WAIT_W-2];
-  wire grant_doom_src = ch_reset_start[wait_src_ch] || (wait_src_epoch != ch_epoch[wait_src_ch]);
-  wire grant_doom_dst = ch_reset_start[wait_dst_ch] || (wait_dst_epoch != ch_epoch[wait_dst_ch]);
+  wire [SEQ_W-1:0] src_lead = wait_seq - cut_reg[wait_src_ch];
+  wire [SEQ_W-1:0] dst_lead = wait_seq - cut_reg[wait_dst_ch];
+  wire grant_doom_src = ch_reset_start[wait_src_ch] || (cut_valid_reg[wait_src_ch] && src_lead[SEQ_W-1]);
+  wire grant_doom_dst = ch_reset_start[wait_dst_ch] || (cut_valid_reg[wait_dst_ch] && dst_lead[SEQ_W-1]);
   reg [1:0] start_src;
   reg [1:0] start_dst;
   reg [1:0] doom_src;
@@ -389,7 +420,7 @@ module mnf_sched_move #(
   always @(posedge clk) begin
     if (grant_any) begin
       {tag_reg[grant_slot], src_reg[grant_slot], row_reg[grant_slot], dst_reg[grant_slot],
-       dst_row_reg[grant_slot]} <= wait_head[WAIT_W-3:0];
+       dst_row_reg[grant_slot]} <= wait_head[MOVE_W-1:0];
     end
   end
 
