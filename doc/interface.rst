@@ -702,8 +702,10 @@ seq has not yet taken waits as well and is issued after the reset. A program
 whose data is staged in channel units but not yet taken by seq keeps those
 units through the reset and is programmed after it, so it completes
 normally. A program whose staging is still waiting for units, including one
-that holds some of its four units, completes ABORTED without IN_PARITY, and a program that seq aborts completes ABORTED
-with IN_PARITY as accumulated. A PROG_PARITY completes ABORTED in both cases
+that holds some of its four units, completes ABORTED without IN_PARITY.
+Such a stripe member is cancelled from its context before any of its page
+is accumulated. A program that seq aborts completes ABORTED with IN_PARITY
+as accumulated. A PROG_PARITY completes ABORTED in both cases
 as well. When seq had taken it, its context reads free in ``XOR_CTX_FREE``
 again by the end of the reset. When it was still waiting for its members or
 for units, the context reads free at the latest when every member fetched
@@ -721,7 +723,8 @@ reads free once every member fetched before it has been accumulated or
 dropped. A MOVE belongs to the channel of its destination, where its
 program is queued, and to the channel of its source while its source read
 has not yet ended. A reset of either channel completes it ABORTED and frees
-its relocation slot. When the source read is already running on another
+its relocation slot. A move still waiting for a slot at the reset is
+completed ABORTED when it gets one, however many resets have passed. When the source read is already running on another
 channel, the move completes after that read and its decode have ended. A
 recovery read that rr has handed to sched and that is still queued there
 when its channel is reset ends ABORTED, and rr completes its command with
