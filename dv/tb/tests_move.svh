@@ -494,18 +494,25 @@
     join_none
 
     // Per LUN: P1 goes to the die, R1 waits for P1's page, P2 and the erase
-    // queue behind P1, and R2 waits for P2's page
+    // queue behind P1, and R2 waits for P2's page. Reads and writes sit on
+    // different rings, whose fetch order is free, so the reads are posted
+    // only once the writes have been fetched.
     for (int t = 0; t < 4; t++) begin
       int row = 20'h05000 + (t << 8);
       nfc_cmd cmd;
       cmd = make_program(CH, t, 0, row);
       running.push_back(cmd);
       fw.post(cmd);
-      queued.push_back(make_read(CH, t, 0, row, 4'hf));
-      fw.post(queued[$]);
       queued.push_back(make_program(CH, t, 0, row + 1));
       fw.post(queued[$]);
       queued.push_back(fw.new_cmd(OP_ERASE, CH, t, 0, 20'h07000 + (t << 8), 4'h0));
+      fw.post(queued[$]);
+    end
+    ring_all();
+    fw.wait_cycles(5000);
+    for (int t = 0; t < 4; t++) begin
+      int row = 20'h05000 + (t << 8);
+      queued.push_back(make_read(CH, t, 0, row, 4'hf));
       fw.post(queued[$]);
       queued.push_back(make_read(CH, t, 0, row + 1, 4'hf));
       fw.post(queued[$]);
@@ -573,6 +580,10 @@
     for (int t = 0; t < 4; t++) begin
       after.push_back(make_program(CH, t, 0, 20'h06000 + (t << 8)));
       fw.post(after[$]);
+    end
+    ring_all();
+    fw.wait_cycles(5000);
+    for (int t = 0; t < 4; t++) begin
       after.push_back(make_read(CH, t, 0, 20'h06000 + (t << 8), 4'hf));
       fw.post(after[$]);
     end
