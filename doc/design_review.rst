@@ -187,4 +187,4 @@ row whose test does not exist yet says so.
      - At 1:64:512 with writes at 70 %, a LUN sees about 6,200 reads a second and spends 2.4 % of its time in 2 ms erases. An erase sees about 12 reads, nearly one per suspension, so SUSP_MAX_COUNT 4 leaves about 1.6 % of all reads waiting for the rest of an erase, and the p99 misses (about 0.85 % at 1:64:256)
      - serious
      - proposed: use case 3 runs with SUSP_MAX_COUNT 15, which leaves about 0.1 %
-     - ``make uc3``; top-level ``bound_max_count`` (seed 886) checks that a read after the last suspend goes as soon as the program ends. Its first run had two suspends and the third read done 10,450 cycles after the program's end against 15,812, but failed on a test helper that took a read's end for the program's. The helper is fixed and the test has not been run again
+     - ``make uc3``; top-level ``bound_max_count`` (seed 886) checks that a read after the last suspend goes as soon as the program ends. It passes

@@ -421,9 +421,14 @@ the dies power cycled with the block.
 REGEN_PARITY
 ------------
 
-A regeneration does not wait for programs of its member pages, so firmware
-posts it after they have completed, and posts a program or PROG_PARITY naming
-its context only after it has completed.
+The member reads of a regeneration are recovery reads, so they wait under the
+read-after-program hold for programs of their pages that were fetched before
+the REGEN_PARITY. Firmware can therefore post it while the member programs are
+still queued or running, as long as they are fetched first
+(``rbld_regen_early``, seed 873, passes). Reads and writes sit on different
+rings, whose fetch order is free, so firmware rings the write ring and lets it
+be fetched before it posts the regeneration. A program or PROG_PARITY naming
+the context is still posted only after the regeneration has completed.
 
 MOVE gaps
 ---------
@@ -474,9 +479,11 @@ Parity page aborted by a channel reset
 --------------------------------------
 
 A parity page that seq has taken is aborted, and the reset frees its units and
-so releases its context; firmware then regenerates the parity with
-REGEN_PARITY. No test runs this sequence. A parity page still staged in sched
-keeps its units and is programmed after the reset.
+so releases its context. Firmware then regenerates the parity with
+REGEN_PARITY and programs it elsewhere. ``rst_parity_regen`` (seed 854) runs
+this sequence and passes, including a rebuild of a dead member through the new
+parity page. A parity page still staged in sched keeps its units and is
+programmed after the reset.
 
 Suspend after a cache chain
 ---------------------------
@@ -523,8 +530,15 @@ spent queued in sched while a program or erase runs on their LUN. At 1:64:64
 their LUN, and at 1:64:512 (seed 333) the slowest waited 360 to 1,910 us with
 no suspend of their LUN while they were queued. Why those reads do not suspend
 the running operation (the aging limit, SUSP_MAX_COUNT or a rule of the
-suspend table) is not traced. At 1:64:512, 3 reads had not completed 400,000
-cycles after the run and were counted at their age.
+suspend table) was traced later with the perf monitor's count of the false
+suspend condition (the sched unit document has the table): at 1:64:512 all
+nine of the slowest reads waited behind a write that had gone out aged, and
+three also behind an erase suspended the maximum four times. An aged write is
+now suspended like any other, and the use case 3 firmware sets SUSP_MAX_COUNT
+to 15, SUSP_MIN_TIME to 2,000 cycles and SUSP_READS to 8. ``make uc3`` has
+not been rerun since, so the figures above are from before the change. At
+1:64:512, 3 reads had not completed 400,000 cycles after the run and were
+counted at their age.
 
 Use case 1 after cache read
 ---------------------------
@@ -560,8 +574,17 @@ MOVE gaps). ``make uc5`` has not been run on c4ebdbf.
 Rebuild limits
 --------------
 
-A stripe member that fails its BF decode ends the rebuild (members get no
-ladder or soft read), and members are read one at a time.
+A stripe member that fails its first decode walks its own retry ladder and,
+with ``RR_CTRL.SOFT`` set, its soft read, but never a nested rebuild, and a
+member saved by either step is accumulated (``rbld_member_ladder`` and
+``rbld_member_soft``, seeds 871 and 872, pass). Member reads still go one at
+a time, so a rebuild of one codeword of a 32-die stripe takes 150,899 cycles
+(377.2 us) with 31 member reads (``make top-one-rbld_stripe32:874``).
+Overlapping them needs landing and lost-read tracking per read rather than per
+context, which is not built. A member that needs the soft read waits for a
+soft region while its context holds the rebuild region, so if both soft
+regions are held by moves waiting for the rebuild region to copy their soft
+result, neither side can go on (reasoned, not run).
 
 Soft read with reset registers
 ------------------------------
@@ -692,60 +715,56 @@ its relocation slot. ``ch_reset_done`` waits until nothing fetched before the
 reset is queued, which the sched checker asserts (``a_reset_done_clean``). The
 directed tests ``ver_drop_member``, ``ver_drop_parity``, ``ver_drop_move``,
 ``ver_drop_held_read``, ``ver_drop_recovery`` and ``ver_drop_twice`` (seeds
-831 to 836) pass. A move whose source read runs on another channel keeps the
-destination channel's reset waiting until the read and its decode end, a
-doomed move whose source read was lost completes with rr's held status rather
-than ABORTED, and a move that waits for a slot through two resets of its
-source channel, with its program on another channel, still runs (all three
-reasoned, not run).
+831 to 836) cover these. A move whose source read runs on another channel
+keeps the destination channel's reset waiting until the read ends and then
+completes ABORTED (``rst_move_remote_src``, seed 851), and so does a move whose
+source read was lost to a reset of its source channel (``rst_move_lost_src``,
+852). A move that waits for a relocation slot now carries the number of its
+push, and each channel keeps the number of its latest reset, so a move stays
+doomed through any count of resets of its source channel; it used to keep a
+one-bit epoch that two resets flipped back (``rst_move_slot_twice``, 853).
 
 Top-level tests reset_queued and ver_reset_random
 -------------------------------------------------
 
-``reset_queued`` (seed 531) now ends every queued command ABORTED, but only 5
-of them through sched's parts, because its 8 reads were already in recovery at
-the reset and end through rr. Why they were read before their page's program
-had ended is not traced. After the mode switch and training, reads of rows
-programmed after the reset on channel 3 end UNCORR (cid 56, row 06000), as in
-the test's first run, which points at seq or training rather than sched. The
-test stays on the known-failures list. ``ver_reset_random`` seed 811 passes
-since sched drops every queued command, and seeds 812 and 813 fail on the same
-fault. Stripe members fetched before the reset (812: cid 189 on channel 2 and
-cid 230 on channel 7; 813: cid 197 of channel 0, target 5, row 04b00,
-completed at cycle 569,340) complete ABORTED without IN_PARITY although their
-pages were accumulated into their contexts, so the parity of those stripes
-holds pages that the firmware is told are not in them. Seed 812 passed with
-the channel reset drop alone and fails after the merge with the codeword unit
-grants, which also change what a reset does to a staging job. Not traced.
+``ver_reset_random`` seeds 812 and 813 failed because xor answered a CANCEL
+with ``ERR`` clear, so the test took the cancelled members for accumulated
+ones. The parity pages read back as the reference model predicts with those
+pages left out, so no data was wrong. xor now answers a CANCEL with ``ERR``
+set, and seeds 811 to 813 pass. ``reset_queued`` (seed 531) posted its reads
+on the read ring together with the programs of their pages on the write ring,
+and since the fetch order between rings is free, the reads were fetched first
+and read erased pages. The die held the programmed data. The test now posts
+the reads once the writes have been fetched, and the reads after the reset
+decode. It still fails: cid 18, the second program of channel 3, target 0
+(row 05001), completes OK where every command queued at the reset must end
+ABORTED, and sched drops 14 of the 16 queued commands. Whether that program
+had left sched as the next cache page before the reset, and why it then
+completes OK, is not traced. The test stays on the known-failures list.
 
 Staged program and channel reset
 --------------------------------
 
 The units of a program whose ``std`` waits in buf's output slice at a channel
 reset are marked staged when the stager pushes the ``std`` into the slice, so
-the reset keeps them. Fixed by reasoning from the RTL, and no test provokes
-the case, which needs sched's LUN operation queue of the reset channel full
-during the reset and a second ``std`` of that channel behind sched's skid.
-
-AXI writes outstanding
-----------------------
-
-The requirements allow 32 writes outstanding, but buf lets up to four bursts
-share a write ID (data and metadata bursts of one codeword, split at 4 KiB),
-so more than 32 write bursts can be outstanding. A copy of seq that served one
-LUN's unit requests in a row raised the short window of ``uc1_short`` (seed
-205) from 7.69 to 9.70 GB/s and then stopped on the AXI memory model's limit,
-33 writes outstanding at cycle 277,658. That change is not in the design. The
-test passes on the design as it stands, and buf does not yet count its
-outstanding write bursts.
+the reset keeps them. This was fixed by reasoning from the RTL.
+``rst_staged_slice`` (seed 855) was written to provoke the case, but no
+``std`` of the channel waited in the slice during its reset, and two reads of
+channel 4 posted about 200 cycles before the reset (cid 25 and 32) never
+complete within 1,000,000 cycles. That hang is not traced, and the test is on
+the known-failures list.
 
 Completion write error
 ----------------------
 
-After a SLVERR on a completion write, q sends the entry again to the same
-slot, as the interface says, and ``f_entry_once`` of the top checker counts it
-as a second completion (``ver_cq_error``, seed 843, a known failure). How
-CQ_CTRL.STOPPED is cleared is not written down.
+The interface document now states what a SLVERR or DECERR on a completion
+write does. A command is complete when CQ_TAIL moves over its entry, and after
+an error the entries from CQ_TAIL on are written again to the same slots once
+firmware has cleared CQ_CTRL.STOPPED. The top checker counts completions at
+that commit point, and ``ver_cq_error`` (seed 843) passes. The firmware model
+takes entries only up to CQ_TAIL in that test alone, and every other test
+still takes them by the phase bit, which the interface tells firmware not to
+rely on after an error.
 
 Wait bounds of sched and rr
 ---------------------------
@@ -775,6 +794,56 @@ cycles to the phase on the bus and gives 0.50 us per read for the read's own
 phases and 0.91 us with its suspend and resume at 1:64:64 (seed 331, on a
 build with the resume wait and the unit request change that is not in the
 design). Reasoned from the test and the die model, no single read traced.
+
+Cache-program suspend rules
+---------------------------
+
+An aged program or erase is now suspended like any other write until it has
+been suspended ``SUSP_MAX_COUNT`` times (``bound_aged_program`` and
+``bound_aged_erase``, seeds 881 and 882, pass). The cache-program rules are
+not built: the lead time before the next chain page starts staging (no
+``CACHE_LEAD`` field yet), the suspend of a cache page whose cache register
+has emptied, the return of an unloaded page at sched's request, and the FAILC
+latch and ARDY handling in seq. ``bound_cache_empty``, ``bound_chain_staged``
+and ``bound_cache_handed`` (seeds 883 to 885) fail on these and are on the
+known-failures list, the last two before they reach their case. The review of
+the new rules (rows 23 to 34 of the design review) found two blockers in the
+rules as written, a unit deadlock through aged chain pages staged during a
+suspension and a group left partly loaded if the condition is checked per
+plane, and these must be settled before the rules are built. The table of
+``Writes that cannot be suspended`` in the scheduler section marks which
+bounds the RTL keeps.
+
+Murphi pipeline model time
+--------------------------
+
+The scheduler's units model now has suspend and the next cache-program page
+and passes alone with 64,220 states. In ``make model`` the pipeline model ran
+into its 900 s limit at 28 million states on a loaded machine, so the target
+failed before it reached the units model. The pipeline model itself was not
+changed.
+
+Layout of mnf_q
+---------------
+
+The first ``make pnr-mnf_q`` stopped in clock tree synthesis, because detailed
+placement could not place 2 of 129 hold buffers (DPL-0036), with setup at
+-364 ps and a TNS of -32.7 ns at that point. The second run, at a core
+utilization of 30 % and a placement density of 0.50, was in global route with
+setup at -313 ps on the path into ``u_parts/s1_part_reg`` when this revision
+was recorded. Before placement the block met timing with +561 ps, so the
+part-count path needs pipelining once the layout has finished.
+
+Global reset from NV-DDR3 on the merged tree
+--------------------------------------------
+
+``chan_global_reset_ddr`` (seed 234) fails on the merged tree of this
+revision. About 400 cycles after the global reset, which comes with 24
+commands in flight and power cycles the dies, the die model reports a read to
+a busy LUN (channel 7, target 0, LUN 0, cycle 5,558). The same test passes on
+builds of the LUN timing copy, the channel reset, the rebuild and the AXI
+changes taken alone, and the build of the suspend change was not run, so the
+cause is not traced. The test is on the known-failures list.
 
 Module size
 -----------

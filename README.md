@@ -128,6 +128,8 @@ make target before it is quoted.
 | Use case 3 p99 read completion (1:64:64, 1:64:256, 1:64:512) | at most 150 us | 204.1, 323.9 and 468.1 us, missed | cc8ce04 | `make uc3` |
 | Use case 3 write throughput against use case 2 | at least 70 % | 113 %, 91 % and 67.0 %, so 1:64:512 misses | cc8ce04 | `make uc3` |
 | Use case 3 read bus time beside the data, perf monitor | at most 0.9 us | 0.89, 0.95 and 1.01 us | cc8ce04 | `make uc3` |
+| AXI bursts outstanding with B or R held, writes and reads | at most 32 each | 32 and 32 | 2a49c27 | `make test-top` (`axi_write_limit`, `axi_read_limit`) |
+| Rebuild of one codeword of a 32-die stripe, first member read to completion | | 150,899 cycles (377.2 us), 31 member reads one at a time | 2a49c27 | `make test-top` (`rbld_stripe32`) |
 | Use case 5, 256 moves over all LUNs at RBER 1e-3 | destination decodes to the source, no AXI data beats | every destination as predicted, 0 data beats, 0.70 GB/s | 950c42c | `make uc5` |
 | Soft decoder frame error rate at RBER 1.1e-2, 1.2e-2 and 1.3e-2 | at most twice NumPy min-sum | 1.07, 1.13 and 1.06 times NumPy | f198ecc | `make uc4` |
 | Use case 6, bring-up from random state, then traffic | pass on several seeds | seeds 601, 602 and 603 pass | ed7743d | `make uc6` |
@@ -201,19 +203,19 @@ under the same title.
 | Issue | In short |
 | --- | --- |
 | global_reset runs in SDR | dies stay in NV-DDR3 across FFh, so `chan_global_reset_ddr` power cycles them for the NV-DDR3 variant |
-| REGEN_PARITY | firmware must order a regeneration after the programs of its members and before new users of the context |
+| REGEN_PARITY | a regeneration may be posted once its member programs are fetched, and new users of the context only after it completes |
 | MOVE gaps | the source read hold is not shown by `move_src_after_program`, and copy-back covers one LUN and plane only |
 | PROG_PARITY wait | a parity page waiting for members holds its LUN and a stager slot |
 | Member count | a member cancelled by a channel reset leaves its context, and an empty context programs zeros |
-| Parity page aborted by a channel reset | firmware regenerates the parity, and no test runs this sequence |
+| Parity page aborted by a channel reset | firmware regenerates the parity, run by `rst_parity_regen` |
 | Suspend after a cache chain | the last page of a chain is suspendable, its 15h pages are not |
 | Read DQ training | a sweep waits for the whole channel to go idle |
 | Top-level test random_mix | passes at seeds 201 to 206 with a cycle budget raised to 3,000,000 |
-| Use case 3 runs | read latency and bus time miss at every mix, and reads wait behind programs without a suspend |
+| Use case 3 runs | figures are from cc8ce04, before aged writes became suspendable and the mixed-traffic firmware settings, and are not yet rerun |
 | Use case 1 after cache read | 10.11 GB/s against 10.2 GB/s since cache read is on, cause not measured |
 | Use case 2, listed miss | 7.22 GB/s against 9.37 GB/s, members wait in sched for the next member's staging |
 | Move tests | every move test passes, `make uc5` not rerun |
-| Rebuild limits | a failing stripe member ends the rebuild, and members are read one at a time |
+| Rebuild limits | members are read one at a time, 377.2 us for a 32-die stripe, and a soft-region wait against moves is reasoned only |
 | Soft read with reset registers | with no ladder levels a failing codeword costs a soft read with a zero LLR table |
 | Recovery throughput | two soft regions, so only two recovery contexts read at once |
 | Allocator free in the free_all cycle | the allocator's proof assumes no free in a `free_all` cycle, which mnf_buf guarantees |
@@ -222,12 +224,15 @@ under the same title.
 | CI time | about an hour, set by the top-level runs |
 | Program behind a cache page | a read waits for both pages of a 15h pair, found by reading the RTL |
 | Timing of mnf_sched and mnf_rr at 400 MHz | mnf_sched -70 ps register to register and -243 ps from `ch_reset_req` not fixed, mnf_rr fixed |
-| Channel reset and queued commands | every queued command is dropped, three move corner cases reasoned only |
-| Top-level tests reset_queued and ver_reset_random | reads rejected after the mode switch and members aborted without IN_PARITY, not traced |
-| Staged program and channel reset | a `std` in buf's output slice at a reset keeps its units, no test provokes it |
-| AXI writes outstanding | buf does not count write bursts, so more than 32 can be outstanding |
-| Completion write error | a completion resent after SLVERR trips `f_entry_once` (`ver_cq_error`) |
+| Channel reset and queued commands | every queued command is dropped, the three move corner cases pass their tests |
+| Top-level tests reset_queued and ver_reset_random | the old failures were test faults, now fixed, and `reset_queued` still sees one queued program complete OK after the reset |
+| Staged program and channel reset | `rst_staged_slice` does not reach the case, and two reads posted just before the reset hang |
+| Completion write error | specified and passing, but the firmware model takes entries by phase outside `ver_cq_error` |
 | Wait bounds of sched and rr | with the reset `LTIM_TIMEOUT` the bounds lie past every test's budget |
 | Suspend polling | no tSUS register, so a suspending die is polled at `LTIM_POLL` |
 | Use case 3 bus-time figure | the die-trace figure counts idle CE_n-low time, use the perf monitor figure |
+| Cache-program suspend rules | aged writes are suspendable, the cache-program rules are not built and two review blockers are open |
+| Murphi pipeline model time | `make model` stopped at its 900 s limit on a loaded machine |
+| Layout of mnf_q | the first run stopped in clock tree synthesis, the second was at -313 ps in global route |
+| Global reset from NV-DDR3 on the merged tree | `chan_global_reset_ddr` sees a read to a busy LUN after the reset, not traced |
 | Module size | seven modules are past 600 lines, `mnf_top` only by its port lists |
