@@ -578,7 +578,7 @@ A stripe member that fails its first decode walks its own retry ladder and,
 with ``RR_CTRL.SOFT`` set, its soft read, but never a nested rebuild, and a
 member saved by either step is accumulated (``rbld_member_ladder`` and
 ``rbld_member_soft``, seeds 871 and 872, pass). Member reads still go one at
-a time, so a rebuild of one codeword of a 32-die stripe takes 150,899 cycles
+a time, so a rebuild of one codeword of a 32-die stripe takes 150,892 cycles
 (377.2 us) with 31 member reads (``make top-one-rbld_stripe32:874``).
 Overlapping them needs landing and lost-read tracking per read rather than per
 context, which is not built. A member that needs the soft read waits for a
@@ -653,8 +653,9 @@ them).
 CI time
 -------
 
-The ``.ci/run`` recorded at 6706500 took 3,930 s with ``make test`` as
-the longest step (3,915 s), beside other runs on the machine. The one of the
+The ``.ci/run`` of 2a49c27 took 3,916 s with ``make test`` as the longest
+step (3,905 s), beside four long simulations for its first 50 minutes. The
+one recorded at 6706500 took 3,930 s, also beside other runs on the machine. The one of the
 revision before took 3,435 s on a quiet machine. ``make test`` set that time:
 a 711 s top-level build, then 129 top-level runs at eight jobs in 2,714 s
 (18,800 s of CPU time), while lint (315 s), elab (274 s), formal (97 s) and

@@ -1460,7 +1460,7 @@ BF decode, and ``rec_rebuild`` (407) fails its Set Features counts for the
 same reason. ``rbld_stripe32`` (874) passes, and ``rbld_regen_early`` (873)
 passed in its first form, without the programs of another block in front of
 the members. On the merge all five pass. ``make top-one-rbld_stripe32:874``
-gives a rebuild time of 150,899 cycles (377.2 us) for one codeword and 31
+gives a rebuild time of 150,892 cycles (377.2 us) for one codeword and 31
 member reads, the same on both designs.
 
 Open failures

@@ -472,7 +472,7 @@ Known gaps
   regions only two of the four contexts can read at once. A third region
   does not fit, because 64 words are left above the rebuild region.
 * Member reads go one at a time, so a rebuild of a 32-die stripe takes 31
-  page reads in a row. ``make top-one-rbld_stripe32:874`` measures 150,899
+  page reads in a row. ``make top-one-rbld_stripe32:874`` measures 150,892
   cycles (377 us) from the first member read to the completion, about 4,900
   cycles per member. Overlapping the reads of different dies is not built.
 * A member that needs the soft read waits for a soft region while its

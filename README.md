@@ -129,14 +129,14 @@ make target before it is quoted.
 | Use case 3 write throughput against use case 2 | at least 70 % | 113 %, 91 % and 67.0 %, so 1:64:512 misses | cc8ce04 | `make uc3` |
 | Use case 3 read bus time beside the data, perf monitor | at most 0.9 us | 0.89, 0.95 and 1.01 us | cc8ce04 | `make uc3` |
 | AXI bursts outstanding with B or R held, writes and reads | at most 32 each | 32 and 32 | 2a49c27 | `make test-top` (`axi_write_limit`, `axi_read_limit`) |
-| Rebuild of one codeword of a 32-die stripe, first member read to completion | | 150,899 cycles (377.2 us), 31 member reads one at a time | 2a49c27 | `make test-top` (`rbld_stripe32`) |
+| Rebuild of one codeword of a 32-die stripe, first member read to completion | | 150,892 cycles (377.2 us), 31 member reads one at a time | 2a49c27 | `make test-top` (`rbld_stripe32`) |
 | Use case 5, 256 moves over all LUNs at RBER 1e-3 | destination decodes to the source, no AXI data beats | every destination as predicted, 0 data beats, 0.70 GB/s | 950c42c | `make uc5` |
 | Soft decoder frame error rate at RBER 1.1e-2, 1.2e-2 and 1.3e-2 | at most twice NumPy min-sum | 1.07, 1.13 and 1.06 times NumPy | f198ecc | `make uc4` |
 | Use case 6, bring-up from random state, then traffic | pass on several seeds | seeds 601, 602 and 603 pass | ed7743d | `make uc6` |
-| Line and branch coverage of `rtl/` | at least 90 % each | 98.8 % of lines, 97.4 % of branches, 60 of 60 cover points | 6706500 | `make coverage` |
+| Line and branch coverage of `rtl/` | at least 90 % each | 99.2 % of lines (5,504 of 5,549), 97.9 % of branches (3,134 of 3,202), 62 of 62 cover points | 2a49c27 | `make coverage` |
 | Testbench speed, four top-level runs side by side | 2 ms run under 30 minutes | about 5,800 cycles a second | fdd5032 | `make uc1` |
 | Whole top at 400 MHz, slow corner, before placement | no negative slack | -356.7 ps, TNS -477 ns, missed | c4ebdbf | `make synth` |
-| Mutant rows killed, proved equivalent or waived | every row, at most two waived | 35 of 41 killed, 6 proved equivalent | 54c4c27 | `make mutants` |
+| Mutant rows killed, proved equivalent or waived | every row, at most two waived | 35 of 41 killed, 6 proved equivalent, none waived or survived | 2a49c27 | `make mutants` |
 
 The use case 3 rows at 1:64:256 come from the figures that seed 332 printed
 for its window before it hung at cc8ce04. On c4ebdbf, which has the same RTL,
