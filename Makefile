@@ -374,8 +374,6 @@ sta-%:
 	@grep -E "^(cells|macros?|block|worst slack|tns) " $(SYN_DIR)/$*.timing.rpt
 	@$(if $(call syn_missing,$*),echo "sta: no netlist for $(call syn_missing,$*)"; exit 1)
 
-# Layout. Every block is past 40,000 cells and no reduced-size build of one
-# exists yet, so the target stops rather than pass without a layout.
 # Layout of one block, outside CI: the stock ORFS flow from synthesis through
 # detailed route and the final reports, one block at a time (make pnr-mnf_q).
 # make pnr lays out the blocks of PNR_BLOCKS in turn and reads their reports.

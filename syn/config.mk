@@ -36,5 +36,6 @@ export ADDITIONAL_LIBS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
-export CORE_UTILIZATION ?= 40
-export PLACE_DENSITY ?= 0.55
+# The first layout of mnf_q at 40 % could not place its hold buffers
+export CORE_UTILIZATION ?= 30
+export PLACE_DENSITY ?= 0.50
