@@ -134,7 +134,6 @@ module mnf_q_parts (
   reg  [     REC_W-1:0] cq_rec_reg;
 
   wire [     REC_W-1:0] ram_rdata;
-  wire [     TAG_W-1:0] s1_tag = s1_part_reg[`MNF_PRT_TAG];
   wire [     TAG_W-1:0] s2_tag = s2_part_reg[`MNF_PRT_TAG];
 
   // Merge
@@ -172,14 +171,18 @@ module mnf_q_parts (
     end
   end
 
+  // The read address goes to the RAM in the arbitration cycle and is
+  // registered at each macro column, so that no one flop drives the read
+  // pins of all eight macros. The read itself happens in stage 1.
   mnf_ram_1r1w #(
-      .DEPTH (`MNF_NTAG),
-      .WIDTH (REC_W),
-      .ADDR_W(TAG_W)
+      .DEPTH     (`MNF_NTAG),
+      .WIDTH     (REC_W),
+      .ADDR_W    (TAG_W),
+      .EARLY_READ(1)
   ) u_state (
       .clk  (clk),
-      .re   (s1_valid_reg),
-      .raddr(s1_tag),
+      .re   (|req),
+      .raddr(part_sel[`MNF_PRT_TAG]),
       .rdata(ram_rdata),
       .we   (s2_valid_reg),
       .waddr(s2_tag),
