@@ -21,6 +21,7 @@ module mnf_sched_chk (
     input logic                           std_valid,
     input logic                           std_ready,
     input logic [         `MNF_STD_W-1:0] std_data,
+    // the request as sched's rules see it, a cycle after the input
     input logic [           `MNF_NCH-1:0] ch_reset_req,
     input logic [           `MNF_NCH-1:0] ch_reset_done,
     // internal
@@ -301,7 +302,7 @@ bind mnf_sched mnf_sched_chk u_mnf_sched_chk (
     .std_valid     (std_valid),
     .std_ready     (std_ready),
     .std_data      (std_data),
-    .ch_reset_req  (ch_reset_req),
+    .ch_reset_req  (reset_req_reg),
     .ch_reset_done (ch_reset_done),
     .init_busy     (init_busy),
     .lop_push      (lop_push),

@@ -258,8 +258,14 @@ module mnf_sched (
   wire [`MNF_TAG_W-1:0] abort_tag;
   wire [2:0] abort_parts;
   reg [NCH-1:0] epoch_reg;
+  reg [NCH-1:0] reset_req_reg;
   reg [NCH-1:0] reset_seen_reg;
-  wire [NCH-1:0] reset_start = ch_reset_req & ~reset_seen_reg;
+  wire [NCH-1:0] reset_start = reset_req_reg & ~reset_seen_reg;
+  wire [NCH-1:0] pick_valid;
+  wire [NCH*LUN_CH_W-1:0] pick_lun;
+  wire [NCH*2-1:0] pick_cls;
+  wire [NCH-1:0] pick_ctl;
+  wire [NCH-1:0] ch_grant;
   wire pipe_rcv_end_valid;
   wire [LUN_W-1:0] pipe_rcv_end_lun;
   wire [`MNF_EVT_W-1:0] pipe_rcv_end_evt;
@@ -323,7 +329,7 @@ module mnf_sched (
       .lun_wmove        (lun_wmove),
       .lun_pair_wait    (lun_pair_wait),
       .lun_form_wait    (lun_form_wait),
-      .ch_reset_req     (ch_reset_req),
+      .ch_reset_req     (reset_req_reg),
       .ch_epoch         (epoch_reg),
       .ch_room          (ch_room),
       .stg_room         (stg_room),
@@ -396,7 +402,7 @@ module mnf_sched (
 
       always @(posedge clk) begin
         if (!rst_n) strip_reg <= 3'd0;
-        else if (ch_reset_req[gc]) strip_reg <= lop_count[gc*3+:3];
+        else if (reset_req_reg[gc]) strip_reg <= lop_count[gc*3+:3];
         else if (lop_valid[gc] && lop_ready[gc] && (strip_reg != 3'd0)) strip_reg <= strip_reg - 3'd1;
       end
 
@@ -622,8 +628,13 @@ module mnf_sched (
         end
       end
       assign rcv_first[gc] = rcv_busy_reg[gc] && !(|ahead);
-      assign rcv_hit[gc] = rcv_first[gc] && rcv_marked_reg[gc] && !lun_rcv_held[disp_lun] &&
-                           (rcv_entry_reg[gc][`MNF_RCV_LUN] == disp_lun);
+      // The entry is matched against its own channel's pick and grant
+      // rather than disp_lun, which comes only after the channel arbiter.
+      wire [LUN_W-1:0] entry_lun = rcv_entry_reg[gc][`MNF_RCV_LUN];
+      wire [CH_W-1:0] entry_ch = entry_lun[LUN_W-1-:CH_W];
+      assign rcv_hit[gc] = rcv_first[gc] && rcv_marked_reg[gc] && !lun_rcv_held[entry_lun] &&
+                           ch_grant[entry_ch] &&
+                           (pick_lun[entry_ch*LUN_CH_W+:LUN_CH_W] == entry_lun[LUN_CH_W-1:0]);
       assign rcv_query_hit[gc] = rcv_first[gc] && (rcv_entry_reg[gc][`MNF_RCV_LUN] == rcv_query_lun);
     end
     for (gl = 0; gl < NLUN; gl = gl + 1) begin : g_rcv_lun
@@ -649,7 +660,7 @@ module mnf_sched (
     rcv_overflow_mark = {MARK_W{1'b0}};
     rcv_write_mark = {MARK_W{1'b0}};
     for (i = 0; i < RCV_ENTRIES; i = i + 1) begin
-      if (rcv_hit[i]) rcv_out = rcv_entry_reg[i];
+      if (rcv_hit[i]) rcv_out = rcv_out | rcv_entry_reg[i];
       if (rcv_query_hit[i]) begin
         rcv_found = 1'b1;
         rcv_marked = rcv_marked_reg[i];
@@ -682,7 +693,10 @@ module mnf_sched (
       wire [LUN_W-1:0] lun = rcv_entry_reg[gc][`MNF_RCV_LUN];
       /* verilator lint_on UNUSEDSIGNAL */
       assign rcv_ch[gc*CH_W+:CH_W] = lun[LUN_W-1-:CH_W];
-      assign rcv_reset[gc] = rcv_busy_reg[gc] && ch_reset_req[rcv_ch[gc*CH_W+:CH_W]];
+      // An entry taken in the last requested cycle arrives after the done,
+      // so the input must still be high for a drop.
+      assign rcv_reset[gc] = rcv_busy_reg[gc] && reset_req_reg[rcv_ch[gc*CH_W+:CH_W]] &&
+                             ch_reset_req[rcv_ch[gc*CH_W+:CH_W]];
     end
   endgenerate
 
@@ -799,7 +813,7 @@ module mnf_sched (
       .lop_op(lop_push_data[`MNF_LOP_OP]),
       .lop_purpose(lop_push_data[`MNF_LOP_PURPOSE]),
       .lop_copyback(lop_copyback),
-      .ch_reset_req(ch_reset_req),
+      .ch_reset_req(reset_req_reg),
       .ch_reset_start(reset_start),
       .read_abort(rcv_drop && rcv_drop_move),
       .read_abort_tag(rcv_drop_tag),
@@ -827,8 +841,6 @@ module mnf_sched (
   assign mvx_slot = mvx_slot_reg[1];
   assign mvx_tag = mvx_tag_reg[1];
   assign mvx_status = mvx_status_reg[1];
-
-  assign disp_drop = lun_wmove[disp_lun] && move_drop[disp_lun];
 
   always @* begin
     stg_push_data = stg_pipe_data;
@@ -874,13 +886,22 @@ module mnf_sched (
   // older epoch is picked like a dispatch and leaves its list without an
   // operation, and its ABORTED part goes to q. Commands fetched during the
   // reset wait behind them.
+  //
+  // ch_reset_req is registered here, and sched takes it from reset_req_reg
+  // everywhere but the two gates noted at ch_reset_done and the recovery
+  // drops, because the input cannot reach the dispatch pick in one cycle.
+  // sched then sees each request a cycle late at both ends, as if q had
+  // raised and dropped it a cycle later. q allows this because it waits for
+  // ch_reset_done and starts no new request while a done is still high.
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      reset_req_reg <= {NCH{1'b0}};
       reset_seen_reg <= {NCH{1'b0}};
       epoch_reg <= {NCH{1'b0}};
     end else begin
-      reset_seen_reg <= ch_reset_req;
+      reset_req_reg <= ch_reset_req;
+      reset_seen_reg <= reset_req_reg;
       epoch_reg <= epoch_reg ^ reset_start;
     end
   end
@@ -951,7 +972,7 @@ module mnf_sched (
       localparam CH = gl / LUNS_CH;
       localparam integer LOCAL_I = gl % LUNS_CH;
       localparam [LUN_CH_W-1:0] LOCAL = LOCAL_I[LUN_CH_W-1:0];
-      wire base = !lun_sel[gl] && !lun_stg[gl] && !ch_reset_req[CH] && ch_room[CH] && !init_busy &&
+      wire base = !lun_sel[gl] && !lun_stg[gl] && !reset_req_reg[CH] && ch_room[CH] && !init_busy &&
                   !other_group[gl] && !other_sel[gl];
       wire grp_read = lun_grp[gl] && (lun_grp_cls[gl*2+:2] == CLS_READ);
       wire grp_write = lun_grp[gl] && (lun_grp_cls[gl*2+:2] == CLS_WRITE);
@@ -975,7 +996,7 @@ module mnf_sched (
       // Its source read is decided as copy-back when it enters the recovery
       // entries, so that read itself must still go.
       wire held = move_hold[gl];
-      wire drop = ch_reset_req[CH] && !lun_sel[gl] && !init_busy && abort_room;
+      wire drop = reset_req_reg[CH] && !lun_sel[gl] && !init_busy && abort_room;
       assign elig_read[gl] = (drop && old_read[gl]) ||
                              (base && !held && (grp_read ? read_member :
                                                 ((start || susp_read_ok[gl] || chain) && lun_rdy[gl*3])));
@@ -1010,12 +1031,6 @@ module mnf_sched (
       assign elig_resume[gl] = base && resume_ok[gl];
     end
   endgenerate
-
-  wire [         NCH-1:0] pick_valid;
-  wire [NCH*LUN_CH_W-1:0] pick_lun;
-  wire [       NCH*2-1:0] pick_cls;
-  wire [         NCH-1:0] pick_ctl;
-  wire [         NCH-1:0] ch_grant;
 
   generate
     for (gc = 0; gc < NCH; gc = gc + 1) begin : g_pick
@@ -1058,17 +1073,38 @@ module mnf_sched (
   reg [         1:0] disp_cls_sel;
   reg                disp_ctl_sel;
 
+  // Per-channel lookups, in parallel with the channel arbiter
+  wire [NCH*`MNF_TAG_W-1:0] pick_tag;
+  wire [NCH-1:0] pick_drop;
+
+  generate
+    for (gc = 0; gc < NCH; gc = gc + 1) begin : g_pick_look
+      localparam [CH_W-1:0] CH_ID = gc;
+      wire [LUN_W-1:0] lun = {CH_ID, pick_lun[gc*LUN_CH_W+:LUN_CH_W]};
+      assign pick_tag[gc*`MNF_TAG_W+:`MNF_TAG_W] = run_tag[lun*`MNF_TAG_W+:`MNF_TAG_W];
+      assign pick_drop[gc] = lun_wmove[lun] && move_drop[lun];
+    end
+  endgenerate
+
+  // The grant is one-hot, so the selects are plain OR trees
+  reg [`MNF_TAG_W-1:0] disp_tag_sel;
+  reg disp_drop_sel;
+
   always @* begin
     disp_ch = {CH_W{1'b0}};
     disp_local = {LUN_CH_W{1'b0}};
     disp_cls_sel = CLS_READ;
     disp_ctl_sel = 1'b0;
+    disp_tag_sel = {`MNF_TAG_W{1'b0}};
+    disp_drop_sel = 1'b0;
     for (i = 0; i < NCH; i = i + 1) begin
       if (ch_grant[i]) begin
-        disp_ch = i[CH_W-1:0];
-        disp_local = pick_lun[i*LUN_CH_W+:LUN_CH_W];
-        disp_cls_sel = pick_cls[i*2+:2];
-        disp_ctl_sel = pick_ctl[i];
+        disp_ch = disp_ch | i[CH_W-1:0];
+        disp_local = disp_local | pick_lun[i*LUN_CH_W+:LUN_CH_W];
+        disp_cls_sel = disp_cls_sel | pick_cls[i*2+:2];
+        disp_ctl_sel = disp_ctl_sel | pick_ctl[i];
+        disp_tag_sel = disp_tag_sel | pick_tag[i*`MNF_TAG_W+:`MNF_TAG_W];
+        disp_drop_sel = disp_drop_sel | pick_drop[i];
       end
     end
   end
@@ -1077,8 +1113,9 @@ module mnf_sched (
   assign disp_lun = {disp_ch, disp_local};
   assign disp_cls = disp_cls_sel;
   assign disp_ctl = disp_ctl_sel;
-  assign disp_tag = run_tag[disp_lun*`MNF_TAG_W+:`MNF_TAG_W];
-  assign disp_abort = ch_reset_req[disp_ch];
+  assign disp_tag = disp_tag_sel;
+  assign disp_drop = disp_drop_sel;
+  assign disp_abort = |(ch_grant & reset_req_reg);
 
   // ---------------------------------------------------------------------
   // Channel soft reset share: no dispatch while requested, done once no
@@ -1088,7 +1125,8 @@ module mnf_sched (
   wire parts_out = (abort_count == 3'd0) && (abort_flight == 2'd0);
 
   // The epoch flips at the end of the first cycle of the request, so the old
-  // heads show only from the second.
-  assign ch_reset_done = ch_reset_req & reset_seen_reg & ch_quiet & ~old_left & {NCH{parts_out}};
+  // heads show only from the second. The input gates the done so that it
+  // falls with the request, not a cycle after.
+  assign ch_reset_done = ch_reset_req & reset_req_reg & reset_seen_reg & ch_quiet & ~old_left & {NCH{parts_out}};
 
 endmodule
