@@ -90,6 +90,18 @@ module mnf_chan #(
   wire                   if_idle;
   wire [           31:0] dly_tap;
 
+  // Bus timing copy
+  // One q register drives all eight channels, so each channel registers its
+  // own copy, as seq does for the LUN timings. It reloads every cycle and
+  // needs no reset.
+  reg  [  `MNF_TIM_W-1:0] tim_sdr_reg;
+  reg  [  `MNF_TIM_W-1:0] tim_ddr_reg;
+
+  always @(posedge clk) begin
+    tim_sdr_reg <= cfg_tim_sdr;
+    tim_ddr_reg <= cfg_tim_ddr;
+  end
+
   mnf_seq #(
       .CHANNEL(CHANNEL)
   ) u_seq (
@@ -138,8 +150,8 @@ module mnf_chan #(
       .if_idle       (if_idle),
       .phy_rb_n      (phy_rb_n),
       .cfg_ctrl      (cfg_ctrl),
-      .cfg_tim_sdr   (cfg_tim_sdr),
-      .cfg_tim_ddr   (cfg_tim_ddr),
+      .cfg_tim_sdr   (tim_sdr_reg),
+      .cfg_tim_ddr   (tim_ddr_reg),
       .cfg_ltim      (cfg_ltim),
       .cfg_mode_faddr(cfg_mode_faddr),
       .cfg_mode_fdata(cfg_mode_fdata),
@@ -168,8 +180,8 @@ module mnf_chan #(
       .rd_valid       (rd_valid),
       .rd_ready       (rd_ready),
       .rd_data        (rd_data),
-      .cfg_tim_sdr    (cfg_tim_sdr),
-      .cfg_tim_ddr    (cfg_tim_ddr),
+      .cfg_tim_sdr    (tim_sdr_reg),
+      .cfg_tim_ddr    (tim_ddr_reg),
       .cfg_dly_tap    (dly_tap),
       .phy_ce_n       (phy_ce_n),
       .phy_cle        (phy_cle),
