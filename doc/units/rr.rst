@@ -307,39 +307,59 @@ interface). The read's own die may be in the mask and is skipped.
 
 A context whose last soft or ladder step fails waits for the rebuild region
 (accumulator at ``MNF_REG_RBLD_BASE``), which one context holds at a time.
-The holder looks its tag up in q's command table on ``rlk``. Without the XOR
-flag, or with no other die in the mask, the rebuild ends at once and the
-codeword is uncorrectable as before. Otherwise the context walks the mask
-from die 0 up:
+The holder (the owner) looks its tag up in q's command table on ``rlk``.
+Without the XOR flag, or with no other die in the mask, the rebuild ends at
+once and the codeword is uncorrectable as before. Otherwise the owner hands
+out the dies of the mask, lowest first, one per cycle, to member readers.
+The owner is a member reader itself whenever it has no read of its own in
+flight. Any other context that is idle, and that no pending codeword or
+regeneration takes in that cycle, joins the walk as a helper for one member
+and goes back to idle afterwards. So up to four members are read at once,
+each into the recovery slot of its own reader, and because the members lie
+on different dies their reads overlap in sched and seq.
 
-1. It waits until its previous read has ended in seq, then sends one ``rcv``
-   for the member with ``LEVEL`` 1 and ``FDATA`` from ``RR_DEFAULT``, so seq
-   lands the codeword in the context's own recovery slot without a channel
-   unit, and the offset is left as it was.
+Each reader handles its member like this:
+
+1. It sends one ``rcv`` for the member with the owner's tag and row,
+   ``LEVEL`` 1 and ``FDATA`` from ``RR_DEFAULT``, so seq lands the codeword
+   in the reader's slot without a channel unit, and the offset is left as it
+   was.
 2. The member is decoded by BF like a ladder step, with CRC checking off
    for the parity page, whose CRC slots hold the XOR of its members' CRCs.
    A member that fails is recovered on its own die as in `Recovery`_. It
    walks the ladder into the same slot and then, with ``RR_CTRL.SOFT`` set,
    takes a soft region for three soft reads and a min-sum decode. A member
-   is never rebuilt itself. If every step fails, the rebuild ends and the
-   codeword is uncorrectable.
-3. ``mnf_rr_rbld`` XORs the 132 corrected information words of the slot
-   into the accumulator (the first member is copied). A member saved by the
-   soft read is taken from read 0 of its soft region instead, and the
-   region is given back when the pass ends. Each word takes a read of the
-   member, a read of the accumulator and a write, about three cycles on the
-   ``rr`` port.
+   is never rebuilt itself.
+3. Once decoded, the member waits for ``mnf_rr_rbld``, which XORs the 132
+   corrected information words of the slot into the accumulator (the first
+   member to arrive is copied). XOR does not depend on the order, so
+   members are taken as they come, lowest waiting context first, one pass
+   at a time. A member saved by the soft read is taken from read 0 of its
+   soft region, and the region is given back when the pass ends. Each word
+   takes a read of the member, a read of the accumulator and a write, about
+   three cycles on the ``rr`` port, so a pass of about 400 cycles is short
+   next to a page read.
+
+The first member that fails every step, or whose read ends without landing,
+fails the walk. No further die is handed out, readers that are waiting to
+send a read or to accumulate stop at once, and readers with a read or a
+decode under way stop when it ends. The walk ends when the mask is empty (or
+the walk has failed), every helper is back and the owner has no read in
+flight.
 
 After the last member a check pass reads the accumulator and compares the
-eight sector CRCs with the slots it carries. If they all match, the context
+eight sector CRCs with the slots it carries. If they all match, the owner
 sends ``dmo`` from the accumulator and holds the region until ``slot_free``
-for it. If not, it sends the ``UNCORR`` part. The iteration count of a
-rebuilt codeword is the highest of its own decodes. Member decodes do not
-count.
+for it. If not, or if a member failed every step, it sends the ``UNCORR``
+part. The iteration count of a rebuilt codeword is the highest of its own
+decodes. Member decodes do not count.
 
-sched holds one recovery read per LUN. A member read therefore waits while
-another context has a read in flight on that LUN, and the other contexts
-wait for the member read the same way.
+sched holds one recovery read per LUN, and its six recovery entries cover
+the four contexts and the two relocation slots, so member reads of
+different dies need no change there. A member read waits while another
+context has a read in flight on the same LUN, and the other contexts wait
+for the member read the same way. A helper does not hold its member's LUN
+against the pending table, because it only reads that die.
 
 Every recovery read is held by the read-after-program rule. When it reaches
 sched's recovery entries, it takes the hold marks of its LUN at the next
@@ -352,15 +372,19 @@ only after its program has completed. Note that a recovery step can return
 the data of a program fetched after the host read that failed, which the
 ordering rules of the interface allow.
 
-A member read that ends in seq without landing its codeword ends the
-rebuild. The part carries RBLD_ABORT when the read was ABORTED by a channel
-reset, and TIMEOUT or LUN_FAILED as in `Lost recovery reads`_.
+A member read that ends in seq without landing its codeword fails the walk
+as above. The part carries RBLD_ABORT when the read was ABORTED by a channel
+reset, and TIMEOUT or LUN_FAILED as in `Lost recovery reads`_. If a member
+fails its last step and another member's read is lost in the same cycle, the
+lost read decides the status.
 
 For example, a stripe of five data pages on dies 3, 8, 13, 18 and 23 with
 its parity page on die 60, and a read of die 8 whose codeword 0 fails
-everything, costs the first decode, the ladder and soft steps, and then five
-member reads (dies 3, 13, 18, 23 and 60), each with two LUN Set Features,
-five BF decodes and five accumulate passes of about 400 cycles.
+everything, costs the first decode and the ladder and soft steps. With the
+other three contexts idle, the owner then reads die 3 while helpers read
+dies 13, 18 and 23, and the first reader to come back reads die 60. That is
+five member reads, each with two LUN Set Features, in two rounds instead of
+five, five BF decodes and five accumulate passes.
 
 Parity regeneration
 ===================
@@ -471,14 +495,20 @@ Known gaps
 * Soft reads take 93 % of a soft step (see `Soft regions`_), and with two
   regions only two of the four contexts can read at once. A third region
   does not fit, because 64 words are left above the rebuild region.
-* Member reads go one at a time, so a rebuild of a 32-die stripe takes 31
-  page reads in a row. ``make top-one-rbld_stripe32:874`` measures 150,892
-  cycles (377 us) from the first member read to the completion, about 4,900
-  cycles per member. Overlapping the reads of different dies is not built.
-* A member that needs the soft read waits for a soft region while its
-  context holds the rebuild region. If both soft regions are held by moves
-  waiting for the rebuild region to copy their soft result, neither side can
-  go on. This follows from the code and has not been run.
+* At most four members are read at once, because each member needs a
+  recovery slot and there are four. The second word block of the rebuild
+  region is not used as a fifth member slot.
+* A member that needs the soft read waits for a soft region while the owner
+  holds the rebuild region. If both soft regions are held by moves waiting
+  for the rebuild region to copy their soft result, neither side can go on.
+  With helpers, more members can be in that position at once. This follows
+  from the code and has not been run.
+* The reference model walks the members from die 0 up and stops at the first
+  member that fails every step. The unit stops handing out dies at that
+  point too, but readers already past their first read finish their current
+  step, so in a stripe with a dead member and another member that needs the
+  ladder, the die can see more Set Features than the model counts. No test
+  builds such a stripe.
 
 Tests
 =====
@@ -519,6 +549,9 @@ Test                        What it shows
                             after its program
 ``rbld_stripe32``           one codeword of a 32-die stripe is rebuilt, timed
                             from the first member read to the completion
+``rbld_ladder_pair``        two members on channels 0 and 2 fail their first
+                            decode in the same round of member reads and both
+                            come back through their own ladders
 =========================== ===================================================
 
 On the present revision ``make top-one-rec_rebuild:407`` passes with two
@@ -529,6 +562,14 @@ and the read of the parity page at 43,854. ``rr_ladder`` (seed 401) passes
 with 30 codewords fixed at level 1, and ``rr_soft`` (seed 402) with 7
 codewords fixed by the soft read. No test resets a channel during a member
 read, so RBLD_ABORT has not been seen.
+
+With member reads in parallel, ``make top-one-rbld_stripe32:874`` rebuilds
+the codeword of the 32-die stripe in 54,989 cycles (137.5 us) from the first
+member read to the completion, against 150,899 cycles (377.2 us) with one
+member read at a time. ``make top-one-rbld_ladder_pair:875`` shows the two
+ladder members read at cycles 108,316 (die 3) and 108,343 (die 18), before
+either ladder read (113,458 and 114,063), and passes with both members fixed
+by the ladder.
 
 Open interface points
 =====================

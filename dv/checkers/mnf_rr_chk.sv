@@ -327,6 +327,7 @@ module mnf_rr_rcv_chk (
     input logic        rb_valid,
     input logic [ 1:0] rb_owner,
     input logic [ 3:0] rbld_mode,
+    input logic [ 3:0] helper_mode,
     input logic        owner_valid,
     input logic [ 1:0] owner,
     input logic [ 3:0] soft_mode,
@@ -344,6 +345,7 @@ module mnf_rr_rcv_chk (
   localparam logic [3:0] C_MS_RUN = 4'd5;
   localparam logic [3:0] C_RB_WAIT = 4'd8;
   localparam logic [3:0] C_RB_LOOK = 4'd9;
+  localparam logic [3:0] C_RB_ACC = 4'd11;
   localparam logic [3:0] C_RB_RESULT = 4'd13;
   localparam logic [3:0] C_CP_RUN = 4'd15;
 
@@ -352,11 +354,13 @@ module mnf_rr_rcv_chk (
 
   default disable iff (!rst_n);
 
-  // Two contexts never work on one LUN
+  // Two contexts never work on one LUN, apart from the helpers of a rebuild,
+  // which only read a member die
   for (genvar a = 0; a < 4; a++) begin : g_a
     for (genvar b = a + 1; b < 4; b++) begin : g_b
       a_distinct_luns :
-      assert property (state[a] != C_IDLE && state[b] != C_IDLE |-> lun[a] != lun[b]);
+      assert property (state[a] != C_IDLE && state[b] != C_IDLE && !helper_mode[a] && !helper_mode[b] |->
+                       lun[a] != lun[b]);
     end
     // sched takes one recovery read per LUN
     for (genvar b = 0; b < 4; b++) begin : g_read
@@ -365,13 +369,15 @@ module mnf_rr_rcv_chk (
         assert property (flight[a] != 2'd0 && flight[b] != 2'd0 |-> read_lun[a] != read_lun[b]);
       end
     end
-    // Only the owner of the rebuild region reads stripe members
+    // Only the owner of the rebuild region and its helpers read stripe members
     a_rebuild_owner :
     assert property (rbld_mode[a] && state[a] != C_IDLE && state[a] != C_RB_WAIT |->
-                     rb_valid && rb_owner == a);
+                     rb_valid && (rb_owner == a || helper_mode[a]));
     a_rebuild_states_owned :
     assert property ((state[a] >= C_RB_LOOK && state[a] <= C_RB_RESULT) || state[a] == C_CP_RUN |->
-                     rb_valid && rb_owner == a);
+                     rb_valid && (rb_owner == a || (helper_mode[a] && state[a] == C_RB_ACC)));
+    a_helper_owner :
+    assert property (helper_mode[a] |-> rb_valid && rb_owner != a && rbld_mode[a]);
     // Only the owner of the soft staging region runs the min-sum steps
     a_ms_owner :
     assert property (state[a] == C_MS_JOB || state[a] == C_MS_RUN |->
@@ -420,6 +426,7 @@ bind mnf_rr_rcv mnf_rr_rcv_chk u_mnf_rr_rcv_chk (
     .rb_valid   (rb_valid_reg),
     .rb_owner   (rb_owner_reg),
     .rbld_mode  (rbld_reg),
+    .helper_mode(helper_reg),
     .owner_valid(owner_valid_reg),
     .owner      (owner_reg),
     .soft_mode  (soft_reg),

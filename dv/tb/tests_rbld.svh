@@ -126,6 +126,89 @@
     rec_check_steps();
   endtask
 
+  // Drift and noise of one member page until the model sends codeword k of
+  // it down the ladder
+  function automatic bit rbld_tune_ladder(rec_stripe stripe, int member, int k);
+    for (int attempt = 0; attempt < 24; attempt++) begin
+      real scale;
+      int drift;
+      scale = 1.0 + 0.25 * real'(attempt / 8);
+      drift = (5 + (attempt % 8) / 2) * ((attempt % 2 != 0) ? -1 : 1);
+      mnf_nand_pkg::set_page_rber_scale(member / 8, member % 8, stripe.lunsel, 20'(stripe.row), scale);
+      mnf_nand_pkg::set_page_drift(member / 8, member % 8, stripe.lunsel, 20'(stripe.row), drift);
+      if (rbld_is_ladder(rbld_member_class(member, stripe.lunsel, stripe.row, k))) begin
+        $display("rbld: member die %0d at RBER scale %0.2f, drift %0d", member, scale, drift);
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Two members on channels 0 and 2 fail their first decode in the same
+  // wave of member reads, and both must come back through their own ladders
+  // before the dead page is rebuilt
+  task automatic test_rbld_ladder_pair();
+    rec_stripe stripe;
+    nfc_cmd read;
+    page_state page;
+    int planned[int];
+    int dead;
+    int pair[2];
+    longint first_read[2];
+    longint second_read[2];
+    int member_ladder;
+    rec_model rec;
+    rec = rec_model::get();
+    mnf_nand_pkg::set_rber(1.0e-3);
+    sb.keep_trace = 1;
+    bring_up();
+    rec_configure(32'h7, '{2, -2, 4, -4, 6, -6, 8, -8}, 8'ha0);
+
+    stripe = rec_make_stripe(3, 5, 60, 0, 20'h06400, 2);
+    rbld_close_stripe(stripe);
+    dead = stripe.dies[1];
+    pair[0] = stripe.dies[0];
+    pair[1] = stripe.dies[3];
+    sb.check(pair[0] / 8 != pair[1] / 8, "the two ladder members share a channel");
+    foreach (pair[m])
+      sb.check(rbld_tune_ladder(stripe, pair[m], 0),
+               $sformatf("no setting of member die %0d found that needs the ladder", pair[m]));
+
+    page = model.lookup(dead / 8 * 16 + dead % 8 * 2 + stripe.lunsel, stripe.row);
+    rec_kill_page(dead, stripe.lunsel, stripe.row);
+    read = rec_stripe_read(stripe, dead, 4'h1);
+    rec_post_planned(read, planned);
+    sb.check(planned.exists(rec_model::STEP_REBUILD) && planned[rec_model::STEP_REBUILD] == 1,
+             $sformatf("the model does not plan the codeword rebuilt:%s", rec_plan_text(planned)));
+    fw.doorbell(0);
+    fw.wait_idle(2_500_000);
+
+    $display("rbld: planned%s", rec_plan_text(planned));
+    $display("rbld: %s", rec.summary());
+    sb.check(model.inexact_reads == 0, "a read was left without an exact prediction");
+    sb.check(rec.fixed[rec_model::STEP_REBUILD] == 1,
+             $sformatf("the rebuild fixed %0d codewords, the test needs 1", rec.fixed[rec_model::STEP_REBUILD]));
+    member_ladder = 0;
+    for (int n = 1; n <= 15; n++) member_ladder += rec.member_fixed[n];
+    sb.check(member_ladder == 2, $sformatf("the ladder fixed %0d member codewords, the test needs 2",
+                                           member_ladder));
+    rbld_check_rebuilt(read, page);
+    rec_check_steps();
+
+    // The first read of each member comes before the ladder read of the other
+    foreach (pair[m]) begin
+      first_read[m] = -1;
+      second_read[m] = -1;
+      if (rec_first_read(pair[m], stripe.lunsel, stripe.row, longint'(read.submit_cycle), first_read[m]))
+        void'(rec_first_read(pair[m], stripe.lunsel, stripe.row, first_read[m], second_read[m]));
+      $display("rbld: member die %0d read at %0d, ladder read at %0d", pair[m], first_read[m], second_read[m]);
+      sb.check(first_read[m] >= 0 && second_read[m] > first_read[m],
+               $sformatf("the die shows no default and ladder read of member die %0d", pair[m]));
+    end
+    sb.check(first_read[1] < second_read[0] && first_read[0] < second_read[1],
+             "the two ladder members were not read at the same time");
+  endtask
+
   // The members are programmed and REGEN_PARITY is posted behind them in the
   // same ring. Each member program waits on its LUN behind a program of
   // another block, so the walk meets member programs that are still queued
@@ -277,7 +360,7 @@
 
   function automatic bit rbld_defaults(string name);
     case (name)
-      "rbld_member_ladder", "rbld_member_soft", "rbld_regen_early": max_cycles = 4_000_000;
+      "rbld_member_ladder", "rbld_member_soft", "rbld_regen_early", "rbld_ladder_pair": max_cycles = 4_000_000;
       "rbld_stripe32": max_cycles = 6_000_000;
       default: return 1'b0;
     endcase
@@ -290,6 +373,7 @@
     case (name)
       "rbld_member_ladder": test_rbld_member(1'b0);
       "rbld_member_soft": test_rbld_member(1'b1);
+      "rbld_ladder_pair": test_rbld_ladder_pair();
       "rbld_regen_early": test_rbld_regen_early();
       "rbld_stripe32": test_rbld_stripe32();
       default: found = 1'b0;

@@ -9,9 +9,10 @@
 // context then walks the retry ladder, one offset read per step through
 // sched, and if every level fails takes one of two soft staging regions for
 // three soft reads, then waits its turn at the single min-sum decoder. After
-// that it may take the rebuild region,
-// read the same codeword of every other page of the stripe into its slot and
-// XOR them together. A passing step leaves the context holding its slot (or
+// that it may take the rebuild region and
+// read the same codeword of every other page of the stripe, using the slots
+// of idle contexts as extra member readers so that the reads of different
+// dies overlap, and XOR the members together as they arrive. A passing step leaves the context holding its slot (or
 // region) until buf reports that the codeword has gone to the host.
 // REGEN_PARITY runs the same member walk four times, once per codeword, with
 // an XOR context as the accumulator and no CRC check at the end. A codeword
@@ -213,6 +214,8 @@ module mnf_rr_rcv (
   reg  [          7:0] lost_status_reg  [0:CONTEXTS-1];
   reg  [          1:0] flight_reg       [0:CONTEXTS-1];
   reg  [ CONTEXTS-1:0] region_reg;
+  reg  [ CONTEXTS-1:0] member_reg;
+  reg  [ CONTEXTS-1:0] helper_reg;
 
   // Min-sum decoder, held from its job to its result
   reg                  owner_valid_reg;
@@ -232,7 +235,13 @@ module mnf_rr_rcv (
   reg                  rb_pass_reg;
   reg  [     DIES-1:0] rb_stripe_reg;
   reg  [          2:0] rb_xctx_reg;
-  reg                  rb_soft_src_reg;
+  reg                  rb_walk_reg;
+  reg                  rb_fail_reg;
+  reg  [          7:0] rb_fail_status_reg;
+
+  // Accumulate pass of a member
+  reg                  acc_busy_reg;
+  reg  [          1:0] acc_context_reg;
 
   // REGEN_PARITY waiting for a context
   reg                  rg_valid_reg;
@@ -251,6 +260,10 @@ module mnf_rr_rcv (
   wire [CONTEXTS-1:0] lost_match;
   wire [CONTEXTS-1:0] context_lost;
   wire [CONTEXTS-1:0] lun_conflict;
+  wire [CONTEXTS-1:0] member_stop;
+  wire [CONTEXTS-1:0] member_cancel;
+  wire [CONTEXTS-1:0] member_end;
+  wire [CONTEXTS-1:0] acc_wait;
 
   generate
     for (g = 0; g < CONTEXTS; g = g + 1) begin : g_context_flags
@@ -268,10 +281,14 @@ module mnf_rr_rcv (
         end
       end
       assign lun_conflict[g] = |other_read;
-      assign context_req[g] = (state_reg[g] == C_REQ) && !lun_conflict[g];
+      // Once a member of the walk has failed, the other members stop at
+      // their next step
+      assign member_stop[g] = rb_fail_reg && member_reg[g];
+      assign context_req[g] = (state_reg[g] == C_REQ) && !lun_conflict[g] && !member_stop[g];
       // C_SOFT_WAIT waits for a region, or with the region held and all three
       // reads landed, for the decoder
-      assign context_wait_region[g] = (state_reg[g] == C_SOFT_WAIT) && !soft_reg[g] && !lun_conflict[g];
+      assign context_wait_region[g] = (state_reg[g] == C_SOFT_WAIT) && !soft_reg[g] && !lun_conflict[g] &&
+                                      !member_stop[g];
       assign context_wait_ms[g] = (state_reg[g] == C_SOFT_WAIT) && soft_reg[g];
       assign context_wait_rbld[g] = (state_reg[g] == C_RB_WAIT) || (state_reg[g] == C_CP_WAIT);
       assign context_wait_copy[g] = (state_reg[g] == C_CP_WAIT);
@@ -282,6 +299,9 @@ module mnf_rr_rcv (
       assign lost_match[g] = end_match[g] && (end_evt != `MNF_EVT_DONE) && (state_reg[g] == C_LAND) &&
                              (flight_reg[g] == 2'd1);
       assign context_lost[g] = (state_reg[g] == C_LOST);
+      assign acc_wait[g] = (state_reg[g] == C_RB_ACC) && !(acc_busy_reg && (acc_context_reg == g));
+      assign member_cancel[g] = member_stop[g] && ((state_reg[g] == C_REQ) || acc_wait[g] ||
+                                                   ((state_reg[g] == C_SOFT_WAIT) && !soft_reg[g]));
     end
   endgenerate
 
@@ -326,7 +346,7 @@ module mnf_rr_rcv (
       wire [CONTEXTS-1:0] busy_lun;
       genvar c;
       for (c = 0; c < CONTEXTS; c = c + 1) begin : g_busy
-        assign busy_lun[c] = !context_free[c] && (lun_reg[c] == pend_lun_reg[g]);
+        assign busy_lun[c] = !context_free[c] && !helper_reg[c] && (lun_reg[c] == pend_lun_reg[g]);
       end
       assign pend_ready[g] = pend_valid_reg[g] && !(|busy_lun);
     end
@@ -334,7 +354,7 @@ module mnf_rr_rcv (
 
   generate
     for (g = 0; g < CONTEXTS; g = g + 1) begin : g_rg_busy
-      assign rg_busy_lun[g] = !context_free[g] && (lun_reg[g] == rg_lun_reg);
+      assign rg_busy_lun[g] = !context_free[g] && !helper_reg[g] && (lun_reg[g] == rg_lun_reg);
     end
   endgenerate
 
@@ -484,6 +504,9 @@ module mnf_rr_rcv (
   wire member_go_soft = step_rbld && !step_soft && !member_ladder_more && soft_on;
   wire member_fail = step_rbld && !step_pass && !member_ladder_more && !member_go_soft;
   wire member_retry = step_valid && step_rbld && !step_pass && !member_fail;
+  wire step_stop = step_rbld && rb_fail_reg;
+  wire step_member_end = step_valid && step_rbld && (step_stop || member_fail);
+  wire step_member_fail = step_valid && member_fail && !rb_fail_reg;
 
   assign step_final    = !step_pass && !step_rbld && !ladder_more && !go_soft && !go_rbld;
   assign step_hold     = step_rbld;
@@ -567,8 +590,8 @@ module mnf_rr_rcv (
   wire acc_done;
 
   // A region is given back when its codeword has gone to the host, when the
-  // decode fails, when a member has been accumulated from it, or when its
-  // context ends on a lost read or a move's copy
+  // decode fails, when a member has been accumulated from it or stopped, or
+  // when its context ends on a lost read or a move's copy
   wire [REGIONS-1:0] region_release;
   wire [REGIONS-1:0] region_freed;
   generate
@@ -577,8 +600,8 @@ module mnf_rr_rcv (
       wire freed = (state_reg[holder] == C_DMA) && slot_free_valid && (slot_free_addr == region_base(g));
       wire failed = step_valid && step_soft && !step_pass && (owner_reg == holder);
       wire dropped = drop_fire && (drop_index == holder);
-      wire accumulated = acc_done && (rb_state == C_RB_ACC) && rb_soft_src_reg && (rb_owner_reg == holder);
-      assign region_release[g] = region_valid_reg[g] && (freed || failed || dropped || accumulated);
+      wire ended = member_end[holder] && soft_reg[holder];
+      assign region_release[g] = region_valid_reg[g] && (freed || failed || dropped || ended);
       assign region_freed[g] = region_valid_reg[g] && freed;
     end
   endgenerate
@@ -624,16 +647,51 @@ module mnf_rr_rcv (
     for (i = 0; i < DIES; i = i + 1) if (die_pick[i]) die_index = i[DIE_W-1:0];
   end
 
-  wire rb_next = rb_valid_reg && (rb_state == C_RB_NEXT) && (flight_reg[rb_owner_reg] == 2'd0);
-  wire rb_member = rb_next && (rb_dies_reg != {DIES{1'b0}});
-  wire rb_check = rb_next && (rb_dies_reg == {DIES{1'b0}});
-  wire rg_walked = rb_check && rb_regen;
+  // The owner reads a member itself when it is free, and otherwise an idle
+  // context that no pending codeword wants takes the member as a helper.
+  // Helpers read with the owner's tag and row into their own slots.
+  wire rb_next = rb_valid_reg && rb_walk_reg && (rb_state == C_RB_NEXT) && (flight_reg[rb_owner_reg] == 2'd0);
+  wire walk_more = (rb_dies_reg != {DIES{1'b0}}) && !rb_fail_reg;
+  wire rb_member = rb_next && walk_more;
+  wire helper_spawn = rb_valid_reg && rb_walk_reg && walk_more && !rb_next && (|context_free) && !allocate &&
+                      !rg_allocate;
+  wire member_send = rb_member || helper_spawn;
+  wire [1:0] member_context = rb_member ? rb_owner_reg : pick_context;
+
+  // The walk ends once every member reader is back
+  wire rb_done = rb_next && !walk_more && (member_reg == {CONTEXTS{1'b0}});
+  wire rb_check = rb_done && !rb_fail_reg && !rb_regen;
+  wire rg_walked = rb_done && !rb_fail_reg && rb_regen;
   wire rg_next_cw = rg_walked && (cwidx_reg[rb_owner_reg] != 2'd3);
   wire rg_filled = rg_walked && (cwidx_reg[rb_owner_reg] == 2'd3);
-  wire rg_member_fail = step_valid && member_fail && regen_reg[step_index];
+  wire rb_failed = rb_done && rb_fail_reg;
+  wire rb_fail_result = rb_failed && !rb_regen && (rb_fail_status_reg == `MNF_ST_UNCORR);
 
-  // Accumulator passes
-  wire acc_start = step_valid && step_rbld && step_pass;
+  // Member failures. The first one decides the status, and a lost read
+  // wins over an uncorrectable member in the same cycle.
+  wire [CONTEXTS-1:0] member_lost = lost_match & member_reg;
+  wire walk_fail = rb_walk_reg && !rb_fail_reg && ((|member_lost) || step_member_fail);
+  wire [7:0] walk_fail_status = (|member_lost) ? lost_status : `MNF_ST_UNCORR;
+
+  // Accumulate passes, one member at a time, lowest waiting context first
+  wire [CONTEXTS-1:0] acc_ready = acc_wait & ~member_stop;
+  wire [CONTEXTS-1:0] acc_pick = acc_ready & ~(acc_ready - 1'b1);
+  wire acc_start = !acc_busy_reg && (|acc_pick);
+  reg [1:0] acc_index;
+  always @* begin
+    acc_index = 2'd0;
+    for (i = 0; i < CONTEXTS; i = i + 1) if (acc_pick[i]) acc_index = i[1:0];
+  end
+  wire [ADDR_W-1:0] acc_source = soft_reg[acc_index] ? region_base(region_reg[acc_index]) : slot_base(acc_index);
+  wire acc_member_done = acc_done && acc_busy_reg;
+
+  generate
+    for (g = 0; g < CONTEXTS; g = g + 1) begin : g_member_end
+      assign member_end[g] = (step_member_end && (step_index == g)) || member_lost[g] || member_cancel[g] ||
+                             (acc_member_done && (acc_context_reg == g));
+    end
+  endgenerate
+
   // The soft read of a move is corrected in the soft region, so it is
   // copied to the relocation slot under the rebuild region's accumulator
   wire copy_start = rb_valid_reg && (rb_state == C_CP_WAIT);
@@ -646,9 +704,9 @@ module mnf_rr_rcv (
       .clk         (clk),
       .rst_n       (rst_n),
       .start_acc   (acc_start || copy_start),
-      .start_check (rb_check && !rb_regen),
+      .start_check (rb_check),
       .first       (rb_first_reg || copy_start),
-      .src_addr    (copy_start ? region_base(region_reg[rb_owner_reg]) : step_addr),
+      .src_addr    (copy_start ? region_base(region_reg[rb_owner_reg]) : acc_source),
       .acc_addr    (rb_regen ? regen_acc : rb_move ? move_addr_reg[rb_owner_reg] : `MNF_REG_RBLD_BASE),
       .done        (acc_done),
       .crc_ok      (acc_crc_ok),
@@ -711,7 +769,12 @@ module mnf_rr_rcv (
       soft_reg         <= {CONTEXTS{1'b0}};
       rbld_reg         <= {CONTEXTS{1'b0}};
       member_ladder_reg <= {CONTEXTS{1'b0}};
-      rb_soft_src_reg  <= 1'b0;
+      member_reg       <= {CONTEXTS{1'b0}};
+      helper_reg       <= {CONTEXTS{1'b0}};
+      rb_walk_reg      <= 1'b0;
+      rb_fail_reg      <= 1'b0;
+      acc_busy_reg     <= 1'b0;
+      acc_context_reg  <= 2'd0;
       parity_read_reg  <= {CONTEXTS{1'b0}};
       owner_valid_reg  <= 1'b0;
       owner_reg        <= 2'd0;
@@ -759,10 +822,8 @@ module mnf_rr_rcv (
       end
 
       if (step_valid) begin
-        if (rg_member_fail) state_reg[step_index] <= C_LOST;
-        else if (step_rbld && step_pass) state_reg[step_index] <= C_RB_ACC;
-        else if (step_rbld) state_reg[step_index] <= member_ladder_more ? C_REQ :
-                                                     member_go_soft ? C_SOFT_WAIT : C_RB_RESULT;
+        if (step_rbld && step_pass) state_reg[step_index] <= C_RB_ACC;
+        else if (step_rbld) state_reg[step_index] <= member_ladder_more ? C_REQ : C_SOFT_WAIT;
         else if (step_pass && step_move) state_reg[step_index] <= step_soft ? C_CP_WAIT : C_LOST;
         else if (step_pass) state_reg[step_index] <= C_DMA;
         else if (ladder_more) state_reg[step_index] <= C_REQ;
@@ -794,6 +855,8 @@ module mnf_rr_rcv (
         rb_look_sent_reg <= 1'b0;
         rb_first_reg <= 1'b1;
         rb_pass_reg <= 1'b0;
+        rb_walk_reg <= 1'b0;
+        rb_fail_reg <= 1'b0;
         if (!context_wait_copy[rb_index]) begin
           soft_reg[rb_index]  <= 1'b0;
           state_reg[rb_index] <= C_RB_LOOK;
@@ -805,26 +868,50 @@ module mnf_rr_rcv (
       if (rlk_fire) rb_look_sent_reg <= 1'b1;
       if (rb_answer && !rb_regen) state_reg[rb_owner_reg] <= stripe_named ? C_RB_NEXT : C_RB_RESULT;
       if (rg_answer) state_reg[rb_owner_reg] <= rg_start ? C_RB_NEXT : C_LOST;
+      if ((rb_answer && !rb_regen && stripe_named) || rg_start) begin
+        rb_walk_reg <= 1'b1;
+        rbld_reg[rb_owner_reg] <= 1'b1;
+      end
       if (rg_start) begin
         claimed_reg[rb_owner_reg] <= 1'b1;
         rb_first_reg <= 1'b1;
       end
-      if (rb_member) begin
-        rbld_reg[rb_owner_reg] <= 1'b1;
-        member_ladder_reg[rb_owner_reg] <= 1'b0;
-        parity_read_reg[rb_owner_reg] <= (die_index == rb_parity_reg);
-        state_reg[rb_owner_reg] <= C_REQ;
-      end
-      if (rb_check && !rb_regen) state_reg[rb_owner_reg] <= C_RB_CHECK;
-      if (rg_next_cw) rb_first_reg <= 1'b1;
-      if (rg_filled) state_reg[rb_owner_reg] <= C_LOST;
-      if (member_retry && member_ladder_more) member_ladder_reg[step_index] <= 1'b1;
-      if (acc_start) rb_soft_src_reg <= step_soft;
 
-      if (acc_done && (rb_state == C_RB_ACC)) begin
-        rb_first_reg <= 1'b0;
-        state_reg[rb_owner_reg] <= C_RB_NEXT;
+      // Member readers
+      if (member_send) begin
+        rbld_reg[member_context] <= 1'b1;
+        member_reg[member_context] <= 1'b1;
+        member_ladder_reg[member_context] <= 1'b0;
+        parity_read_reg[member_context] <= (die_index == rb_parity_reg);
+        state_reg[member_context] <= C_REQ;
       end
+      if (helper_spawn) begin
+        helper_reg[pick_context]  <= 1'b1;
+        soft_reg[pick_context]    <= 1'b0;
+        regen_reg[pick_context]   <= 1'b0;
+        claimed_reg[pick_context] <= 1'b0;
+        move_reg[pick_context]    <= 1'b0;
+        nocrc_reg[pick_context]   <= 1'b0;
+      end
+      if (walk_fail) begin
+        rb_fail_reg <= 1'b1;
+        rb_fail_status_reg <= walk_fail_status;
+      end
+      if (acc_start) begin
+        acc_busy_reg <= 1'b1;
+        acc_context_reg <= acc_index;
+        rb_first_reg <= 1'b0;
+      end
+      if (acc_member_done) acc_busy_reg <= 1'b0;
+
+      // End of the walk
+      if (rb_check) state_reg[rb_owner_reg] <= C_RB_CHECK;
+      if (rg_next_cw) rb_first_reg <= 1'b1;
+      if (rb_done && !rg_next_cw) rb_walk_reg <= 1'b0;
+      if (rg_filled) state_reg[rb_owner_reg] <= C_LOST;
+      if (rb_failed) state_reg[rb_owner_reg] <= rb_fail_result ? C_RB_RESULT : C_LOST;
+      if (member_retry && member_ladder_more) member_ladder_reg[step_index] <= 1'b1;
+
       if (acc_done && (rb_state == C_RB_CHECK)) begin
         rb_pass_reg <= acc_crc_ok;
         state_reg[rb_owner_reg] <= C_RB_RESULT;
@@ -841,7 +928,12 @@ module mnf_rr_rcv (
       end
       if (rb_freed) state_reg[rb_owner_reg] <= C_IDLE;
       for (i = 0; i < CONTEXTS; i = i + 1) begin
-        if (lost_match[i]) state_reg[i] <= C_LOST;
+        if (lost_match[i] && !member_reg[i]) state_reg[i] <= C_LOST;
+        if (member_end[i]) begin
+          state_reg[i]  <= helper_reg[i] ? C_IDLE : C_RB_NEXT;
+          member_reg[i] <= 1'b0;
+          helper_reg[i] <= 1'b0;
+        end
         if ((rcv_fire && (req_context == i[1:0])) && !end_match[i])
           flight_reg[i] <= flight_reg[i] + 2'd1;
         else if (end_match[i] && !(rcv_fire && (req_context == i[1:0])))
@@ -897,7 +989,7 @@ module mnf_rr_rcv (
       if (lost_match[i]) lost_status_reg[i] <= lost_status;
     end
     if (rg_answer && !rg_start) lost_status_reg[rb_owner_reg] <= rg_refuse_status;
-    if (rg_member_fail) lost_status_reg[step_index] <= `MNF_ST_UNCORR;
+    if (rb_failed) lost_status_reg[rb_owner_reg] <= rb_fail_status_reg;
     if (rg_filled) lost_status_reg[rb_owner_reg] <= `MNF_ST_OK;
     // A move's outcome: OK once its codeword is in the relocation slot
     if (step_valid && step_move && !step_rbld && (step_pass || step_final))
@@ -917,9 +1009,17 @@ module mnf_rr_rcv (
       rb_dies_reg <= rb_stripe_reg;
       cwidx_reg[rb_owner_reg] <= rb_cwidx + 2'd1;
     end
-    if (rb_member) begin
+    if (member_send) begin
       rb_dies_reg <= rb_dies_reg & ~die_pick;
-      read_lun_reg[rb_owner_reg] <= {die_index, own_lunsel};
+      read_lun_reg[member_context] <= {die_index, own_lunsel};
+    end
+    if (helper_spawn) begin
+      tag_reg[pick_context]   <= tag_reg[rb_owner_reg];
+      lun_reg[pick_context]   <= {die_index, own_lunsel};
+      row_reg[pick_context]   <= row_reg[rb_owner_reg];
+      cwidx_reg[pick_context] <= rb_cwidx;
+      iter_reg[pick_context]  <= 7'd0;
+      level_reg[pick_context] <= 4'd0;
     end
   end
 
