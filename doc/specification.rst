@@ -732,16 +732,29 @@ Top-level tests reset_queued and ver_reset_random
 with ``ERR`` clear, so the test took the cancelled members for accumulated
 ones. The parity pages read back as the reference model predicts with those
 pages left out, so no data was wrong. xor now answers a CANCEL with ``ERR``
-set, and seeds 811 to 813 pass. ``reset_queued`` (seed 531) posted its reads
-on the read ring together with the programs of their pages on the write ring,
-and since the fetch order between rings is free, the reads were fetched first
-and read erased pages. The die held the programmed data. The test now posts
-the reads once the writes have been fetched, and the reads after the reset
-decode. It still fails: cid 18, the second program of channel 3, target 0
-(row 05001), completes OK where every command queued at the reset must end
-ABORTED, and sched drops 14 of the 16 queued commands. Whether that program
-had left sched as the next cache page before the reset, and why it then
-completes OK, is not traced. The test stays on the known-failures list.
+set, and seeds 811 to 813 pass.
+
+``reset_queued`` (seed 531) first read erased pages because its reads were
+fetched before the programs of their pages, and it now posts the reads once
+the writes have been fetched. It then failed on cid 18, the second program
+of channel 3, target 0 (row 05001), which completed OK. That was a fault of
+the test. With ``CACHE_PROG`` set, sched had sent that program to buf as the
+next cache page at cycle 5,466, long before the reset at cycle 15,963, so it
+was no longer queued in sched. Its staging was not cut short and ended
+during the reset (``std`` at 20,563), and seq took it after the reset
+(23,568), which is what the interface asks of a staged program. The second
+program of target 1 (cid 21) had left the same way, but its staging still
+waited for units, so it ended ABORTED. The test now tells the commands still
+queued in sched at the reset from those that had left. The 14 queued ones
+must end ABORTED through exactly one dropped part and never reach seq, and a
+second program that had left must end ABORTED when seq had it or its staging
+never got its units, and OK after the reset otherwise. Seed 531 passes.
+
+Note that sched staged those second pages behind a 15h although only an
+erase waits behind them, where the sched unit document says the last page of
+a chain waits for the page before it. ``lun_wmore`` is set for any write
+behind the head, an erase included. This cache-program rule is not changed
+here.
 
 Staged program and channel reset
 --------------------------------

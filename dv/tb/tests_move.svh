@@ -444,24 +444,40 @@
   endtask
 
   // A channel reset with reads, programs and an erase queued in sched on four
-  // LUNs of channel 3 behind their running programs. Each queued command
-  // must end ABORTED exactly once through sched's own part, the other
-  // channels must finish as usual, and the channel must carry traffic on the
-  // freed tags once it is back in NV-DDR3.
+  // LUNs of channel 3 behind their running programs. Each command still
+  // queued must end ABORTED exactly once through sched's own part and never
+  // reach seq, the other channels must finish as usual, and the channel must
+  // carry traffic on the freed tags once it is back in NV-DDR3.
   int reset_drops[int];
   int reset_drop_count;
   int reset_programs;
   bit reset_watching;
+  longint unsigned reset_left[int][$];
+  longint unsigned reset_taken[int][$];
+  longint unsigned reset_staged[int][$];
 
-  // Programs that seq takes on the channel, and the parts that sched sends
+  // Programs that seq takes on the channel, commands that leave sched's
+  // lists as a staging job or LUN operation, and the parts that sched sends
   // for the commands it drops
   task automatic watch_drops(int ch);
     while (reset_watching) begin
       logic [`MNF_LOP_W-1:0] lop;
+      logic [`MNF_LOP_W-1:0] pushed;
       @(posedge clk);
       lop = u_dut.u_sched.lop_data[ch*`MNF_LOP_W+:`MNF_LOP_W];
-      if (u_dut.u_sched.lop_valid[ch] && u_dut.u_sched.lop_ready[ch] && lop[`MNF_LOP_OP] == `MNF_LOPC_PROGRAM)
+      pushed = u_dut.u_sched.lop_push_data;
+      if (u_dut.u_sched.lop_valid[ch] && u_dut.u_sched.lop_ready[ch])
+        reset_taken[int'(lop[`MNF_LOP_TAG])].push_back(cycle);
+      // first programs only, on rows 0x05000 + 0x100 * target
+      if (u_dut.u_sched.lop_valid[ch] && u_dut.u_sched.lop_ready[ch] && lop[`MNF_LOP_OP] == `MNF_LOPC_PROGRAM &&
+          lop[`MNF_LOP_ROW] >= 20'h05000 && lop[`MNF_LOP_ROW] < 20'h05400 && (lop[`MNF_LOP_ROW] & 20'hff) == 20'h0)
         reset_programs++;
+      if (u_dut.u_sched.lop_push && int'(u_dut.u_sched.lop_push_ch) == ch)
+        reset_left[int'(pushed[`MNF_LOP_TAG])].push_back(cycle);
+      if (u_dut.u_sched.stg_push)
+        reset_left[int'(u_dut.u_sched.stg_push_data[`MNF_STG_TAG])].push_back(cycle);
+      if (u_dut.std_valid && u_dut.std_ready && !u_dut.std_data[`MNF_STD_ERR])
+        reset_staged[int'(u_dut.std_data[`MNF_STD_TAG])].push_back(cycle);
       if (u_dut.u_sched.prt_valid && u_dut.u_sched.prt_ready) begin
         int tag;
         tag = int'(u_dut.u_sched.prt_data[`MNF_PRT_TAG]);
@@ -479,6 +495,8 @@
     nfc_cmd others[$];
     nfc_cmd after[$];
     int waited;
+    int still_queued;
+    longint unsigned reset_at;
     bit [31:0] value;
     mnf_nand_pkg::mnf_nand_cfg cfg;
     bring_up();
@@ -488,6 +506,9 @@
     cfg.t_prog = 100_000;
     reset_drop_count = 0;
     reset_programs = 0;
+    still_queued = 0;
+    reset_left.delete();
+    reset_taken.delete();
     reset_watching = 1;
     fork
       watch_drops(CH);
@@ -546,18 +567,75 @@
     sb.check(reset_programs == 4, $sformatf("%0d first programs reached seq", reset_programs));
     fw.wait_cycles(200);
 
-    $display("[%0d] reset of channel %0d with %0d commands queued in sched", cycle, CH, queued.size());
+    reset_at = cycle;
+    $display("[%0d] reset of channel %0d with %0d commands posted behind the first programs", cycle, CH,
+             queued.size());
     fw.write_reg(R_CH0 + 16'(16 * CH), 32'h1);
     seq_wait_reset_done(CH);
     cfg.t_prog = 6000;
     fw.wait_idle(1_000_000);
     reset_watching = 0;
 
-    foreach (queued[i])
-      sb.check(queued[i].got_status == ST_ABORTED,
-               $sformatf("%s: queued at the reset, ended %02h", queued[i].describe(), queued[i].got_status));
-    sb.check(reset_drop_count == queued.size(),
-             $sformatf("sched dropped %0d commands, %0d were queued", reset_drop_count, queued.size()));
+    // With CACHE_PROG set, a second program can leave sched before the
+    // reset as the next cache page behind its LUN's first one. It is then no
+    // longer queued in sched, and it ends as the interface says for a program
+    // past sched: ABORTED when seq had taken it or its staging never got all
+    // its units, and otherwise programmed after the reset and OK.
+    foreach (queued[i]) begin
+      nfc_cmd cmd;
+      longint unsigned left_at;
+      longint unsigned taken_at;
+      longint unsigned staged_at;
+      int tag;
+      cmd = queued[i];
+      tag = cmd.got_tag;
+      left_at = 0;
+      taken_at = 0;
+      staged_at = 0;
+      if (reset_staged.exists(tag))
+        foreach (reset_staged[tag][k])
+          if (staged_at == 0 && reset_staged[tag][k] >= cmd.submit_cycle && reset_staged[tag][k] <= cmd.done_cycle)
+            staged_at = reset_staged[tag][k];
+      if (reset_left.exists(tag))
+        foreach (reset_left[tag][k])
+          if (left_at == 0 && reset_left[tag][k] >= cmd.submit_cycle && reset_left[tag][k] <= reset_at)
+            left_at = reset_left[tag][k];
+      if (reset_taken.exists(tag))
+        foreach (reset_taken[tag][k])
+          if (taken_at == 0 && reset_taken[tag][k] >= cmd.submit_cycle && reset_taken[tag][k] <= cmd.done_cycle)
+            taken_at = reset_taken[tag][k];
+      sb.check(!sb.pending.exists(cmd.cid), $sformatf("%s never completed", cmd.describe()));
+      if (left_at == 0) begin
+        still_queued++;
+        sb.check(cmd.got_status == ST_ABORTED,
+                 $sformatf("%s: queued in sched at the reset, ended %02h", cmd.describe(), cmd.got_status));
+        sb.check(reset_drops.exists(tag) && reset_drops[tag] == 1,
+                 $sformatf("%s: queued in sched at the reset but not dropped once", cmd.describe()));
+        sb.check(taken_at == 0, $sformatf("%s: queued in sched at the reset, taken by seq at cycle %0d",
+                                          cmd.describe(), taken_at));
+      end else begin
+        $display("%s left sched at cycle %0d, std at cycle %0d, seq took it at cycle %0d, ended %02h",
+                 cmd.describe(), left_at, staged_at, taken_at, cmd.got_status);
+        sb.check(cmd.opcode == OP_PROGRAM && cmd.row[7:0] == 8'h01,
+                 $sformatf("%s left sched before the reset, only a second program may", cmd.describe()));
+        sb.check(!reset_drops.exists(tag), $sformatf("%s left sched before the reset and was also dropped",
+                                                     cmd.describe()));
+        if ((taken_at != 0 && taken_at < reset_at) || staged_at == 0)
+          sb.check(cmd.got_status == ST_ABORTED,
+                   $sformatf("%s: with seq at the reset or never staged, ended %02h", cmd.describe(),
+                             cmd.got_status));
+        else
+          sb.check(cmd.got_status == ST_OK && taken_at > reset_at,
+                   $sformatf("%s: staged but not with seq at the reset, ended %02h", cmd.describe(),
+                             cmd.got_status));
+      end
+    end
+    $display("%0d of the %0d commands were still queued in sched at the reset", still_queued, queued.size());
+    // The reads and the erases wait behind the first programs whatever the
+    // cache rules do, so they are always there to drop.
+    sb.check(still_queued >= 12, $sformatf("only %0d commands were queued in sched at the reset", still_queued));
+    sb.check(reset_drop_count == still_queued,
+             $sformatf("sched dropped %0d commands, %0d were queued", reset_drop_count, still_queued));
     foreach (reset_drops[tag]) begin
       bit known;
       known = 0;
