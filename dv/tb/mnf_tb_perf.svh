@@ -131,6 +131,8 @@
     longint unsigned bus[8][PERF_CLASSES];
     longint unsigned idle[8][CAUSES];
     longint unsigned opcodes[8][PERF_OPS];
+    longint unsigned pin_bus[8][PERF_CLASSES];
+    longint unsigned pin_idle[8][CAUSES];
     longint unsigned plane_groups[8][5];
     longint unsigned user_bytes;
     int user_commands;
@@ -272,6 +274,7 @@
       $display("%s monitor user throughput %.2f GB/s from %0d commands that the firmware model took off its lists",
                label, seconds == 0.0 ? 0.0 : real'(user_bytes) / seconds / 1.0e9, user_commands);
       report_bus(cycles);
+      report_pins(cycles);
       report_phases();
       if (groups) report_groups();
     endfunction
@@ -392,6 +395,34 @@
       for (int k = 0; k < WAIT_CAUSES; k++)
         $display("%s suspend blocked: %-34s %10.1f us, mean %7.1f us, %0d of %0d reads", label, names[k], sum[k],
                  sum[k] / slowest, reads_with[k], slowest);
+    endfunction
+
+    // The same classes from the die pins. A cycle is busy when CLE, ALE,
+    // WE_n, RE_n or DQS shows bus activity, and a wait of the same target
+    // that ends in a data or status transfer counts with that transfer.
+    function void report_pins(longint unsigned cycles);
+      longint unsigned total_bus[PERF_CLASSES];
+      longint unsigned total_idle[CAUSES];
+      $display("%s pins per channel, %% of the window: program data, read data, command and address, polls, idle",
+               label);
+      $display("%s pins idle by cause, %% of the window: phase, read units, chain follower, next member, XOR context, staging units, staging, stager slot, pair wait, seq timers, busy die, held in sched, firmware",
+               label);
+      for (int k = 0; k < PERF_CLASSES; k++) total_bus[k] = 0;
+      for (int k = 0; k < CAUSES; k++) total_idle[k] = 0;
+      for (int c = 0; c < 8; c++) begin
+        for (int k = 0; k < PERF_CLASSES; k++) total_bus[k] += pin_bus[c][k];
+        for (int k = 0; k < CAUSES; k++) total_idle[k] += pin_idle[c][k];
+      end
+      for (int c = 0; c <= 8; c++) begin
+        string line;
+        longint unsigned whole;
+        whole = c < 8 ? cycles : 8 * cycles;
+        line = $sformatf("%s pins %s", label, c < 8 ? $sformatf("ch%0d", c) : "all");
+        for (int k = 0; k < PERF_CLASSES; k++) line = {line, " ", percent(c < 8 ? pin_bus[c][k] : total_bus[k], whole)};
+        line = {line, " | idle"};
+        for (int k = 0; k < CAUSES; k++) line = {line, " ", percent(c < 8 ? pin_idle[c][k] : total_idle[k], whole)};
+        $display("%s", line);
+      end
     endfunction
 
     function void report_bus(longint unsigned cycles);
@@ -694,6 +725,339 @@
     return CAUSE_FW;
   endfunction
 
+  // Bus cycles on the die pins. Each target has one open sequence, from a
+  // command latch that starts one to the next, and its kind is settled when
+  // it closes, because a bare 00h and a page read begin alike.
+  localparam int SEQ_READ = 0;
+  localparam int SEQ_PLANE = 1;
+  localparam int SEQ_CACHE = 2;
+  localparam int SEQ_POLL = 3;
+  localparam int SEQ_OUT = 4;
+  localparam int SEQ_SUSPEND = 5;
+  localparam int SEQ_RESUME = 6;
+  localparam int SEQ_OTHER = 7;
+
+  // A wait of the same target that ends in a data or status transfer
+  // counts with the transfer up to this length, which is tCCS at its SDR
+  // reset value, the longest such wait. A longer one is idle.
+  localparam longint unsigned PIN_WAIT_LIMIT = 200;
+
+  // A page read of one LUN, from its 00h to its last data output
+  class pin_read;
+    longint confirm;
+    longint unsigned own;
+    longint unsigned bytes;
+    real share;
+    bit out_seen;
+    bit suspended;
+    bit shared;
+  endclass
+
+  // A suspend of one LUN with its polls until the first read, and its resume
+  class pin_suspension;
+    longint unsigned cycles;
+    pin_read reads[$];
+  endclass
+
+  int pin_seq_op[8][8];
+  int pin_seq_confirm[8][8];
+  int pin_seq_addresses[8][8];
+  int pin_seq_lun[8][8];
+  longint unsigned pin_seq_cycles[8][8];
+  longint unsigned pin_seq_bytes[8][8];
+  longint pin_seq_confirm_cycle[8][8];
+  int pin_lun_select[8][8];
+  int pin_last_target[8];
+  int pin_out_target[8];
+  bit pin_latch[8];
+  longint unsigned pin_gap[8];
+  longint unsigned pin_gap_window[8];
+  longint unsigned pin_gap_causes[8][CAUSES];
+  int pin_gap_target[8];
+  bit pin_gap_moved[8];
+  pin_read pin_open[128];
+  pin_suspension pin_susp[128];
+  bit pin_suspending[128];
+  longint unsigned pin_carry[128];
+  pin_read pin_reads[$];
+  longint unsigned pin_unshared;
+  int pin_cache_reads;
+
+  initial begin
+    for (int c = 0; c < 8; c++) begin
+      for (int t = 0; t < 8; t++) begin
+        pin_seq_op[c][t] = -1;
+        pin_seq_confirm[c][t] = -1;
+        pin_seq_addresses[c][t] = 0;
+        pin_seq_lun[c][t] = 0;
+        pin_seq_cycles[c][t] = 0;
+        pin_seq_bytes[c][t] = 0;
+        pin_seq_confirm_cycle[c][t] = -1;
+        pin_lun_select[c][t] = 0;
+      end
+      pin_last_target[c] = -1;
+      pin_out_target[c] = -1;
+      pin_latch[c] = 0;
+      pin_gap[c] = 0;
+      pin_gap_window[c] = 0;
+      for (int k = 0; k < CAUSES; k++) pin_gap_causes[c][k] = 0;
+      pin_gap_target[c] = -1;
+      pin_gap_moved[c] = 0;
+    end
+    for (int l = 0; l < 128; l++) begin
+      pin_suspending[l] = 0;
+      pin_carry[l] = 0;
+    end
+    pin_unshared = 0;
+    pin_cache_reads = 0;
+  end
+
+  function automatic int pin_seq_kind(int op, int confirm);
+    mnf_nand_pkg::mnf_nand_cfg cfg;
+    cfg = mnf_nand_pkg::nand_cfg();
+    if (op == 8'h78 || op == 8'h70) return SEQ_POLL;
+    if (op == 8'h00 && confirm == 8'h30) return SEQ_READ;
+    if (op == 8'h00 && confirm == 8'h32) return SEQ_PLANE;
+    if ((op == 8'h00 && confirm == 8'h31) || op == 8'h31 || op == 8'h3f) return SEQ_CACHE;
+    if (op == 8'h00 || op == 8'h05 || op == 8'h06) return SEQ_OUT;
+    if (op == int'(cfg.suspend_op)) return SEQ_SUSPEND;
+    if (op == int'(cfg.resume_op)) return SEQ_RESUME;
+    return SEQ_OTHER;
+  endfunction
+
+  function automatic void pin_close_suspension(int lun);
+    pin_suspension suspension;
+    suspension = pin_susp[lun];
+    pin_susp[lun] = null;
+    pin_suspending[lun] = 0;
+    if (suspension == null) return;
+    if (suspension.reads.size() == 0) pin_unshared += suspension.cycles;
+    foreach (suspension.reads[i]) begin
+      suspension.reads[i].share += real'(suspension.cycles) / real'(suspension.reads.size());
+      suspension.reads[i].shared = 1;
+    end
+  endfunction
+
+  // A closed sequence goes to the read, suspend or resume of its LUN
+  function automatic void pin_account(int lun, int kind, longint unsigned cycles, longint unsigned bytes,
+                                      longint confirm);
+    pin_read read;
+    case (kind)
+      SEQ_READ: begin
+        read = new();
+        read.confirm = confirm;
+        read.own = cycles + pin_carry[lun];
+        pin_carry[lun] = 0;
+        if (pin_susp[lun] != null) begin
+          pin_susp[lun].reads.push_back(read);
+          pin_suspending[lun] = 0;
+          read.suspended = 1;
+        end
+        pin_open[lun] = read;
+        pin_reads.push_back(read);
+      end
+      SEQ_PLANE: pin_carry[lun] += cycles;
+      SEQ_CACHE: begin
+        pin_open[lun] = null;
+        pin_carry[lun] = 0;
+        if (confirm >= 0 && perf.in_window(longint'(confirm))) pin_cache_reads++;
+      end
+      SEQ_POLL: begin
+        if (pin_suspending[lun]) pin_susp[lun].cycles += cycles;
+        else if (pin_open[lun] != null && !pin_open[lun].out_seen) pin_open[lun].own += cycles;
+      end
+      SEQ_OUT: begin
+        if (pin_open[lun] != null) begin
+          pin_open[lun].own += cycles;
+          pin_open[lun].bytes += bytes;
+          pin_open[lun].out_seen = 1;
+        end
+      end
+      SEQ_SUSPEND: begin
+        pin_open[lun] = null;
+        pin_close_suspension(lun);
+        pin_susp[lun] = new();
+        pin_susp[lun].cycles = cycles;
+        pin_suspending[lun] = 1;
+      end
+      SEQ_RESUME: begin
+        pin_open[lun] = null;
+        if (pin_susp[lun] != null) pin_susp[lun].cycles += cycles;
+        pin_close_suspension(lun);
+      end
+      default: pin_open[lun] = null;
+    endcase
+  endfunction
+
+  function automatic void pin_close(int c, int t);
+    if (pin_seq_op[c][t] < 0) return;
+    pin_account(16 * c + 2 * t + pin_seq_lun[c][t], pin_seq_kind(pin_seq_op[c][t], pin_seq_confirm[c][t]),
+                pin_seq_cycles[c][t], pin_seq_bytes[c][t], pin_seq_confirm_cycle[c][t]);
+    pin_seq_op[c][t] = -1;
+  endfunction
+
+  function automatic void pin_command(int c, int t, logic [7:0] opcode);
+    bit confirm;
+    int op;
+    op = pin_seq_op[c][t];
+    case (opcode)
+      8'h30, 8'h32, 8'h35, 8'he0, 8'h10, 8'h11, 8'h15, 8'hd0, 8'hd1: confirm = op >= 0 && pin_seq_confirm[c][t] < 0;
+      8'h31, 8'h3f: confirm = op == 8'h00 && pin_seq_confirm[c][t] < 0 && pin_seq_addresses[c][t] != 0;
+      default: confirm = 0;
+    endcase
+    if (confirm) begin
+      pin_seq_confirm[c][t] = int'(opcode);
+      pin_seq_confirm_cycle[c][t] = longint'(cycle);
+      return;
+    end
+    pin_close(c, t);
+    pin_seq_op[c][t] = int'(opcode);
+    pin_seq_confirm[c][t] = -1;
+    pin_seq_addresses[c][t] = 0;
+    pin_seq_lun[c][t] = pin_lun_select[c][t];
+    pin_seq_cycles[c][t] = 0;
+    pin_seq_bytes[c][t] = 0;
+    pin_seq_confirm_cycle[c][t] = longint'(cycle);
+  endfunction
+
+  // The LUN select is bit 4 of the third row cycle
+  function automatic void pin_address(int c, int t, logic [7:0] value);
+    mnf_nand_pkg::mnf_nand_cfg cfg;
+    int op;
+    int row_high;
+    cfg = mnf_nand_pkg::nand_cfg();
+    op = pin_seq_op[c][t];
+    if (op == 8'h78 || op == 8'h60 || op == int'(cfg.suspend_op) || op == int'(cfg.resume_op)) row_high = 2;
+    else if (op == 8'h00 || op == 8'h06 || op == 8'h80 || op == 8'h81 || op == 8'h85) row_high = 4;
+    else row_high = -1;
+    if (pin_seq_addresses[c][t] == row_high) begin
+      pin_seq_lun[c][t] = int'(value[4]);
+      pin_lun_select[c][t] = int'(value[4]);
+    end
+    pin_seq_addresses[c][t]++;
+  endfunction
+
+  // Idle cycles wait in the gap until the next activity shows whether they
+  // were a wait of its transfer
+  function automatic void pin_gap_end(int c, int bus_class, bit charge);
+    if (charge) begin
+      perf.pin_bus[c][bus_class] += pin_gap_window[c];
+    end else begin
+      perf.pin_bus[c][PERF_IDLE] += pin_gap_window[c];
+      for (int k = 0; k < CAUSES; k++) perf.pin_idle[c][k] += pin_gap_causes[c][k];
+    end
+    pin_gap_window[c] = 0;
+    for (int k = 0; k < CAUSES; k++) pin_gap_causes[c][k] = 0;
+  endfunction
+
+  function automatic void perf_pins_flush();
+    for (int c = 0; c < 8; c++) pin_gap_end(c, PERF_IDLE, 1'b0);
+  endfunction
+
+  function automatic void perf_pins(int c, int cause);
+    int target;
+    bit active;
+    bit command;
+    bit strobe;
+    bit data_in;
+    bit data_out;
+    int op;
+    int bus_class;
+    target = -1;
+    for (int t = 7; t >= 0; t--) if (!phy_ce_n[8*c+t]) target = t;
+    active = 0;
+    command = 0;
+    strobe = 0;
+    data_in = phy_dqs_oe[c];
+    data_out = 0;
+    for (int b = 0; b < 4; b++) begin
+      bit cle;
+      bit ale;
+      bit latch;
+      cle = phy_cle[4*c+b];
+      ale = phy_ale[4*c+b];
+      latch = (cle || ale) && !phy_we_n[4*c+b];
+      if (cle || ale) strobe = 1;
+      if (!cle && !ale && !phy_we_n[4*c+b]) data_in = 1;
+      if (!phy_re_n[4*c+b]) data_out = 1;
+      if (latch && !pin_latch[c] && target >= 0) begin
+        if (cle) pin_command(c, target, phy_dq_out[32*c+8*b+:8]);
+        else pin_address(c, target, phy_dq_out[32*c+8*b+:8]);
+        command = 1;
+      end
+      pin_latch[c] = latch;
+    end
+    active = target >= 0 && (strobe || data_in || data_out);
+
+    // Captured bytes come back up to 16 cycles after their strobe, which is
+    // before the next command of the same target because of tRHW
+    if (data_out && target >= 0) pin_out_target[c] = target;
+    if (pin_out_target[c] >= 0)
+      pin_seq_bytes[c][pin_out_target[c]] += $countones(phy_dq_in_valid[4*c+:4]);
+
+    if (!active) begin
+      if (pin_gap[c] == 0) begin
+        pin_gap_target[c] = pin_last_target[c];
+        pin_gap_moved[c] = 0;
+      end
+      if (target != pin_gap_target[c]) pin_gap_moved[c] = 1;
+      pin_gap[c]++;
+      if (perf.in_window(cycle)) begin
+        pin_gap_window[c]++;
+        pin_gap_causes[c][cause >= 0 ? cause : perf_cause(c)]++;
+      end
+      return;
+    end
+
+    op = pin_seq_op[c][target];
+    if (data_in && !strobe) bus_class = (op == 8'h80 || op == 8'h81 || op == 8'h85) ? PERF_PROG : PERF_CMD;
+    else if (data_out && !strobe) bus_class = (op == 8'h78 || op == 8'h70) ? PERF_POLL : PERF_READ;
+    else bus_class = (op == 8'h78 || op == 8'h70) ? PERF_POLL : PERF_CMD;
+    if (pin_gap[c] != 0) begin
+      bit charge;
+      charge = !command && !strobe && !pin_gap_moved[c] && pin_gap_target[c] == target &&
+               pin_gap[c] <= PIN_WAIT_LIMIT;
+      pin_gap_end(c, bus_class, charge);
+      if (charge) pin_seq_cycles[c][target] += pin_gap[c];
+      pin_gap[c] = 0;
+    end
+    if (perf.in_window(cycle)) perf.pin_bus[c][bus_class]++;
+    pin_seq_cycles[c][target]++;
+    pin_last_target[c] = target;
+  endfunction
+
+  // Bus time per page read whose confirm fell in the window, beside its
+  // data beats at four bytes a cycle: its own cycles, and its share of the
+  // suspend and resume it was sensed in
+  function automatic void perf_pin_reads(longint first, longint last, output int reads, output real own,
+                                         output real share, output real data, output real worst,
+                                         output int unshared);
+    reads = 0;
+    own = 0.0;
+    share = 0.0;
+    data = 0.0;
+    worst = 0.0;
+    unshared = 0;
+    foreach (pin_reads[i]) begin
+      pin_read read;
+      real beside;
+      read = pin_reads[i];
+      if (read.confirm < first || read.confirm >= last || !read.out_seen) continue;
+      beside = real'(read.own) - real'(read.bytes) / 4.0;
+      reads++;
+      own += beside;
+      share += read.share;
+      data += real'(read.bytes) / 4.0;
+      if (read.suspended && !read.shared) unshared++;
+      if (beside + read.share > worst) worst = beside + read.share;
+    end
+    if (reads != 0) begin
+      own /= reads;
+      share /= reads;
+      data /= reads;
+    end
+  endfunction
+
   function automatic int perf_phase_kind(int c, int l);
     logic [`MNF_PH_W-1:0] params;
     logic [7:0] command;
@@ -928,8 +1292,12 @@
   // Report at the window end, or one cycle before the watchdog stops the run
   always @(posedge clk) begin
     if (perf != null && perf.armed) begin
-      if (!perf.reported && cycle == perf.window_end) perf.report(cycle, "at the end of the window", 1'b0);
+      if (!perf.reported && cycle == perf.window_end) begin
+        perf_pins_flush();
+        perf.report(cycle, "at the end of the window", 1'b0);
+      end
       if (cycle + 1 == max_cycles) begin
+        perf_pins_flush();
         if (!perf.reported) perf.report(cycle, "at the cycle watchdog", 1'b1);
         else perf.report_groups();
         perf.report_reads();
@@ -945,6 +1313,8 @@
         logic [3:0] engine;
         int bus_class;
         int kind;
+        int cause;
+        cause = -1;
         for (int t = 0; t < 8; t++) begin
           if (!phy_ce_n[8*c+t] && t != perf_target[c]) begin
             perf_target[c] = t;
@@ -1004,8 +1374,12 @@
           else if (kind == PERF_POLL && !perf_fresh[c]) bus_class = PERF_POLL;
           else bus_class = PERF_CMD;
           perf.bus[c][bus_class]++;
-          if (bus_class == PERF_IDLE) perf.idle[c][perf_cause(c)]++;
+          if (bus_class == PERF_IDLE) begin
+            cause = perf_cause(c);
+            perf.idle[c][cause]++;
+          end
         end
+        perf_pins(c, cause);
       end
 
       // LUN operations and stripe events

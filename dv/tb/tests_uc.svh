@@ -77,6 +77,9 @@
       lun_depth[lun] = 0;
     end
 
+    sb.check_trace();
+    sb.keep_trace = 1;
+
     // Three reads queued on every LUN keep each die busy through its tR
     depth = 3;
     start = cycle;
@@ -120,6 +123,10 @@
              UC1_TARGET_GBPS, !judge ? "not judged at this scale" : (gbps >= UC1_TARGET_GBPS) ? "PASS" : "MISS");
     report_bf_cycles();
     fw.wait_idle(2_000_000);
+    sb.check_trace();
+    uc_trace_data("UC1", sb.kept_trace, longint'(window_start), longint'(start + run_cycles));
+    sb.kept_trace.delete();
+    sb.keep_trace = 0;
   endtask
 
   // Use case 2: four-plane programs with stripe parity, E:P = 1:64
@@ -187,6 +194,8 @@
     fw.cq_log2 = 9;
     fw.sched_ctrl = sched_ctrl;
     bring_up();
+    sb.check_trace();
+    sb.keep_trace = 1;
 
     start = cycle;
     window_start = start + run_cycles - window_cycles;
@@ -301,6 +310,10 @@
              !judge ? "not judged at this scale" : (gbps >= UC2_TARGET_GBPS) ? "PASS" : "MISS");
     fw.wait_idle(2_000_000);
     perf.report_groups();
+    sb.check_trace();
+    uc_trace_data("UC2", sb.kept_trace, longint'(window_start), longint'(start + run_cycles));
+    sb.kept_trace.delete();
+    sb.keep_trace = 0;
   endtask
 
   // Use case 6: bring-up from random state. The RTL starts from random
@@ -511,143 +524,48 @@
     nfc_cmd members[4];
   endclass
 
-  // Bus time of each read beside its data beats, from the die's chip-enable
-  // phases. A die phase is charged to the LUN selected at its end, so a read
-  // owns the phases of its LUN from the one holding its 30h to the one that
-  // ends its data burst, except program, erase, suspend and resume phases.
-  // We drop a phase that merged another LUN's program data with ours rather
-  // than guess its split. Each suspend, its polls until the read's command
-  // and its resume are shared by the reads sensed in that suspension.
-  // Reads of a cache-read chain (31h) are left out and counted apart.
-  function automatic bit uc3_foreign_opcode(bit [7:0] opcode);
-    case (opcode)
-      8'h80, 8'h85, 8'h60, 8'h61, 8'hd2, 8'hef, 8'hee, 8'hd5, 8'hd4, 8'hff, 8'h62: return 1'b1;
-      default: return 1'b0;
-    endcase
-  endfunction
-
-  function automatic longint uc3_phase_cost(mnf_nand_pkg::mnf_nand_trace phase);
-    longint beats;
-    beats = phase.ddr ? (longint'(phase.bytes) + 3) / 4 : longint'(phase.bytes);
-    return phase.cycle - phase.start_cycle - beats;
-  endfunction
-
-  function automatic void uc3_read_bus_time(ref mnf_nand_pkg::mnf_nand_trace kept[$], input longint window_begin,
-                                            input longint window_end, output int reads, output real mean_cycles,
-                                            output real own_cycles, output longint worst_cycles,
-                                            output int cache_reads, output int suspends, output int resumes);
-    mnf_nand_pkg::mnf_nand_trace phases[64][$];
-    mnf_nand_pkg::mnf_nand_trace confirms[64][$];
-    mnf_nand_pkg::mnf_nand_trace bursts[64][$];
-    mnf_nand_pkg::mnf_nand_trace marks[64][$];
-    longint own_total;
-    longint shared_total;
-    reads = 0;
-    own_total = 0;
-    shared_total = 0;
-    worst_cycles = 0;
+  // Suspends, resumes and cache reads as the dies logged them
+  function automatic void uc3_trace_counts(ref mnf_nand_pkg::mnf_nand_trace kept[$], input longint window_begin,
+                                           input longint window_end, output int cache_reads, output int suspends,
+                                           output int resumes);
     cache_reads = 0;
     suspends = 0;
     resumes = 0;
     foreach (kept[i]) begin
       mnf_nand_pkg::mnf_nand_trace entry;
-      int key;
       entry = kept[i];
-      key = entry.channel * 8 + entry.target;
+      if (entry.cycle < window_begin || entry.cycle >= window_end) continue;
       case (entry.kind)
-        mnf_nand_pkg::TR_BUS: phases[key].push_back(entry);
-        mnf_nand_pkg::TR_READ: confirms[key].push_back(entry);
-        mnf_nand_pkg::TR_DATA_OUT: bursts[key].push_back(entry);
-        mnf_nand_pkg::TR_CACHE_READ:
-          if (entry.cycle >= window_begin && entry.cycle < window_end) cache_reads++;
-        mnf_nand_pkg::TR_SUSPEND, mnf_nand_pkg::TR_RESUME:
-          if (entry.text == "") begin
-            marks[key].push_back(entry);
-            if (entry.cycle >= window_begin && entry.cycle < window_end) begin
-              if (entry.kind == mnf_nand_pkg::TR_SUSPEND) suspends++;
-              else resumes++;
-            end
-          end
+        mnf_nand_pkg::TR_CACHE_READ: cache_reads++;
+        mnf_nand_pkg::TR_SUSPEND: if (entry.text == "") suspends++;
+        mnf_nand_pkg::TR_RESUME: if (entry.text == "") resumes++;
         default: ;
       endcase
     end
+  endfunction
 
-    for (int key = 0; key < 64; key++) begin
-      int first_phase;
-      int first_burst;
-
-      // The read's own phases
-      first_phase = 0;
-      first_burst = 0;
-      foreach (confirms[key][r]) begin
-        mnf_nand_pkg::mnf_nand_trace confirm;
-        longint data_end;
-        longint owned;
-        int burst;
-        confirm = confirms[key][r];
-        burst = -1;
-        for (int b = first_burst; b < bursts[key].size(); b++) begin
-          if (bursts[key][b].start_cycle <= confirm.cycle) begin
-            if (b == first_burst) first_burst++;
-            continue;
-          end
-          if (bursts[key][b].lun == confirm.lun) begin
-            burst = b;
-            break;
-          end
-        end
-        if (burst < 0) continue;
-        data_end = bursts[key][burst].cycle;
-        while (first_phase < phases[key].size() && phases[key][first_phase].cycle < confirm.cycle) first_phase++;
-        if (confirm.cycle < window_begin || confirm.cycle >= window_end) continue;
-        owned = 0;
-        for (int p = first_phase; p < phases[key].size(); p++) begin
-          mnf_nand_pkg::mnf_nand_trace phase;
-          phase = phases[key][p];
-          if (phase.start_cycle > data_end) break;
-          if (phase.lun != confirm.lun || uc3_foreign_opcode(phase.opcode)) continue;
-          owned += uc3_phase_cost(phase);
-        end
-        reads++;
-        own_total += owned;
-        if (owned > worst_cycles) worst_cycles = owned;
-      end
-
-      // Suspend, the polls until the first read command, and resume
-      foreach (marks[key][m]) begin
-        mnf_nand_pkg::mnf_nand_trace mark;
-        longint stop_cycle;
-        mark = marks[key][m];
-        if (mark.cycle < window_begin || mark.cycle >= window_end) continue;
-        stop_cycle = -1;
-        if (mark.kind == mnf_nand_pkg::TR_SUSPEND) begin
-          foreach (confirms[key][r])
-            if (confirms[key][r].lun == mark.lun && confirms[key][r].cycle > mark.cycle) begin
-              stop_cycle = confirms[key][r].cycle;
-              break;
-            end
-          for (int m2 = m + 1; m2 < marks[key].size(); m2++)
-            if (marks[key][m2].lun == mark.lun) begin
-              if (stop_cycle < 0 || marks[key][m2].cycle < stop_cycle) stop_cycle = marks[key][m2].cycle;
-              break;
-            end
-        end
-        foreach (phases[key][p]) begin
-          mnf_nand_pkg::mnf_nand_trace phase;
-          phase = phases[key][p];
-          if (phase.lun != mark.lun || phase.cycle < mark.cycle) continue;
-          if (phase.start_cycle <= mark.cycle) begin
-            shared_total += uc3_phase_cost(phase);
-            if (mark.kind == mnf_nand_pkg::TR_RESUME) break;
-            continue;
-          end
-          if (stop_cycle < 0 || phase.cycle >= stop_cycle) break;
-          if (!uc3_foreign_opcode(phase.opcode)) shared_total += uc3_phase_cost(phase);
-        end
-      end
+  // Data bytes per channel that the dies logged in their bursts, as a share
+  // of the window's beats, beside the pins' classes
+  function automatic void uc_trace_data(string label, ref mnf_nand_pkg::mnf_nand_trace kept[$],
+                                        input longint window_begin, input longint window_end);
+    longint unsigned bytes_in[8];
+    longint unsigned bytes_out[8];
+    real beats;
+    for (int c = 0; c < 8; c++) begin
+      bytes_in[c] = 0;
+      bytes_out[c] = 0;
     end
-    own_cycles = reads == 0 ? 0.0 : real'(own_total) / real'(reads);
-    mean_cycles = reads == 0 ? 0.0 : real'(own_total + shared_total) / real'(reads);
+    foreach (kept[i]) begin
+      mnf_nand_pkg::mnf_nand_trace entry;
+      entry = kept[i];
+      if (entry.start_cycle < window_begin || entry.start_cycle >= window_end) continue;
+      if (entry.kind == mnf_nand_pkg::TR_DATA_IN) bytes_in[entry.channel] += longint'(entry.bytes);
+      if (entry.kind == mnf_nand_pkg::TR_DATA_OUT) bytes_out[entry.channel] += longint'(entry.bytes);
+    end
+    beats = 4.0 * real'(window_end - window_begin);
+    for (int c = 0; c < 8; c++)
+      $display("%s die trace ch%0d: data input %.1f %%, data output %.1f %% of the window's beats", label, c,
+               100.0 * real'(bytes_in[c]) / beats, 100.0 * real'(bytes_out[c]) / beats);
   endfunction
 
   task automatic test_uc3(int reads_per_64, longint unsigned run_cycles, longint unsigned warm_cycles, bit judge,
@@ -668,10 +586,12 @@
     int read_credit;
     int erase_groups;
     int bus_reads;
-    real bus_mean;
     real bus_own;
+    real bus_share;
+    real bus_data;
+    real bus_worst;
+    int bus_unshared;
     real monitor_ns;
-    longint bus_worst;
     int bus_cache_reads;
     int suspends;
     int resumes;
@@ -688,7 +608,6 @@
     cfg.t_r = 20_000;
     cfg.t_prog = 120_000;
     cfg.t_bers = 800_000;
-    cfg.trace_bus = 1;
     fw.ltim[0] = 32'(cfg.t_r);
     fw.ltim[1] = 32'(cfg.t_prog);
     fw.ltim[2] = 32'(cfg.t_bers);
@@ -833,8 +752,10 @@
     p99 = latencies.size() == 0 ? 0.0 : latencies[index < 0 ? 0 : index];
     seconds = real'(run_cycles - warm_cycles) * 2.5e-9;
     gbps = real'(write_bytes) / seconds / 1.0e9;
-    uc3_read_bus_time(sb.kept_trace, longint'(window_start), longint'(start + run_cycles), bus_reads, bus_mean,
-                      bus_own, bus_worst, bus_cache_reads, suspends, resumes);
+    uc3_trace_counts(sb.kept_trace, longint'(window_start), longint'(start + run_cycles), bus_cache_reads, suspends,
+                     resumes);
+    perf_pin_reads(longint'(window_start), longint'(start + run_cycles), bus_reads, bus_own, bus_share, bus_data,
+                   bus_worst, bus_unshared);
     sb.kept_trace.delete();
 
     $display("UC3 1:64:%0d SCHED_CTRL %0h, %0d program groups, %0d reads, %0d erase groups posted over %0d cycles",
@@ -856,11 +777,13 @@
       for (int k = PH_READ_CMD; k <= PH_RESUME; k++) monitor_ns += real'(perf.phase_cycles[k]);
       monitor_ns = 2.5 * monitor_ns / real'(perf.window_reads);
     end
-    $display("UC3 1:64:%0d read bus time beside the data beats from the die trace: %.0f ns (own phases %.0f ns, worst %.0f ns) over %0d reads, monitor %.0f ns over %0d reads, %0d cache reads left out, budget %.0f ns: %s",
-             reads_per_64, 2.5 * bus_mean, 2.5 * bus_own, 2.5 * real'(bus_worst), bus_reads, monitor_ns,
-             perf.window_reads, bus_cache_reads, UC3_BUS_BUDGET_US * 1.0e3,
+    $display("UC3 1:64:%0d read bus time beside the data beats on the die pins: %.0f ns (own cycles %.0f ns, share of suspend and resume %.0f ns, worst %.0f ns, data %.0f ns) over %0d reads, perf monitor %.0f ns over %0d reads, budget %.0f ns: %s",
+             reads_per_64, 2.5 * (bus_own + bus_share), 2.5 * bus_own, 2.5 * bus_share, 2.5 * bus_worst,
+             2.5 * bus_data, bus_reads, monitor_ns, perf.window_reads, UC3_BUS_BUDGET_US * 1.0e3,
              !judge ? "not judged at this scale" : bus_reads == 0 ? "NOT RUN" :
-             (2.5 * bus_mean <= UC3_BUS_BUDGET_US * 1.0e3) ? "PASS" : "MISS");
+             (2.5 * (bus_own + bus_share) <= UC3_BUS_BUDGET_US * 1.0e3) ? "PASS" : "MISS");
+    $display("UC3 1:64:%0d pins: %0d cache reads on the dies left out, %0d reads in a suspension not yet resumed at the end, %.0f ns of suspends with no read sensed",
+             reads_per_64, bus_cache_reads, bus_unshared, 2.5 * real'(pin_unshared));
     $display("UC3 1:64:%0d suspends %0d, resumes %0d", reads_per_64, suspends, resumes);
     fw.wait_idle(2_000_000);
   endtask
