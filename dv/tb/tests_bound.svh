@@ -37,11 +37,11 @@
     return longint'(planes) * BOUND_LEAD_PER_PLANE;
   endfunction
 
-  // Wait for a LUN whose write is held off by a chain page, then the read
+  // Read at a LUN with a cache chain: the lead, the poll that shows the
+  // running page ended, the minimum time of the page after it, a suspend
+  // and the read itself
   function automatic longint bound_chain(int planes);
-    longint held;
-    held = bound_lead(planes) > BOUND_MIN_TIME ? bound_lead(planes) : BOUND_MIN_TIME;
-    return held + bound_suspend() + bound_read();
+    return bound_lead(planes) + longint'(fw.ltim[6]) + BOUND_MIN_TIME + bound_suspend() + bound_read();
   endfunction
 
   function automatic void bound_judge(string what, nfc_cmd cmd, longint from, longint bound);
@@ -388,12 +388,537 @@
                 longint'(fw.ltim[6]) + bound_read());
   endtask
 
+  // First AR of every address, which marks the staging start of a page
+  longint bound_ar_first[longint unsigned];
+
+  task automatic bound_watch_ar();
+    fork
+      forever begin
+        @(posedge clk);
+        if (arvalid && arready && !bound_ar_first.exists(araddr)) bound_ar_first[araddr] = longint'(cycle);
+      end
+    join_none
+  endtask
+
+  function automatic longint bound_staged_at(nfc_cmd cmd);
+    return bound_ar_first.exists(cmd.sg[0]) ? bound_ar_first[cmd.sg[0]] : -1;
+  endfunction
+
+  task automatic bound_wait_staged(nfc_cmd cmd, longint max_wait, output longint at);
+    at = bound_staged_at(cmd);
+    for (longint waited = 0; waited < max_wait && at < 0; waited += 10) begin
+      fw.wait_cycles(10);
+      at = bound_staged_at(cmd);
+    end
+    sb.check(at >= 0, $sformatf("row %05h did not start staging within %0d cycles", cmd.row, max_wait));
+  endtask
+
+  task automatic bound_wait_until(longint at);
+    if (at > longint'(cycle)) fw.wait_cycles(int'(at - longint'(cycle)));
+  endtask
+
+  // First kept entry of a kind and row on a LUN, or null
+  function automatic susp_entry_t bound_row_entry(mnf_nand_pkg::trace_kind_e kind, int ch, int tgt, int lunsel,
+                                                  int row);
+    susp_entry_t found;
+    found = null;
+    foreach (sb.kept_trace[i]) begin
+      susp_entry_t entry;
+      entry = sb.kept_trace[i];
+      if (entry.kind != kind || !susp_on_lun(entry, ch, tgt, lunsel) || entry.row != 20'(row)) continue;
+      if (found == null || entry.cycle < found.cycle) found = entry;
+    end
+    return found;
+  endfunction
+
+  task automatic bound_wait_row(mnf_nand_pkg::trace_kind_e kind, int ch, int tgt, int lunsel, int row,
+                                longint max_wait, output susp_entry_t found);
+    found = null;
+    for (longint waited = 0; waited < max_wait && found == null; waited += 50) begin
+      fw.wait_cycles(50);
+      sb.check_trace();
+      found = bound_row_entry(kind, ch, tgt, lunsel, row);
+    end
+    sb.check(found != null, $sformatf("no %s of row %05h on ch%0d t%0d l%0d within %0d cycles", kind.name(), row,
+                                      ch, tgt, lunsel, max_wait));
+  endtask
+
+  // Whether a 15h page of the LUN had been confirmed and not yet ended at a cycle
+  function automatic bit bound_in_cache_page(int ch, int tgt, int lunsel, longint at);
+    foreach (sb.kept_trace[i]) begin
+      susp_entry_t entry;
+      susp_entry_t done;
+      entry = sb.kept_trace[i];
+      if (entry.kind != mnf_nand_pkg::TR_CACHE_PROGRAM || !susp_on_lun(entry, ch, tgt, lunsel)) continue;
+      if (entry.cycle >= at) continue;
+      done = bound_row_entry(mnf_nand_pkg::TR_DONE, ch, tgt, lunsel, int'(entry.row));
+      if (done == null || done.cycle > at) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Die data input on a LUN that started at or after a cycle
+  function automatic susp_entry_t bound_load_from(int ch, int tgt, int lunsel, longint from);
+    susp_entry_t found;
+    found = null;
+    foreach (sb.kept_trace[i]) begin
+      susp_entry_t entry;
+      entry = sb.kept_trace[i];
+      if (entry.kind != mnf_nand_pkg::TR_DATA_IN || !susp_on_lun(entry, ch, tgt, lunsel)) continue;
+      if (entry.start_cycle < from) continue;
+      if (found == null || entry.start_cycle < found.start_cycle) found = entry;
+    end
+    return found;
+  endfunction
+
+  function automatic int bound_suspend_count(int ch, int tgt, int lunsel, longint from, longint to);
+    int count;
+    count = 0;
+    foreach (sb.kept_trace[i]) begin
+      susp_entry_t entry;
+      entry = sb.kept_trace[i];
+      if (entry.kind != mnf_nand_pkg::TR_SUSPEND || entry.text != "" || !susp_on_lun(entry, ch, tgt, lunsel)) continue;
+      if (entry.cycle >= from && entry.cycle <= to) count++;
+    end
+    return count;
+  endfunction
+
+  task automatic bound_probe(int ch, int tgt, int lunsel, int row, bit [3:0] mask, longint max_wait,
+                             output nfc_cmd probe);
+    probe = make_read(ch, tgt, lunsel, row, mask);
+    fw.submit(probe);
+    bound_wait_done(probe, max_wait);
+  endtask
+
+  // Five chained pages and three reads, each posted while a 15h page is in
+  // its array: early in page 0, shortly before page 1's lead time, and as
+  // page 3 starts staging behind page 2. The chain must let every one of
+  // them through within the chain bound.
+  task automatic test_bound_chain_reads();
+    localparam int CH = 1;
+    localparam int TGT = 3;
+    localparam int LUNSEL = 1;
+    localparam int PAGES = 5;
+    int rows[$];
+    nfc_cmd programs[PAGES];
+    nfc_cmd probes[3];
+    susp_entry_t confirms[3];
+    susp_entry_t sense;
+    longint lead;
+    longint staged;
+    bound_dies();
+    bring_up();
+    susp_configure(BOUND_MIN_TIME, 4, 4, 4_000_000);
+    void'(susp_preload(CH, TGT, LUNSEL, 12'h285, 3, rows));
+    sb.check_trace();
+    sb.keep_trace = 1;
+    bound_watch_ar();
+    lead = bound_lead(1);
+
+    for (int page = 0; page < PAGES; page++) begin
+      programs[page] = make_program(CH, TGT, LUNSEL, 20'h07e00 + page);
+      fw.post(programs[page]);
+    end
+    fw.doorbell(1);
+
+    // Early in page 0
+    bound_wait_row(mnf_nand_pkg::TR_CACHE_PROGRAM, CH, TGT, LUNSEL, programs[0].row, 100_000, confirms[0]);
+    if (confirms[0] == null) return;
+    fw.wait_cycles(BOUND_MIN_TIME + 4_000);
+    bound_probe(CH, TGT, LUNSEL, rows[0], 4'h1, 2 * bound_chain(1), probes[0]);
+
+    // Shortly before page 1's lead time
+    bound_wait_row(mnf_nand_pkg::TR_CACHE_PROGRAM, CH, TGT, LUNSEL, programs[1].row, 2 * BOUND_T_PROG, confirms[1]);
+    if (confirms[1] == null) return;
+    bound_wait_until(confirms[1].cycle + BOUND_T_PROG - lead - 1_000);
+    bound_probe(CH, TGT, LUNSEL, rows[1], 4'h2, 2 * bound_chain(1), probes[1]);
+
+    // As page 3 starts staging
+    bound_wait_row(mnf_nand_pkg::TR_CACHE_PROGRAM, CH, TGT, LUNSEL, programs[2].row, 2 * BOUND_T_PROG, confirms[2]);
+    if (confirms[2] == null) return;
+    bound_wait_staged(programs[3], 2 * BOUND_T_PROG, staged);
+    bound_probe(CH, TGT, LUNSEL, rows[2], 4'h4, 2 * bound_chain(1), probes[2]);
+    fw.wait_idle(int'(4 * BOUND_T_PROG));
+    sb.check_trace();
+
+    foreach (probes[i]) begin
+      sb.check(bound_in_cache_page(CH, TGT, LUNSEL, longint'(probes[i].submit_cycle)),
+               $sformatf("read %0d was not posted inside a 15h page's array time, so the case was not reached", i));
+      bound_judge($sformatf("read %0d at a chain page", i), probes[i], longint'(probes[i].submit_cycle),
+                  bound_chain(1));
+    end
+
+    // Staging no earlier than the lead, and not while read 1 waits
+    for (int page = 1; page < PAGES - 1; page++) begin
+      susp_entry_t previous;
+      previous = bound_row_entry(mnf_nand_pkg::TR_CACHE_PROGRAM, CH, TGT, LUNSEL, programs[page - 1].row);
+      staged = bound_staged_at(programs[page]);
+      sb.check(previous != null && staged >= 0, $sformatf("page %0d or the 15h before it was not seen", page));
+      if (previous == null || staged < 0) continue;
+      $display("BOUND page %0d started staging %0d cycles after the 15h of page %0d, lead %0d", page,
+               staged - previous.cycle, page - 1, lead);
+      sb.check(staged >= previous.cycle + BOUND_T_PROG - lead,
+               $sformatf("page %0d started staging %0d cycles before its lead time", page,
+                         previous.cycle + BOUND_T_PROG - lead - staged));
+    end
+    sense = bound_sense(CH, TGT, LUNSEL, rows[1]);
+    staged = bound_staged_at(programs[2]);
+    sb.check(!(staged > longint'(probes[1].submit_cycle) + 1_000 && (sense == null || staged < sense.cycle)),
+             "page 2 started staging while read 1 was queued");
+    sb.check(mnf_nand_pkg::error_count("cache_hazard") == 0, "a read overwrote a cache register holding program data");
+  endtask
+
+  // Chains on two LUNs of one channel. Host reads are slowed from shortly
+  // before the first LUN's lead time, so that both next pages are in
+  // staging at once and hold all eight units of the channel when a read
+  // arrives for each LUN.
+  task automatic test_bound_chain_units();
+    localparam int CH = 7;
+    localparam int LUNSEL = 0;
+    localparam int PAGES = 3;
+    localparam int SLOW = 5_000;
+    int tgts[2] = '{1, 2};
+    int rows[$];
+    nfc_cmd programs[2][PAGES];
+    nfc_cmd probes[2];
+    susp_entry_t firsts[2];
+    susp_entry_t load;
+    longint staged[2];
+    longint posted;
+    longint lead;
+    bound_dies();
+    bring_up();
+    susp_configure(BOUND_MIN_TIME, 4, 4, 4_000_000);
+    for (int l = 0; l < 2; l++) void'(susp_preload(CH, tgts[l], LUNSEL, 12'h286, 1, rows));
+    sb.check_trace();
+    sb.keep_trace = 1;
+    bound_watch_ar();
+    lead = bound_lead(1);
+
+    for (int l = 0; l < 2; l++)
+      for (int page = 0; page < PAGES; page++) begin
+        programs[l][page] = make_program(CH, tgts[l], LUNSEL, 20'h07f00 + page);
+        fw.post(programs[l][page]);
+      end
+    fw.doorbell(1);
+    for (int l = 0; l < 2; l++) begin
+      bound_wait_row(mnf_nand_pkg::TR_CACHE_PROGRAM, CH, tgts[l], LUNSEL, programs[l][0].row, 100_000, firsts[l]);
+      if (firsts[l] == null) return;
+    end
+
+    // Slow host reads while both next pages stage
+    bound_wait_until(firsts[0].cycle + BOUND_T_PROG - lead - 1_000);
+    axi_config::rd_lat_min = SLOW;
+    axi_config::rd_lat_max = SLOW;
+    for (int l = 0; l < 2; l++) bound_wait_staged(programs[l][1], BOUND_T_PROG, staged[l]);
+    axi_config::rd_lat_min = 8;
+    axi_config::rd_lat_max = 40;
+    posted = longint'(cycle);
+    for (int l = 0; l < 2; l++) begin
+      probes[l] = make_read(CH, tgts[l], LUNSEL, rows[l], 4'(1 << l));
+      fw.post(probes[l]);
+    end
+    fw.doorbell(0);
+    for (int l = 0; l < 2; l++) bound_wait_done(probes[l], 3 * BOUND_T_PROG);
+    fw.wait_idle(int'(4 * BOUND_T_PROG));
+    sb.check_trace();
+
+    for (int l = 0; l < 2; l++) begin
+      load = bound_load_from(CH, tgts[l], LUNSEL, firsts[l].cycle + 1);
+      $display("BOUND LUN %0d: next page staged at %0d, loaded from %0d, reads posted at %0d", l, staged[l],
+               load == null ? -1 : load.start_cycle, posted);
+      sb.check(staged[l] >= 0 && staged[l] < posted && (load == null || load.start_cycle > posted),
+               $sformatf("LUN %0d's next page was not in staging when the reads came, so the case was not reached",
+                         l));
+      sb.check(staged[l] < 0 || staged[l] >= firsts[l].cycle + BOUND_T_PROG - lead,
+               $sformatf("LUN %0d's next page started staging before its lead time", l));
+
+      // The lead assumes the default host latency, so the slowed fetch is added
+      bound_judge($sformatf("read of LUN %0d with both next pages in staging", l), probes[l],
+                  longint'(probes[l].submit_cycle), bound_chain(1) + SLOW);
+    end
+    sb.check(mnf_nand_pkg::error_count("cache_hazard") == 0, "a read overwrote a cache register holding program data");
+  endtask
+
+  // Four-plane chain groups. The reads are posted once the second plane of
+  // the next group has gone to the die with 11h, one for the LUN and one for
+  // the other LUN of the target. The group must be completed first, and
+  // neither read may reach the die inside it.
+  task automatic test_bound_group_partial();
+    localparam int CH = 0;
+    localparam int TGT = 5;
+    localparam int LUNSEL = 0;
+    int rows[$];
+    int other_rows[$];
+    nfc_cmd probe;
+    nfc_cmd other;
+    susp_entry_t first;
+    susp_entry_t plane_zero;
+    susp_entry_t plane_one;
+    susp_entry_t second;
+    susp_entry_t sense;
+    bound_dies();
+    bring_up();
+    susp_configure(BOUND_MIN_TIME, 4, 4, 4_000_000);
+    void'(susp_preload(CH, TGT, LUNSEL, 12'h287, 1, rows));
+    void'(susp_preload(CH, TGT, 1 - LUNSEL, 12'h288, 1, other_rows));
+    sb.check_trace();
+    sb.keep_trace = 1;
+
+    for (int page = 0; page < 3; page++)
+      for (int plane = 0; plane < 4; plane++)
+        fw.post(make_program(CH, TGT, LUNSEL, ((12'h0d0 + plane) << 8) + page));
+    fw.doorbell(1);
+    bound_wait_confirm(CH, TGT, LUNSEL, 0, 150_000, first);
+    if (first == null) return;
+
+    // Second plane of the next group on the die
+    bound_wait_row(mnf_nand_pkg::TR_PROGRAM_MP, CH, TGT, LUNSEL, 20'h0d101, BOUND_T_PROG + 50_000, plane_one);
+    if (plane_one == null) return;
+    probe = make_read(CH, TGT, LUNSEL, rows[0], 4'h8);
+    other = make_read(CH, TGT, 1 - LUNSEL, other_rows[0], 4'hf);
+    fw.post(probe);
+    fw.post(other);
+    fw.doorbell(0);
+    bound_wait_done(probe, 3 * BOUND_T_PROG);
+    fw.wait_idle(int'(5 * BOUND_T_PROG));
+    sb.check_trace();
+
+    plane_zero = bound_row_entry(mnf_nand_pkg::TR_PROGRAM_MP, CH, TGT, LUNSEL, 20'h0d001);
+    second = bound_confirm(CH, TGT, LUNSEL, first.cycle + 1);
+    sb.check(second != null && second.row[7:0] == 8'h01 && longint'(probe.submit_cycle) < second.cycle,
+             "the reads came after the next group's last plane, so the case was not reached");
+    if (second == null || plane_zero == null) return;
+    sb.check(second.plane_mask == 4'hf, $sformatf("the next group went with planes %b", second.plane_mask));
+    sense = bound_sense(CH, TGT, LUNSEL, rows[0]);
+    sb.check(sense != null && !(sense.cycle > plane_zero.cycle && sense.cycle < second.cycle),
+             "the read reached the die inside the open group");
+    sense = bound_sense(CH, TGT, 1 - LUNSEL, other_rows[0]);
+    sb.check(sense != null && !(sense.cycle > plane_zero.cycle && sense.cycle < second.cycle),
+             "the other LUN's read reached the die inside the open group");
+    bound_judge("read at a group with two planes loaded", probe, longint'(probe.submit_cycle), bound_chain(4));
+
+    // The other LUN is idle and waits only for the rest of the group
+    bound_judge("read of the other LUN", other, longint'(other.submit_cycle), bound_lead(4) + bound_read());
+    sb.check(mnf_nand_pkg::error_count("cache_hazard") == 0, "a read overwrote a cache register holding program data");
+    sb.check(mnf_nand_pkg::error_count("multi_lun") == 0, "another LUN was addressed inside a group");
+  endtask
+
+  // A read of the chain's last page, held by that page's program, must not
+  // keep the chain back. A read posted behind it during page 0 can be
+  // issued, so it suspends the chain like any read.
+  task automatic test_bound_chain_held();
+    localparam int CH = 2;
+    localparam int TGT = 6;
+    localparam int LUNSEL = 1;
+    localparam int PAGES = 3;
+    int rows[$];
+    nfc_cmd programs[PAGES];
+    nfc_cmd held;
+    nfc_cmd behind;
+    susp_entry_t first;
+    susp_entry_t last_end;
+    susp_entry_t sense;
+    longint staged;
+    bit held_open;
+    int suspends;
+    bound_dies();
+    bring_up();
+    susp_configure(BOUND_MIN_TIME, 4, 4, 4_000_000);
+    void'(susp_preload(CH, TGT, LUNSEL, 12'h289, 1, rows));
+    sb.check_trace();
+    sb.keep_trace = 1;
+    bound_watch_ar();
+
+    for (int page = 0; page < PAGES; page++) begin
+      programs[page] = make_program(CH, TGT, LUNSEL, 20'h08100 + page);
+      fw.post(programs[page]);
+    end
+    fw.doorbell(1);
+
+    // The held read goes once the programs have been fetched
+    bound_wait_staged(programs[0], 50_000, staged);
+    held = make_read(CH, TGT, LUNSEL, programs[PAGES - 1].row, 4'hf);
+    fw.submit(held);
+    bound_wait_row(mnf_nand_pkg::TR_CACHE_PROGRAM, CH, TGT, LUNSEL, programs[0].row, 100_000, first);
+    if (first == null) return;
+    fw.wait_cycles(BOUND_MIN_TIME + 18_000);
+    held_open = held.done_cycle == 0;
+    bound_probe(CH, TGT, LUNSEL, rows[0], 4'h2, 2 * bound_chain(1), behind);
+    fw.wait_idle(int'(5 * BOUND_T_PROG));
+    sb.check_trace();
+
+    sb.check(held_open, "the held read had completed before the read behind it, so the case was not reached");
+    bound_judge("read behind a held read", behind, longint'(behind.submit_cycle), bound_chain(1));
+    staged = bound_staged_at(programs[1]);
+    $display("BOUND page 1 started staging %0d cycles after page 0's 15h, expected end at %0d", staged - first.cycle,
+             BOUND_T_PROG);
+    sb.check(staged >= 0 && staged <= first.cycle + BOUND_T_PROG,
+             "page 1 did not start staging before page 0's expected end, so the held read kept it back");
+    sb.check(staged < 0 || staged >= first.cycle + BOUND_T_PROG - bound_lead(1),
+             "page 1 started staging before its lead time");
+    sb.check(held.done_cycle > programs[PAGES - 1].done_cycle, "the held read completed before its program");
+    last_end = bound_row_entry(mnf_nand_pkg::TR_DONE, CH, TGT, LUNSEL, programs[PAGES - 1].row);
+    sense = bound_sense(CH, TGT, LUNSEL, programs[PAGES - 1].row);
+    sb.check(last_end != null && sense != null && sense.cycle > last_end.cycle,
+             "the held read reached the die before its page was programmed");
+    suspends = bound_suspend_count(CH, TGT, LUNSEL, first.cycle, longint'(cycle));
+    sb.check(suspends <= 1, $sformatf("%0d suspends for one issuable read and a held one", suspends));
+  endtask
+
+  // Chains on two LUNs of one channel under a steady stream of reads to
+  // both, faster than a suspended LUN serves them. The next page of each
+  // chain ages before its lead time, so it must stage at the lead although
+  // reads are queued, and every command must complete.
+  task automatic test_bound_chain_stream();
+    localparam int CH = 6;
+    localparam int LUNSEL = 0;
+    localparam int PAGES = 3;
+    localparam int AGING = 60_000;
+    localparam int READS = 8;
+    localparam int INTERVAL = 3_500;
+    int tgts[2] = '{1, 2};
+    int rows[$];
+    nfc_cmd programs[2][PAGES];
+    nfc_cmd stream[$];
+    susp_entry_t firsts[2];
+    longint lead;
+    longint stop;
+    bound_dies();
+    bring_up();
+    susp_configure(BOUND_MIN_TIME, 15, READS, AGING);
+    for (int l = 0; l < 2; l++) void'(susp_preload(CH, tgts[l], LUNSEL, 12'h28a, 8, rows));
+    sb.check_trace();
+    sb.keep_trace = 1;
+    bound_watch_ar();
+    lead = bound_lead(1);
+
+    for (int l = 0; l < 2; l++)
+      for (int page = 0; page < PAGES; page++) begin
+        programs[l][page] = make_program(CH, tgts[l], LUNSEL, 20'h08300 + page);
+        fw.post(programs[l][page]);
+      end
+    fw.doorbell(1);
+    for (int l = 0; l < 2; l++) begin
+      bound_wait_row(mnf_nand_pkg::TR_CACHE_PROGRAM, CH, tgts[l], LUNSEL, programs[l][0].row, 100_000, firsts[l]);
+      if (firsts[l] == null) return;
+    end
+
+    // Alternate reads until past both lead times
+    fw.wait_cycles(BOUND_MIN_TIME);
+    stop = firsts[1].cycle + BOUND_T_PROG + 10_000;
+    for (int i = 0; longint'(cycle) < stop; i++) begin
+      nfc_cmd cmd;
+      cmd = make_read(CH, tgts[i % 2], LUNSEL, rows[8 * (i % 2) + (i / 2) % 8], 4'(1 << (i / 2 % 4)));
+      fw.submit(cmd);
+      stream.push_back(cmd);
+      fw.wait_cycles(INTERVAL);
+      if (i % 20 == 0) sb.check_trace();
+    end
+    fw.wait_idle(int'(6 * BOUND_T_PROG));
+    sb.check_trace();
+
+    for (int l = 0; l < 2; l++) begin
+      longint due;
+      longint staged;
+      bit queued;
+      int count;
+      due = longint'(programs[l][1].submit_cycle) + AGING;
+      if (due < firsts[l].cycle + BOUND_T_PROG - lead) due = firsts[l].cycle + BOUND_T_PROG - lead;
+      queued = 0;
+      count = 0;
+      foreach (stream[i]) begin
+        if (stream[i].tgt != tgts[l]) continue;
+        count++;
+        if (longint'(stream[i].submit_cycle) + 1_000 < due &&
+            (stream[i].done_cycle == 0 || longint'(stream[i].done_cycle) > due))
+          queued = 1;
+      end
+      staged = bound_staged_at(programs[l][1]);
+      $display("BOUND LUN %0d: next page due at %0d, staged at %0d, %0d stream reads", l, due, staged, count);
+      sb.check(queued, $sformatf("no read of LUN %0d was queued when its next page came due, so the case was not reached",
+                                 l));
+      sb.check(staged >= firsts[l].cycle + BOUND_T_PROG - lead,
+               $sformatf("LUN %0d's next page started staging before its lead time", l));
+
+      // One suspension that is under way when the page comes due may finish first
+      sb.check(staged >= 0 && staged <= due + bound_suspend() + READS * bound_read(),
+               $sformatf("LUN %0d's aged next page was kept out by reads (staged at %0d, due at %0d)", l, staged,
+                         due));
+      for (int page = 0; page < PAGES; page++)
+        sb.check(programs[l][page].done_cycle != 0, $sformatf("LUN %0d page %0d never completed", l, page));
+    end
+    sb.check(mnf_nand_pkg::error_count("cache_hazard") == 0, "a read overwrote a cache register holding program data");
+  endtask
+
+  // Page 0 of a chain fails on the die. A read is posted as soon as page 1
+  // has gone to the die with 15h, so the suspend can act only once page 1
+  // is in its array, and page 0's FAILC must survive that suspend.
+  task automatic test_bound_handed_failc();
+    localparam int CH = 3;
+    localparam int TGT = 0;
+    localparam int LUNSEL = 1;
+    localparam int PAGES = 3;
+    int rows[$];
+    nfc_cmd programs[PAGES];
+    nfc_cmd probe;
+    susp_entry_t first;
+    susp_entry_t second;
+    susp_entry_t first_end;
+    susp_entry_t second_end;
+    bound_dies();
+    bring_up();
+    susp_configure(BOUND_MIN_TIME, 4, 4, 4_000_000);
+    void'(susp_preload(CH, TGT, LUNSEL, 12'h28b, 1, rows));
+    sb.check_trace();
+    sb.keep_trace = 1;
+
+    mnf_nand_pkg::inject_program_fail(CH, TGT, LUNSEL, 20'h08400);
+    for (int page = 0; page < PAGES; page++) begin
+      programs[page] = make_program(CH, TGT, LUNSEL, 20'h08400 + page);
+      fw.post(programs[page]);
+    end
+    fail_expect_prog_fail(programs[0]);
+    fw.doorbell(1);
+    bound_wait_row(mnf_nand_pkg::TR_CACHE_PROGRAM, CH, TGT, LUNSEL, programs[0].row, 100_000, first);
+    if (first == null) return;
+    bound_wait_row(mnf_nand_pkg::TR_CACHE_PROGRAM, CH, TGT, LUNSEL, programs[1].row, 2 * BOUND_T_PROG, second);
+    if (second == null) return;
+    bound_probe(CH, TGT, LUNSEL, rows[0], 4'h1, 3 * BOUND_T_PROG, probe);
+    fw.wait_idle(int'(4 * BOUND_T_PROG));
+    sb.check_trace();
+
+    first_end = bound_row_entry(mnf_nand_pkg::TR_DONE, CH, TGT, LUNSEL, programs[0].row);
+    second_end = bound_row_entry(mnf_nand_pkg::TR_DONE, CH, TGT, LUNSEL, programs[1].row);
+    $display("BOUND page 1 loaded at %0d, page 0 ended at %0d, read posted at %0d", second.cycle,
+             first_end == null ? -1 : first_end.cycle, probe.submit_cycle);
+    sb.check(second_end != null && longint'(probe.submit_cycle) < second_end.cycle,
+             "the read came after page 1 had left the array, so the case was not reached");
+    if (first_end != null)
+      sb.check(bound_suspend_count(CH, TGT, LUNSEL, second.cycle, first_end.cycle) == 0,
+               "a suspend reached the die while page 1 waited in the cache register");
+    bound_judge("read at a cache page handed to seq", probe, longint'(probe.submit_cycle), bound_chain(1));
+    sb.check(programs[0].got_status == ST_PROG_FAIL,
+             $sformatf("page 0 completed with status %02h, the die failed it", programs[0].got_status));
+    for (int page = 1; page < PAGES; page++)
+      sb.check(programs[page].got_status == ST_OK,
+               $sformatf("page %0d completed with status %02h", page, programs[page].got_status));
+    sb.check(mnf_nand_pkg::error_count("cache_hazard") == 0, "a read overwrote a cache register holding program data");
+
+    // Read the good pages back
+    for (int page = 1; page < PAGES; page++) fw.post(make_read(CH, TGT, LUNSEL, programs[page].row, 4'hf));
+    fw.doorbell(0);
+    fw.wait_idle(100_000);
+  endtask
+
   function automatic bit bound_defaults(string name);
     case (name)
       "bound_aged_program", "bound_max_count": max_cycles = 800_000;
       "bound_aged_erase": max_cycles = 1_400_000;
       "bound_cache_empty", "bound_cache_handed": max_cycles = 1_400_000;
-      "bound_chain_staged": max_cycles = 1_600_000;
+      "bound_chain_staged", "bound_chain_reads", "bound_group_partial": max_cycles = 1_600_000;
+      "bound_chain_units", "bound_chain_held", "bound_handed_failc": max_cycles = 1_400_000;
+      "bound_chain_stream": max_cycles = 2_400_000;
       default: return 1'b0;
     endcase
     use_ddr = 1;
@@ -409,6 +934,12 @@
       "bound_chain_staged": test_bound_chain_staged();
       "bound_cache_handed": test_bound_cache_handed();
       "bound_max_count": test_bound_max_count();
+      "bound_chain_reads": test_bound_chain_reads();
+      "bound_chain_units": test_bound_chain_units();
+      "bound_group_partial": test_bound_group_partial();
+      "bound_chain_held": test_bound_chain_held();
+      "bound_chain_stream": test_bound_chain_stream();
+      "bound_handed_failc": test_bound_handed_failc();
       default: found = 1'b0;
     endcase
   endtask
