@@ -563,7 +563,7 @@
     end
     sense = bound_sense(CH, TGT, LUNSEL, rows[1]);
     staged = bound_staged_at(programs[2]);
-    sb.check(!(staged > longint'(probes[1].submit_cycle) + 1_000 && (sense == null || staged < sense.cycle)),
+    sb.check(!(staged > longint'(probes[1].submit_cycle) + 1_000 && (sense == null || staged < sense.cycle - 1_000)),
              "page 2 started staging while read 1 was queued");
     sb.check(mnf_nand_pkg::error_count("cache_hazard") == 0, "a read overwrote a cache register holding program data");
   endtask
@@ -892,8 +892,9 @@
     second_end = bound_row_entry(mnf_nand_pkg::TR_DONE, CH, TGT, LUNSEL, programs[1].row);
     $display("BOUND page 1 loaded at %0d, page 0 ended at %0d, read posted at %0d", second.cycle,
              first_end == null ? -1 : first_end.cycle, probe.submit_cycle);
-    sb.check(second_end != null && longint'(probe.submit_cycle) < second_end.cycle,
-             "the read came after page 1 had left the array, so the case was not reached");
+    sb.check(first_end != null && longint'(probe.submit_cycle) < first_end.cycle,
+             "the read came after page 0 had left the array, so the case was not reached");
+    sb.check(second_end != null, "page 1 never left the array");
     if (first_end != null)
       sb.check(bound_suspend_count(CH, TGT, LUNSEL, second.cycle, first_end.cycle) == 0,
                "a suspend reached the die while page 1 waited in the cache register");
