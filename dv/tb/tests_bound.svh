@@ -5,9 +5,10 @@
   localparam longint BOUND_T_BERS = 400_000;
   localparam int BOUND_MIN_TIME = 2_000;
 
-  // CACHE_LEAD per plane. It is not a register yet, and the specification's
-  // example gives 28,000 cycles for a four-plane group in NV-DDR3.
+  // CACHE_LEAD per plane, after the specification's example of 28,000
+  // cycles for a four-plane group in NV-DDR3
   localparam longint BOUND_LEAD_PER_PLANE = 7_000;
+  localparam bit [15:0] BOUND_R_CACHE_LEAD = 16'h021c;
 
   // Array times long enough that a read waiting for a whole write shows
   task automatic bound_dies();
@@ -36,6 +37,15 @@
   function automatic longint bound_lead(int planes);
     return longint'(planes) * BOUND_LEAD_PER_PLANE;
   endfunction
+
+  // CACHE_LEAD for a chain of pages or groups. A register file without the
+  // field answers PSLVERR, and the test then runs on the design's own lead.
+  task automatic bound_set_lead(int planes);
+    bit [31:0] unused;
+    bit slverr;
+    fw.apb_transfer(1'b1, BOUND_R_CACHE_LEAD, 32'(bound_lead(planes)), unused, slverr);
+    if (slverr) $display("BOUND CACHE_LEAD is not in the register file, %0d cycles not set", bound_lead(planes));
+  endtask
 
   // Read at a LUN with a cache chain: the lead, the poll that shows the
   // running page ended, the minimum time of the page after it, a suspend
@@ -245,6 +255,7 @@
     bound_dies();
     bring_up();
     susp_configure(BOUND_MIN_TIME, 4, 4, 4_000_000);
+    bound_set_lead(4);
     void'(susp_preload(CH, TGT, LUNSEL, 12'h282, 1, rows));
     sb.check_trace();
     sb.keep_trace = 1;
@@ -660,6 +671,7 @@
     bound_dies();
     bring_up();
     susp_configure(BOUND_MIN_TIME, 4, 4, 4_000_000);
+    bound_set_lead(4);
     void'(susp_preload(CH, TGT, LUNSEL, 12'h287, 1, rows));
     void'(susp_preload(CH, TGT, 1 - LUNSEL, 12'h288, 1, other_rows));
     sb.check_trace();
@@ -836,8 +848,8 @@
       end
       staged = bound_staged_at(programs[l][1]);
       $display("BOUND LUN %0d: next page due at %0d, staged at %0d, %0d stream reads", l, due, staged, count);
-      sb.check(queued, $sformatf("no read of LUN %0d was queued when its next page came due, so the case was not reached",
-                                 l));
+      sb.check(queued, $sformatf("no read of LUN %0d was queued when its next page came due, %s", l,
+                                 "so the case was not reached"));
       sb.check(staged >= firsts[l].cycle + BOUND_T_PROG - lead,
                $sformatf("LUN %0d's next page started staging before its lead time", l));
 
