@@ -618,7 +618,8 @@
     end
 
     // Slow host reads while both next pages stage
-    bound_wait_until(firsts[0].cycle + BOUND_T_PROG - lead - 1_000);
+    bound_wait_until((firsts[0].cycle < firsts[1].cycle ? firsts[0].cycle : firsts[1].cycle) + BOUND_T_PROG - lead -
+                     1_000);
     axi_config::rd_lat_min = SLOW;
     axi_config::rd_lat_max = SLOW;
     for (int l = 0; l < 2; l++) bound_wait_staged(programs[l][1], BOUND_T_PROG, staged[l]);
@@ -748,12 +749,11 @@
     end
     fw.doorbell(1);
 
-    // The held read goes once the programs have been fetched
-    bound_wait_staged(programs[0], 50_000, staged);
-    held = make_read(CH, TGT, LUNSEL, programs[PAGES - 1].row, 4'hf);
-    fw.submit(held);
+    // The held read goes once page 0 is on the die, so it cannot change how page 0 is sent
     bound_wait_row(mnf_nand_pkg::TR_CACHE_PROGRAM, CH, TGT, LUNSEL, programs[0].row, 100_000, first);
     if (first == null) return;
+    held = make_read(CH, TGT, LUNSEL, programs[PAGES - 1].row, 4'hf);
+    fw.submit(held);
     fw.wait_cycles(BOUND_MIN_TIME + 18_000);
     held_open = held.done_cycle == 0;
     bound_probe(CH, TGT, LUNSEL, rows[0], 4'h2, 2 * bound_chain(1), behind);
@@ -818,7 +818,7 @@
 
     // Alternate reads until past both lead times
     fw.wait_cycles(BOUND_MIN_TIME);
-    stop = firsts[1].cycle + BOUND_T_PROG + 10_000;
+    stop = (firsts[0].cycle > firsts[1].cycle ? firsts[0].cycle : firsts[1].cycle) + BOUND_T_PROG + 10_000;
     for (int i = 0; longint'(cycle) < stop; i++) begin
       nfc_cmd cmd;
       cmd = make_read(CH, tgts[i % 2], LUNSEL, rows[8 * (i % 2) + (i / 2) % 8], 4'(1 << (i / 2 % 4)));
