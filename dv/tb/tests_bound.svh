@@ -881,6 +881,8 @@
     bound_dies();
     bring_up();
     susp_configure(BOUND_MIN_TIME, 4, 4, 4_000_000);
+    // A lead of two pages puts page 1's 15h well before page 0's end
+    bound_set_lead(2);
     void'(susp_preload(CH, TGT, LUNSEL, 12'h28b, 1, rows));
     sb.check_trace();
     sb.keep_trace = 1;
@@ -910,7 +912,7 @@
     if (first_end != null)
       sb.check(bound_suspend_count(CH, TGT, LUNSEL, second.cycle, first_end.cycle) == 0,
                "a suspend reached the die while page 1 waited in the cache register");
-    bound_judge("read at a cache page handed to seq", probe, longint'(probe.submit_cycle), bound_chain(1));
+    bound_judge("read at a cache page handed to seq", probe, longint'(probe.submit_cycle), bound_chain(2));
     sb.check(programs[0].got_status == ST_PROG_FAIL,
              $sformatf("page 0 completed with status %02h, the die failed it", programs[0].got_status));
     for (int page = 1; page < PAGES; page++)
