@@ -667,6 +667,7 @@
     susp_entry_t first;
     susp_entry_t plane_zero;
     susp_entry_t plane_one;
+    susp_entry_t first_end;
     susp_entry_t second;
     susp_entry_t sense;
     bound_dies();
@@ -698,9 +699,13 @@
     sb.check_trace();
 
     plane_zero = bound_row_entry(mnf_nand_pkg::TR_PROGRAM_MP, CH, TGT, LUNSEL, 20'h0d001);
+    first_end = bound_array_end(CH, TGT, LUNSEL, first.cycle + 1);
     second = bound_confirm(CH, TGT, LUNSEL, first.cycle + 1);
     sb.check(second != null && second.row[7:0] == 8'h01 && longint'(probe.submit_cycle) < second.cycle,
              "the reads came after the next group's last plane, so the case was not reached");
+    sb.check(first.kind == mnf_nand_pkg::TR_CACHE_PROGRAM && first_end != null && plane_one.cycle < first_end.cycle,
+             $sformatf("the first group went as %s and the next one was not loaded behind it, %s", first.kind.name(),
+                       "so the case was not reached"));
     if (second == null || plane_zero == null) return;
     sb.check(second.plane_mask == 4'hf, $sformatf("the next group went with planes %b", second.plane_mask));
     sense = bound_sense(CH, TGT, LUNSEL, rows[0]);
