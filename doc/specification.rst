@@ -761,12 +761,27 @@ Staged program and channel reset
 
 The units of a program whose ``std`` waits in buf's output slice at a channel
 reset are marked staged when the stager pushes the ``std`` into the slice, so
-the reset keeps them. This was fixed by reasoning from the RTL.
-``rst_staged_slice`` (seed 855) was written to provoke the case, but no
-``std`` of the channel waited in the slice during its reset, and two reads of
-channel 4 posted about 200 cycles before the reset (cid 25 and 32) never
-complete within 1,000,000 cycles. That hang is not traced, and the test is on
-the known-failures list.
+the reset keeps them. ``rst_staged_slice`` (seed 855) checks this case with a
+probe on buf's marks. It now starts the reset once a LUN operation of channel
+4 is in sched's queue while a staging job is out, and in the passing run buf
+kept 8 units of staged programs when it freed the channel's other units. No
+``std`` of the channel stood at buf's output without ready during that
+reset, so the wait in the slice itself is still covered only by reasoning.
+
+The two reads that never completed in the earlier runs (cid 25 and 32 on the
+merged tree, six reads in a later run) were not held by a deadlock. They
+had been fetched during the reset and waited in seq behind the staged
+programs for the channel, which runs in SDR timing mode 0 after the reset.
+There a codeword takes about 18,400 cycles on the bus, so the staged pages
+and the eight reads needed more than the 1,000,000 cycles the test waited,
+and a trace of the units shows their DMA jobs still coming at the end of
+that wait. The test now allows 2,000,000 cycles for the commands posted
+before the reset.
+
+We also found by reasoning that a ``std`` needing room in a full LUN
+operation queue of a channel in reset would hold up sched's share of the
+reset, because seq takes nothing until the reset ends. The queue holds four
+operations, and no run so far has shown it full at a reset.
 
 Completion write error
 ----------------------

@@ -1082,10 +1082,13 @@ ver_group_random        random reads of one page in several planes of a  data an
                         block group, runs of consecutive pages for       predicts, multi-plane reads and programs, cache
                         cache program and moves within one LUN and       programs and copy-back moves seen on the dies
                         plane
-reset_queued            reads, programs and an erase queued on four      the 16 queued commands end ABORTED once, each
-                        LUNs of channel 3 behind programs with tPROG     through one part, channels 0 and 6 OK, new
-                        100,000, a reset once the first programs are in  programs and reads on the channel OK after the
-                        seq                                              mode switch and training
+reset_queued            reads, programs and an erase queued on four      every command still queued in sched ends ABORTED
+                        LUNs of channel 3 behind programs with tPROG     once through one part and never reaches seq, a
+                        100,000, a reset once the first programs are in  second program staged before the reset as the
+                        seq                                              next cache page ends ABORTED when seq had it and
+                                                                         OK after the reset when not, channels 0 and 6
+                                                                         OK, new programs and reads on the channel OK
+                                                                         after the mode switch and training
 chan_reset_empty_parity the only member of context 4 held waiting for    the member ends ABORTED without IN_PARITY, the
                         units, a channel reset, NV-DDR3 again, then the  parity page on channel 6 is all zeros
                         context's PROG_PARITY
@@ -1134,11 +1137,12 @@ rst_parity_regen        a stripe of four members and context 2, the last the par
                         120,000, its PROG_PARITY on channel 5 waiting    IN_PARITY, the context reads free, the new
                         for it, then a reset of channel 5, REGEN_PARITY  parity page rebuilds a dead member in all four
                         into context 7 and the parity on die 45          codewords
-rst_staged_slice        eight programs on channel 4 staged with R valid  a std of the channel waits at buf's output
-                        in 8 % of cycles, reads of the channel posted,   during the reset, every program completes once,
-                        then a reset                                     OK when staged before or during the reset,
-                                                                         without IN_PARITY, two rounds of programs and
-                                                                         reads on the channel OK afterwards
+rst_staged_slice        eight programs on channel 4 staged with R valid  buf keeps units of a staged program that seq has
+                        in 8 % of cycles, reads of the channel posted,   not taken when it frees the channel, every
+                        then a reset once a LUN operation of the channel program completes once, OK when staged before or
+                        is in sched's queue while a staging job is out   during the reset, without IN_PARITY, two rounds
+                                                                         of programs and reads on the channel OK
+                                                                         afterwards
 axi_write_limit         64 full-page reads on all channels, write        write bursts outstanding reach 32 and stay at 32
                         response latency 2 to 4, then B held for 30,000  through the hold, never 33, every read OK with
                         cycles                                           its data
@@ -1160,9 +1164,10 @@ ver_cq_error            firmware taking entries up to ``CQ_TAIL``,       ``CQ_CT
 source read ended, 65,000 cycles later, which the interface allows.
 ``rst_move_slot_twice`` (853) fails because the move that waited through two
 resets of its source channel reads its source and ends OK.
-``rst_staged_slice`` (855) does not reach its case, since no ``std`` of the
-channel waited at buf's output during the reset, and two reads of the channel
-posted just before the reset never complete. ``axi_write_limit`` (861) stops
+``rst_staged_slice`` (855) passes, with 8 units of staged programs kept by
+buf at the reset. The reads that it used to report as never completed were
+only slow, because they run after the reset in SDR timing mode 0 (see the
+specification, Known issues). ``axi_write_limit`` (861) stops
 on 33 writes outstanding, because buf does not count the bursts that share a
 write ID. ``uc1_short`` (205) and ``random_mix`` (201) pass with the AXI
 model's outstanding check.
@@ -1371,8 +1376,8 @@ Status
 ======
 
 ``make test-top`` runs the whole list, and ``.ci/run`` judges it against
-the known-failures list, which now holds ``reset_queued`` and
-``ver_reset_random``. ``channel_reset`` passes on seeds 221 to 223 and
+the known-failures list, which ``reset_queued`` and ``ver_reset_random``
+have left. ``channel_reset`` passes on seeds 221 to 223 and
 ``random_mix`` on seeds 201 to 206. The
 six ECC seeds decode every codeword
 through the decoder model (seed 312, for example, had 83 codewords of which

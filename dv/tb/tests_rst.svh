@@ -322,18 +322,22 @@
                        rec.fixed[rec_model::STEP_REBUILD]));
   endtask
 
-  // A staged program whose std waits in buf's output slice through a
-  // reset. Staging is slowed on R so that page-holding jobs of the channel
-  // end inside the reset, and reads of the channel posted at the reset fill
-  // its LUN operation queue. Every program must complete once, OK when its
-  // staging held all four units, and the channel must run afterwards.
+  // A staged program whose std has left the stager but whose LUN operation
+  // seq has not taken when the reset frees the channel's units. Staging is
+  // slowed on R so that the page-holding jobs of the channel end inside the
+  // reset, when seq takes nothing, and reads of the channel keep the LUN
+  // operation queue busy up to the reset. Every program must complete once,
+  // OK when its staging held all four units, and the channel must run
+  // afterwards.
   localparam int RST_SLICE_CH = 4;
 
   int rst_std_held;
   int rst_std_held_tags[int];
+  int rst_kept_units;
   bit rst_std_watching;
 
   task automatic rst_watch_std();
+    bit freeing;
     while (rst_std_watching) begin
       @(posedge clk);
       if (u_dut.ch_reset_req[RST_SLICE_CH] && u_dut.std_valid && !u_dut.std_ready &&
@@ -341,8 +345,22 @@
         rst_std_held++;
         rst_std_held_tags[int'(u_dut.std_data[8:0])] = 1;
       end
+      // units of the channel that buf keeps as staged when it frees the rest
+      freeing = u_dut.u_buf.u_reset.g_reset[RST_SLICE_CH].state_reg == 3'd3 &&
+                u_dut.u_buf.u_reset.free_grant[RST_SLICE_CH];
+      if (freeing)
+        rst_kept_units += $countones(u_dut.u_buf.u_reset.staged_reg[RST_SLICE_CH*8+:8] &
+                                     u_dut.u_buf.u_reset.owned_reg[RST_SLICE_CH*8+:8]);
     end
   endtask
+
+  // What each unit still owes the reset of a channel
+  function automatic void rst_show_reset(int ch);
+    $display("[%0d] reset of channel %0d: done seq %0b sched %0b buf %0b rr %0b, sched quiet %0b old %0b, %0d LUN operations queued, std valid %0b ready %0b",
+             cycle, ch, u_dut.ch_reset_done_seq[ch], u_dut.ch_reset_done_sched[ch], u_dut.ch_reset_done_buf[ch],
+             u_dut.ch_reset_done_rr[ch], u_dut.u_sched.ch_quiet[ch], u_dut.u_sched.old_left[ch],
+             u_dut.u_sched.lop_count[ch*3+:3], u_dut.std_valid, u_dut.std_ready);
+  endfunction
 
   task automatic test_rst_staged_slice();
     nfc_cmd programs[$];
@@ -353,6 +371,7 @@
     rst_setup();
     stage_channel = RST_SLICE_CH;
     rst_std_held = 0;
+    rst_kept_units = 0;
     rst_std_held_tags.delete();
     rst_std_watching = 1;
     fork
@@ -371,22 +390,35 @@
     for (waited = 0; waited < 200_000 && stage_staging.num() < 2; waited += 10) fw.wait_cycles(10);
     sb.check(stage_staging.num() >= 2, "fewer than two staging jobs of the channel ran at once");
 
-    // Reads for the LUN operation queue, then the reset
+    // Reads for the LUN operation queue. Their descriptors come over the
+    // slowed R as well, so the reset waits for a LUN operation of the
+    // channel in sched's queue while a staging job is still out, for at most
+    // 20,000 cycles.
     for (int t = 0; t < 8; t++) begin
       reads.push_back(make_read(RST_SLICE_CH, t, 1, 20'h03700 + t, 4'hf));
       fw.post(reads[$]);
     end
     fw.doorbell(0);
-    fw.wait_cycles(200);
+    for (waited = 0; waited < 20_000; waited++) begin
+      @(posedge clk);
+      if (u_dut.u_sched.lop_count[RST_SLICE_CH*3+:3] != 3'd0 && stage_staging.num() != 0) break;
+    end
+    $display("[%0d] %0d LUN operations of channel %0d queued in sched, %0d staging jobs", cycle,
+             u_dut.u_sched.lop_count[RST_SLICE_CH*3+:3], RST_SLICE_CH, stage_staging.num());
     foreach (stage_units[tag]) if (!stage_staging.exists(tag)) staged_done[tag] = 1;
     rst_post_bystanders(8'h1 << RST_SLICE_CH, 20'h03600);
     ver_reset_channel(RST_SLICE_CH);
+    if (u_dut.ch_reset_req[RST_SLICE_CH]) rst_show_reset(RST_SLICE_CH);
     axi_config::r_valid_pct = 100;
-    fw.wait_idle(1_000_000);
+    // What was posted before the reset runs after it in SDR timing mode 0,
+    // at about 18,400 cycles a codeword, so the staged pages and the reads
+    // can need more than a million cycles.
+    fw.wait_idle(2_000_000);
     rst_std_watching = 0;
-    $display("rst_staged_slice: std of the channel held for %0d cycles in the reset, tags %p, %0d programs staged before it",
-             rst_std_held, rst_std_held_tags, staged_done.num());
-    sb.check(rst_std_held != 0, "no std of the reset channel waited at buf's output during the reset, so the case was not reached");
+    $display("rst_staged_slice: %0d units kept as staged at the free, std of the channel held at buf for %0d cycles in the reset (tags %p), %0d programs staged before it",
+             rst_kept_units, rst_std_held, rst_std_held_tags, staged_done.num());
+    sb.check(rst_kept_units != 0,
+             "buf kept no unit of a staged program of the reset channel when it freed the rest, so the case was not reached");
 
     foreach (programs[i]) begin
       nfc_cmd cmd;
