@@ -774,8 +774,8 @@ had been fetched during the reset and waited in seq behind the staged
 programs for the channel, which runs in SDR timing mode 0 after the reset.
 There a codeword takes about 18,400 cycles on the bus, so the staged pages
 and the eight reads needed more than the 1,000,000 cycles the test waited,
-and a trace of the units shows their DMA jobs still coming at the end of
-that wait. The test now allows 2,000,000 cycles for the commands posted
+and a trace of the units (``+unit_trace``) shows their DMA jobs still coming
+18,400 cycles apart until cycle 1,238,953, past the end of that wait. The test now allows 2,000,000 cycles for the commands posted
 before the reset.
 
 We also found by reasoning that a ``std`` needing room in a full LUN
