@@ -1440,3 +1440,130 @@ Ranked by what the figures show, with the measured gain where there is one:
    elsewhere. A PROG_PARITY waiting in the stager also sets ``lun_slot``,
    and the next member cause ranks above XOR context, so part of that
    difference is probably the parity wait.
+
+Bus time on the die pins
+========================
+
+The perf monitor also classes every cycle of the window on the PHY pins
+that the die models sample, so that an engine wait with nothing on the bus
+counts as idle. A cycle is busy when CLE, ALE, WE_n or RE_n is active or
+DQS is driven, and its class follows the command that opened the target's
+current sequence (80h, 81h or 85h for program data, 78h or 70h for polls).
+A wait of at most 200 cycles on the same target that ends in a data or
+status transfer (tADL, tWHR, tCCS) counts with that transfer. Every other
+cycle is idle and goes to the cause of `Throughput breakdown`_ that the
+monitor sees in it. The die trace logs each data burst with its bytes but no
+command or address cycle, so we print its data share beside the pins as a
+check.
+
+The figures below were taken on 6c440bb, which is 90109c6 with this
+monitor. The monitor only reads, and ``make uc2`` on 90109c6 itself gave the
+same 7.13 GB/s and the same engine classes.
+
+Use case 2 on the pins
+----------------------
+
+``make uc2`` at seed 301 gives 7.13 GB/s against the 9.37 GB/s target. In %
+of the 600,000-cycle window:
+
+======== ======== ======= ===== ===== ======== ===== ======== ===== ========
+Channel  Program  Command Polls Idle  Next     Busy  Firmware Other Die
+         data     and                 member   die            idle  trace
+                  address                                           data in
+======== ======== ======= ===== ===== ======== ===== ======== ===== ========
+0        60.2     0.7     1.5   37.5  23.1     11.8  2.0      0.6   58.4
+1        65.1     0.8     1.7   32.5  23.7     0.0   8.6      0.2   63.7
+2        64.3     0.8     1.5   33.4  22.1     9.5   1.7      0.1   63.0
+3        65.3     0.8     1.6   32.3  22.8     5.8   3.3      0.4   63.7
+4        64.2     0.8     1.6   33.4  23.3     1.4   8.4      0.3   63.0
+5        64.9     0.8     1.7   32.6  25.2     0.0   6.7      0.7   63.0
+6        63.6     0.8     1.7   34.0  24.3     0.0   7.9      1.8   62.2
+7        65.4     0.8     1.8   32.1  31.4     0.0   0.0      0.7   64.5
+all      64.1     0.8     1.6   33.5  24.5     3.6   4.8      0.6   62.7
+======== ======== ======= ===== ===== ======== ===== ======== ===== ========
+
+The bus carries program data for 64 % of the window and commands and polls
+for about 2.4 %, so a third of it is idle. Three quarters of the idle time is
+a staged member waiting in its sched slot for the next member's staging
+result, most of all on channel 7, which carries every parity page. The other
+idle column holds requested phases, the stager slot and seq timers. A busy die
+shows only on channels 0, 2, 3 and 4, and no idle cycle waits for units, an
+XOR context or the pair wait.
+
+Use case 1 on the pins
+----------------------
+
+``make uc1`` at seed 201 gives 10.14 GB/s against the 10.2 GB/s target. In %
+of the window:
+
+======== ======== ======= ===== ===== ========
+Channel  Read     Command Polls Idle  Die
+         data     and                 trace
+                  address             data out
+======== ======== ======= ===== ===== ========
+0        90.5     4.7     0.7   4.1   89.9
+1        90.3     4.8     0.8   4.1   89.9
+2        90.5     4.8     0.7   4.0   89.9
+3        90.2     4.8     0.8   4.2   89.7
+4        90.4     4.9     0.7   4.0   89.9
+5        90.5     4.7     0.8   4.0   90.0
+6        90.6     4.7     0.7   3.9   90.2
+7        90.5     4.8     0.7   4.0   90.2
+all      90.4     4.8     0.7   4.0   90.0
+======== ======== ======= ===== ===== ========
+
+Every idle cycle is charged to a requested phase, and the engine classes of
+the same run show 1.2 % idle where the pins show 4.0 %. We read the
+difference as engine waits with nothing on the pins (tWB, tRHW and the
+chip-select change), which was not traced. The channel never waits for
+units, a busy die, sched or the firmware model.
+
+Stripe group lifetimes
+----------------------
+
+The same ``make uc2`` run, in microseconds. Polling runs from the release of
+the group before it in the same contexts to its first token, and the
+lifetime runs from that token to the release of its last context.
+
+=================== ====== ====== ====== ====== ====== ====== ====== ====== ====== ========
+Contexts and use    0-3/0  0-3/1  0-3/2  0-3/3  0-3/4  4-7/0  4-7/1  4-7/2  4-7/3  Mean of
+                                                                                   reuses
+=================== ====== ====== ====== ====== ====== ====== ====== ====== ====== ========
+firmware polling    first  0.5    0.5    0.6    0.5    first  0.3    0.3    0.3    0.4
+member staging      496.8  520.9  519.3  508.7  452.5  506.2  479.2  422.5  454.9  479.7
+wait, last member   3.5    37.3   42.5   5.5    36.9   65.5   22.8   83.5   102.2  47.2
+parity staging      5.6    6.0    3.6    6.4    3.6    15.6   16.2   15.9   6.4    8.3
+parity data out     24.6   25.0   24.6   25.0   25.0   24.6   25.0   24.6   24.6   24.8
+lifetime            530.5  589.2  590.0  545.5  518.0  656.4  589.4  591.8  588.1  573.1
+=================== ====== ====== ====== ====== ====== ====== ====== ====== ====== ========
+
+A group lives 573 us against the 370 us that a full bus needs (see
+`Throughput breakdown`_), and 480 us of it is member staging. The
+firmware model posts the next group within a microsecond of the release.
+
+Read bus time in use case 3
+---------------------------
+
+``test_uc3`` counts each read's own cycles on the pins. A read owns its
+00h-30h, its polls until the data output, and its output commands with their
+data, less the data beats at four bytes a cycle. The suspend, its polls until
+the first read and the resume are shared among the reads sensed while the
+LUN was suspended. The perf monitor's figure charges engine cycles to phases
+instead, so it also holds the waits between phases.
+
+The mixes were run on their ``make uc3`` command lines, one seed each, for
+lack of time:
+
+=========== ===== ========== ========= ========== ======= ==========
+Mix         Seed  On the     Own       Suspend    Reads   Perf
+                  pins       cycles    and                monitor
+                                       resume
+=========== ===== ========== ========= ========== ======= ==========
+1:64:256    332   716 ns     335 ns    380 ns     451     965 ns
+=========== ===== ========== ========= ========== ======= ==========
+
+At 1:64:256 the pins give 716 ns against the 900 ns budget, and the perf
+monitor 965 ns. Half of the pin figure is the suspend share, and the monitor
+puts most of that in the polls until the die is suspended. The pin figure covers 451 reads against the
+monitor's 558, because 50 cache reads are left out and the other reads that
+it misses were not traced.
