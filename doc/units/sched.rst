@@ -1559,11 +1559,13 @@ Mix         Seed  On the     Own       Suspend    Reads   Perf
                   pins       cycles    and                monitor
                                        resume
 =========== ===== ========== ========= ========== ======= ==========
+1:64:64     331   840 ns     331 ns    509 ns     158     913 ns
 1:64:256    332   716 ns     335 ns    380 ns     451     965 ns
 =========== ===== ========== ========= ========== ======= ==========
 
-At 1:64:256 the pins give 716 ns against the 900 ns budget, and the perf
-monitor 965 ns. Half of the pin figure is the suspend share, and the monitor
-puts most of that in the polls until the die is suspended. The pin figure covers 451 reads against the
-monitor's 558, because 50 cache reads are left out and the other reads that
-it misses were not traced.
+Both mixes stay within the 900 ns budget on the pins, where the perf monitor
+gives 913 and 965 ns. Half or more of the pin figure is the suspend share,
+and the monitor puts most of that in the polls until the die is suspended.
+The pins cover fewer reads than the monitor (158 of 179 and 451 of 558),
+because cache reads are left out (6 and 50), and the other reads they miss
+were not traced. The 1:64:512 run at seed 333 did not finish in time.
