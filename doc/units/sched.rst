@@ -1551,8 +1551,8 @@ the first read and the resume are shared among the reads sensed while the
 LUN was suspended. The perf monitor's figure charges engine cycles to phases
 instead, so it also holds the waits between phases.
 
-The mixes were run on their ``make uc3`` command lines, one seed each, for
-lack of time:
+Each mix was run on its ``make uc3`` command line at the first of its two
+seeds, for lack of time:
 
 =========== ===== ========== ========= ========== ======= ==========
 Mix         Seed  On the     Own       Suspend    Reads   Perf
@@ -1561,11 +1561,12 @@ Mix         Seed  On the     Own       Suspend    Reads   Perf
 =========== ===== ========== ========= ========== ======= ==========
 1:64:64     331   840 ns     331 ns    509 ns     158     913 ns
 1:64:256    332   716 ns     335 ns    380 ns     451     965 ns
+1:64:512    333   635 ns     329 ns    306 ns     646     1,026 ns
 =========== ===== ========== ========= ========== ======= ==========
 
-Both mixes stay within the 900 ns budget on the pins, where the perf monitor
-gives 913 and 965 ns. Half or more of the pin figure is the suspend share,
-and the monitor puts most of that in the polls until the die is suspended.
-The pins cover fewer reads than the monitor (158 of 179 and 451 of 558),
-because cache reads are left out (6 and 50), and the other reads they miss
-were not traced. The 1:64:512 run at seed 333 did not finish in time.
+All three mixes stay within the 900 ns budget on the pins, where the perf
+monitor gives 913, 965 and 1,026 ns. About half of the pin figure is the
+suspend share, and the monitor puts most of that in the polls until the die
+is suspended. The pins cover fewer reads than the monitor (158 of 179, 451
+of 558 and 646 of 864), because cache reads are left out (6, 50 and 122),
+and the other reads they miss were not traced.
