@@ -399,6 +399,10 @@ cycle. The AXI and APB ports accept nothing while it is low, and the PHY
 outputs are idle. Firmware must set up the rings again afterwards. Host
 memory writes that were outstanding are abandoned, because the block cannot
 take their responses, so the AXI subordinate must be reset with the block.
+The dies are not reset with the block. Until the R/B_n of a target has been
+seen high, the sequencer sends it nothing but Reset (FFh), for at most
+``LTIM_TIMEOUT`` cycles, so the first operation of a target after a global
+reset can wait that much longer than the LUN operation bound above.
 
 A channel soft reset affects one channel only and is described in
 ``interface.rst``. The other seven channels keep running.
@@ -834,17 +838,6 @@ utilization of 30 % and a placement density of 0.50, was in global route with
 setup at -313 ps on the path into ``u_parts/s1_part_reg`` when this revision
 was recorded. Before placement the block met timing with +561 ps, so the
 part-count path needs pipelining once the layout has finished.
-
-Global reset from NV-DDR3 on the merged tree
---------------------------------------------
-
-``chan_global_reset_ddr`` (seed 234) fails on the merged tree of this
-revision. About 400 cycles after the global reset, which comes with 24
-commands in flight and power cycles the dies, the die model reports a read to
-a busy LUN (channel 7, target 0, LUN 0, cycle 5,558). The same test passes on
-builds of the LUN timing copy, the channel reset, the rebuild and the AXI
-changes taken alone, and the build of the suspend change was not run, so the
-cause is not traced. The test is on the known-failures list.
 
 Module size
 -----------

@@ -612,6 +612,27 @@ model's limit of 32 outstanding writes (33 at cycle 277,658), because buf
 lets up to four bursts share a write ID, so the change is not in the design
 until buf keeps to the limit. The full ``make uc1`` was not rerun.
 
+After a global reset
+====================
+
+A global reset clears every context, so the sequencer no longer knows what
+the dies are doing. A program from before the reset may still be running,
+and dies that share the supply with the block come back busy from their
+power-on. Until the R/B_n of a target has been seen high, its LUNs get no
+phase other than a Reset (FFh), which ONFI allows on a busy target. The
+check starts three cycles after the reset, once the synchronizer holds the
+pin and no longer its reset value. Every target opens at the latest
+``LTIM_TIMEOUT`` cycles after the reset, so a target whose R/B_n never rises
+gets its commands anyway and they end in ``TIMEOUT``. Note that R/B_n shows
+the LUNs, not the array, so a cache program still in the array after the
+reset is not waited for, and firmware should send a Reset first.
+
+For example, ``chan_global_reset_ddr`` power cycles the dies with the block
+and doorbells three reads of channel 7 in the first cycle after the reset.
+The die model holds each target busy for 2,000 cycles after its power-up,
+and the reads wait for R/B_n. A channel soft reset does not use this hold,
+because its own FFh and polls leave every target ready.
+
 Channel soft reset
 ==================
 

@@ -140,6 +140,7 @@ module mnf_seq #(
   wire [           N-1:0] mode_open;
   wire [           N-1:0] internal_reset;
   wire [           N-1:0] internal_sdr;
+  wire [           N-1:0] target_held;
   reg  [           N-1:0] failed_reg;
   wire [           N-1:0] train_wait;
   wire [           N-1:0] train_go;
@@ -181,6 +182,35 @@ module mnf_seq #(
 
   wire [7:0] rb_rise = rb_sync & ~rb_prev_reg;
   wire       abort = (reset_state_reg == CR_ABORT);
+
+  // Targets after a global reset
+  // We lose every die operation in flight at a global reset, and the dies
+  // may have been powered up with the block, so a target gets nothing but
+  // Reset until its R/B_n has been seen high. The synchronizer reads ready
+  // while it is in reset, so its first outputs are not used. A target whose
+  // R/B_n stays low is let through after LTIM_TIMEOUT, and its operations
+  // then end in TIMEOUT as on any hung die.
+  reg  [1:0] rb_settle_reg;
+  reg  [7:0] target_open_reg;
+  reg  [31:0] open_wait_reg;
+  reg        open_late_reg;
+  wire       rb_settled = (rb_settle_reg == 2'd3);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rb_settle_reg   <= 2'd0;
+      target_open_reg <= 8'h00;
+      open_wait_reg   <= 32'd0;
+      open_late_reg   <= 1'b0;
+    end else begin
+      if (!rb_settled) rb_settle_reg <= rb_settle_reg + 2'd1;
+      if (open_late_reg) target_open_reg <= 8'hff;
+      else if (rb_settled) target_open_reg <= target_open_reg | rb_sync;
+
+      if (target_open_reg != 8'hff) open_wait_reg <= open_wait_reg + 32'd1;
+      open_late_reg <= (target_open_reg != 8'hff) && (open_wait_reg >= ltim_reg[`MNF_LTIM_TIMEOUT]);
+    end
+  end
 
   genvar lun;
   generate
@@ -284,6 +314,13 @@ module mnf_seq #(
       assign die_taken[lun] = ph_grant[lun^1] ||
                               (ph_grant[lun] && (own_type == `MNF_PHT_POLL) && bytes_open_reg);
 
+      // Reset is the one command a busy target takes
+      // The type, target and command fields are the low 15 bits
+      wire [14:0] own_head = ph_params[lun*`MNF_PH_W+:15];
+      wire reset_phase = (own_head[`MNF_PH_TYPE] == `MNF_PHT_CMD) &&
+                         (own_head[`MNF_PH_CMD] == `MNF_ONFI_RESET);
+      assign target_held[lun] = !target_open_reg[own_head[`MNF_PH_TGT]] && !reset_phase;
+
       assign internal_reset[lun] = (reset_state_reg == CR_RESET) && ((lun % 2) == 0);
       assign internal_sdr[lun] = (reset_state_reg == CR_SDR) && (lun == 0);
     end
@@ -345,7 +382,7 @@ module mnf_seq #(
   ) u_phase (
       .clk          (clk),
       .rst_n        (rst_n),
-      .req          (ph_req & phase_allow & (drain_mode ? mode_open : {N{1'b1}})),
+      .req          (ph_req & ~target_held & phase_allow & (drain_mode ? mode_open : {N{1'b1}})),
       .req_pair     (ph_pair),
       .lock         (ph_lock),
       .params       (ph_params),

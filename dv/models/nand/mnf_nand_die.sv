@@ -1686,6 +1686,7 @@ package mnf_nand_die_pkg;
     pins_t          prev;
     longint         t_ce_rise[NTGT];
     bit             multi_reported;
+    longint         last_cycle = 0;
 
     function new(int channel);
       this.channel = channel;
@@ -1702,6 +1703,7 @@ package mnf_nand_die_pkg;
     function void cycle(longint cyc, pins_t [3:0] beats, output bit [3:0] cap_valid,
                         output bit [31:0] cap_byte, output bit [7:0] rb_n);
       int lanes;
+      last_cycle = cyc;
       cap_valid = 0;
       cap_byte = 0;
       lanes = 0;
@@ -1799,10 +1801,18 @@ package mnf_nand_die_pkg;
   endfunction
 
   // Power cycle of every die, for a testbench that resets the dies with the block
+  // The power-on busy time runs from the channel's current cycle, not from
+  // the target's last bus activity, which can lie far back on an idle target
   function automatic void power_cycle_dies();
     foreach (channels[c])
       if (channels[c] != null)
-        for (int i = 0; i < NTGT; i++) channels[c].tgts[i].power_cycle(channels[c].tgts[i].now);
+        for (int i = 0; i < NTGT; i++) begin
+          longint t;
+          t = channels[c].last_cycle * 4 + 3;
+          channels[c].tgts[i].now = t;
+          channels[c].tgts[i].power_cycle(t);
+          channels[c].tgts[i].wake_at = 0;
+        end
   endfunction
 
   // Interface mode of a target, for tests
