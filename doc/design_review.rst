@@ -193,12 +193,12 @@ row whose test does not exist yet says so.
      - A chain where every read arrives while a 15h page is in its array. Before the new rules the next page sat in the cache register for the whole of the running page, so no page of the chain was ever suspended. Under the new rules a read posted just before the lead time keeps the next page out and suspends the running one. The next page then stages at once, but the running page now ends later than its expected end by the whole suspension, so the cache register stays full past the lead for that time (case 30)
      - serious
      - the rules of case 23, and case 30's proposal for the suspended time
-     - top-level ``bound_chain_reads`` (seed 887). Five chained pages, with reads early in page 0, 1,000 cycles before page 1's lead time and as page 3 starts staging. Each read must complete within the chain bound of the specification (``CACHE_LEAD``, ``LTIM_POLL``, ``SUSP_MIN_TIME``, a RESUME, ``Ts`` and the read), and no page may start staging before its lead time or while the second read is queued. On the design without the lead rule it fails: the reads waited 405,541, 222,317 and 410,966 cycles against 29,412
+     - top-level ``bound_chain_reads`` (seed 887). Five chained pages, with reads early in page 0, 1,000 cycles before page 1's lead time and as page 3 starts staging. Each read must complete within the chain bound of the specification (``CACHE_LEAD``, ``LTIM_POLL``, ``SUSP_MIN_TIME``, a RESUME, ``Ts`` and the read), and no page may start staging before its lead time or while the second read is queued. On the design without the lead rule it fails: the reads waited 405,541, 222,317 and 410,966 cycles against 29,412. On a build with the lead rule and the suspend of an emptied cache page (1a246d5 merged) it passes, with 14,504, 14,513 and 22,321 cycles
    * - 36
      - Case 24 with slow host memory. The next pages of two LUNs of one channel are both in staging, which holds all eight units, when a read arrives for each LUN. Neither running page can be suspended while its staged data waits, and the reads need units for their output. Loading the staged pages first resolves it, because a load needs no further unit and frees its units one codeword at a time. Note that with one ``LTIM_TPROG`` the two staging windows of a channel overlap only when staging takes longer than a page transfer, so the case needs slow host reads
      - blocker if a staged page could wait behind a read
      - the rule of case 24, no change
-     - top-level ``bound_chain_units`` (seed 888). Host reads take 5,000 cycles from shortly before the first LUN's lead time until both next pages have started staging, and then a read goes to each LUN. Both reads must complete within the chain bound plus the added host latency. On the design without the lead rule it fails before its case, because both next pages staged right behind the first ones
+     - top-level ``bound_chain_units`` (seed 888). Host reads take 5,000 cycles from shortly before the first LUN's lead time until both next pages have started staging, and then a read goes to each LUN. Both reads must complete within the chain bound plus the added host latency. On the design without the lead rule it fails before its case, because both next pages staged right behind the first ones. On that build it passes, with 25,929 and 27,447 cycles against 34,412
    * - 37
      - A read arrives after plane 1 of the next four-plane group has gone to the die with 11h. Planes 2 and 3 still need units, and reads of other LUNs of the channel can take them first, so the group's load can run past ``CACHE_LEAD`` and the other LUN of the target gets no operation until the group's last confirm
      - moderate
@@ -218,4 +218,4 @@ row whose test does not exist yet says so.
      - Page 1 of a chain has gone to the die with 15h and waits in the cache register while page 0 runs, and a read arrives. A SUSPEND sent now acts on page 0 with page 1 in the cache register (case 14), and one sent at the RDY that shows page 0 ended loses the status read whose FAILC gives page 0's result
      - blocker
      - the rules of case 27. The LUN is suspended only once page 0's final event is out, which seq sends from that FAILC
-     - top-level ``bound_handed_failc`` (seed 892). Page 0 fails on the die and the read is posted as soon as page 1's 15h is seen. Page 0 must complete PROG_FAIL and pages 1 and 2 OK, no SUSPEND may reach the die before page 0 has ended, and the read must meet the chain bound. ``CACHE_LEAD`` is set to two page leads (14,000 cycles), so that page 1's 15h comes well before page 0's end. On the design without the lead rule the read waited 405,694 cycles for the whole chain against 36,412, and page 0's PROG_FAIL was right
+     - top-level ``bound_handed_failc`` (seed 892). Page 0 fails on the die and the read is posted as soon as page 1's 15h is seen. Page 0 must complete PROG_FAIL and pages 1 and 2 OK, no SUSPEND may reach the die before page 0 has ended, and the read must meet the chain bound. ``CACHE_LEAD`` is set to two page leads (14,000 cycles), so that page 1's 15h comes well before page 0's end. On the design without the lead rule the read waited 405,694 cycles for the whole chain against 36,412, and page 0's PROG_FAIL was right. On that build it passes, with 23,010 cycles against 36,412
