@@ -140,7 +140,7 @@ top-one-%:
 	if $(TB_BIN) +test=$$name +seed=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed \
 		+verilator+coverage+file+$(TB_DIR)/$$name.$$seed.dat > $$log 2>&1 && grep -q "^TEST $$name PASS" $$log; then \
 		echo "PASS $$name seed $$seed" | tee $$log.res; \
-	elif grep -q "^top:$$name\b" dv/tests/cases/known_failures.list; then \
+	elif grep -Eq "^top:$$name[[:space:]]+seed $$seed:" dv/tests/cases/known_failures.list; then \
 		echo "KNOWN FAIL top:$$name seed $$seed" | tee $$log.res; \
 	else \
 		echo "FAIL $$name seed $$seed" | tee $$log.res; tail -20 $$log; \
