@@ -49,8 +49,12 @@ rtl/q/mnf_q_regs.v
 rtl/q/mnf_q_rfifo.v
 rtl/q/mnf_q_tags.v
 rtl/rr/mnf_rr.v
-rtl/rr/mnf_rr_rbld.v
+rtl/rr/mnf_rr_out.v
 rtl/rr/mnf_rr_rcv.v
+rtl/rr/mnf_rr_pend.v
+rtl/rr/mnf_rr_ctx.v
+rtl/rr/mnf_rr_walk.v
+rtl/rr/mnf_rr_rbld.v
 rtl/ms/mnf_ms_rot.v
 rtl/ms/mnf_ms_check.v
 rtl/ms/mnf_ms_norm.v

@@ -43,6 +43,23 @@ Port                         Width Direction Meaning
 ``ch_reset_done``            8     out       this unit's share of the reset is done
 ============================ ===== ========= ======================================
 
+Modules
+=======
+
+=============== ==============================================================
+Module          Contents
+=============== ==============================================================
+``mnf_rr``      landing queues, decoder slots, job contexts, result stage and
+                channel job counts
+``mnf_rr_out``  DMA-out and part FIFOs, relocation slot counters and ``mvd``
+``mnf_rr_rcv``  recovery unit, which only connects the three modules below
+``mnf_rr_pend`` pending table, spill FIFO and the waiting REGEN_PARITY
+``mnf_rr_ctx``  the four recovery contexts, soft region and min-sum grants,
+                recovery reads and lost reads
+``mnf_rr_walk`` rebuild region, stripe lookup, member hand-out, end of the walk
+``mnf_rr_rbld`` accumulate, copy and check passes on the ``rr`` buffer port
+=============== ==============================================================
+
 Job flow
 ========
 
@@ -161,9 +178,9 @@ The formal figure of use case 1 must come from the top-level run.
 Recovery
 ========
 
-Recovery lives in ``mnf_rr_rcv``. A first-pass failure enters a pending
-table of 16 entries with its tag, LUN, row, codeword index, iteration count
-and ``NOCRC``. An entry moves into one of four contexts when one is free and
+Recovery lives in ``mnf_rr_rcv`` and its modules. A first-pass failure
+enters a pending table of 16 entries with its tag, LUN, row, codeword index,
+iteration count and ``NOCRC``. An entry moves into one of four contexts when one is free and
 no other context works on the same LUN, and entries behind a blocked one may
 go first, so a LUN that is busy with recovery holds up no other LUN. Context
 ``c`` owns the recovery slot at ``MNF_REG_RCV_BASE + 144c``.

@@ -78,12 +78,12 @@
         $display("  channel %0d: rcl ready %0d tag %0d lun %0d addr %0d", c, u_dut.rcl_ready[c],
                  u_dut.rcl_data[65*c+:9], u_dut.rcl_data[65*c+45+:7], u_dut.rcl_data[65*c+9+:14]);
     for (int c = 0; c < 4; c++)
-      $display("  rr context %0d state %0d tag %0d LUN %0d", c, u_dut.u_rr.u_rcv.state_reg[c],
-               u_dut.u_rr.u_rcv.tag_reg[c], u_dut.u_rr.u_rcv.lun_reg[c]);
+      $display("  rr context %0d state %0d tag %0d LUN %0d", c, u_dut.u_rr.u_rcv.u_ctx.state_reg[c],
+               u_dut.u_rr.u_rcv.u_ctx.tag_reg[c], u_dut.u_rr.u_rcv.u_ctx.lun_reg[c]);
     for (int e = 0; e < 16; e++)
-      if (u_dut.u_rr.u_rcv.pend_valid_reg[e])
-        $display("  rr pending %0d tag %0d LUN %0d cw %0d", e, u_dut.u_rr.u_rcv.pend_tag_reg[e],
-                 u_dut.u_rr.u_rcv.pend_lun_reg[e], u_dut.u_rr.u_rcv.pend_cwidx_reg[e]);
+      if (u_dut.u_rr.u_rcv.u_pend.pend_valid_reg[e])
+        $display("  rr pending %0d tag %0d LUN %0d cw %0d", e, u_dut.u_rr.u_rcv.u_pend.pend_tag_reg[e],
+                 u_dut.u_rr.u_rcv.u_pend.pend_lun_reg[e], u_dut.u_rr.u_rcv.u_pend.pend_cwidx_reg[e]);
     for (int s = 0; s < 16; s++)
       if (u_dut.u_buf.u_stager.state_reg[s] != 0)
         $display("  stager slot %0d state %0d tag %0d channel %0d", s, u_dut.u_buf.u_stager.state_reg[s],

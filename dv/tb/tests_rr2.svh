@@ -7,9 +7,9 @@
   task automatic rr2_watch_regions();
     forever begin
       @(negedge clk);
-      if (u_dut.u_rr.u_rcv.region_valid_reg == 2'b11) begin
+      if (u_dut.u_rr.u_rcv.u_ctx.region_valid_reg == 2'b11) begin
         rr2_both_held++;
-        if (u_dut.u_rr.u_rcv.owner_valid_reg) rr2_both_decoding++;
+        if (u_dut.u_rr.u_rcv.u_ctx.owner_valid_reg) rr2_both_decoding++;
       end
     end
   endtask

@@ -4,5 +4,9 @@ rtl/common/mnf_fifo.v
 rtl/common/mnf_rr_arb.v
 rtl/common/mnf_crc32.v
 rtl/rr/mnf_rr_rbld.v
+rtl/rr/mnf_rr_walk.v
+rtl/rr/mnf_rr_ctx.v
+rtl/rr/mnf_rr_pend.v
 rtl/rr/mnf_rr_rcv.v
+rtl/rr/mnf_rr_out.v
 rtl/rr/mnf_rr.v
