@@ -518,53 +518,42 @@ met the old budget with recovery still working and no wait bound fired.
 Use case 3 runs
 ---------------
 
-All three mixes of ``make uc3`` have run to their end, 1:64:64 and 1:64:512
-(seeds 331 and 333) at cc8ce04 and 1:64:256 (seed 332) on c4ebdbf, which has
-the same RTL. Seed 332 had hung in an earlier run: a two-plane erase group of
-channel 6, target 3, LUN 0 (cid 1563 and 1564) and two reads of that LUN
-behind it never completed, with the LUN's seq context in its array-time
-wait, and the run ended at its 3,500,000-cycle watchdog. That hang was not
-traced.
-
-The read latency and the read bus time beside the data miss at every mix, and
-the write ratio misses at 1:64:512. The perf monitor prints the slowest 1 % of
-reads with the time each spent in every step. Nearly all of their time is
-spent queued in sched while a program or erase runs on their LUN. At 1:64:64
-(seed 331) the two slowest waited 144 and 134 us there with one suspend of
-their LUN, and at 1:64:512 (seed 333) the slowest waited 360 to 1,910 us with
-no suspend of their LUN while they were queued. Why those reads do not suspend
-the running operation (the aging limit, SUSP_MAX_COUNT or a rule of the
-suspend table) was traced later with the perf monitor's count of the false
-suspend condition (the sched unit document has the table): at 1:64:512 all
-nine of the slowest reads waited behind a write that had gone out aged, and
-three also behind an erase suspended the maximum four times. An aged write is
-now suspended like any other, and the use case 3 firmware sets SUSP_MAX_COUNT
-to 15, SUSP_MIN_TIME to 2,000 cycles and SUSP_READS to 8. ``make uc3`` has
-not been rerun since, so the figures above are from before the change. At
-1:64:512, 3 reads had not completed 400,000 cycles after the run and were
-counted at their age.
+``make uc3`` has not run as a whole on this revision. Each mix ran at its
+first seed on 6c440bb, which has the RTL of 90109c6 with the perf monitor's
+pin classes, and reached its end with no scoreboard or checker error. The
+99th-percentile read completion is 190.8 us at 1:64:64 (seed 331), 227.8 us
+at 1:64:256 (seed 332) and 393.4 us at 1:64:512 (seed 333), against at most
+150 us. Write throughput is 112 %, 87 % and 66.8 % of use case 2's 7.13 GB/s
+on the same RTL, so 1:64:512 also misses its 70 %. These runs have the aged
+writes suspendable and the mixed-traffic firmware settings (``SUSP_MAX_COUNT``
+15, ``SUSP_MIN_TIME`` 2,000 cycles, ``SUSP_READS`` 8). The cache-program rules
+are not in this revision. The perf monitor's count of false suspend
+conditions for the slowest reads was printed but has not been read for these
+runs, so what still keeps the slowest reads waiting is not traced.
 
 Use case 1 after cache read
 ---------------------------
 
-``make uc1`` (seed 201) reaches 10.11 GB/s at cc8ce04 against
-10.2 GB/s, where it reached 10.51 GB/s before cache read was turned on. The firmware
-model turns cache read on (``SCHED_CTRL`` reset value 7), so random reads
-queued for one LUN now run as cache read chains, and sched also holds a third
-read-group member and waits for the other LUN of a target before a program
-group; which of these costs the throughput has not been measured.
+``make uc1`` (seed 201) reaches 10.14 GB/s on 6c440bb against 10.2 GB/s. On
+the PHY pins every channel carries read data for 90.4 % of the window,
+command and address cycles for 4.8 % and polls for 0.7 %, and is idle for
+4.0 %. The engine classes of the same run show only 1.2 % idle, so about
+3 % of the window is engine waits with nothing on the pins (tWB, tRHW and
+the chip-select change), which has not been traced further. The channels
+never wait for units, a busy die, sched or the firmware model.
 
 Use case 2, listed miss
 -----------------------
 
-``make uc2`` reaches 7.22 GB/s at seed 301 against 9.37 GB/s, up from 6.89
-GB/s, with units granted one at a time and staging codeword by codeword (seed
-302 not run). A staged member still waits 10.9 us in its sched slot for the
-next member's staging, and 5.8 us from its fourth unit to its ``std``, because
-the metadata burst, the encode and the XOR accumulation wait for all four
-units. A member that goes to seq before the next member's ``std`` and a
-PROG_PARITY that waits in sched without a LUN or stager slot are not in the
-design (see the sched unit document, Throughput breakdown).
+``make uc2`` reaches 7.13 GB/s at seed 301 on 90109c6 against 9.37 GB/s. On
+the PHY pins the channels carry program data for 64.1 % of the window and
+are idle for 33.5 %, and 24.5 % of the window (31.4 % on channel 7, which
+carries the parity pages) is a staged member waiting in its sched slot for
+the next member's staging result. A stripe group lives 573 us, of which
+480 us is member staging, against the 370 us that a full bus needs. A member
+that goes to seq before the next member's ``std`` and a PROG_PARITY that
+waits in sched without a LUN or stager slot are not in the design (the
+scheduler document has the tables under Bus time on the die pins).
 
 Move tests
 ----------------
@@ -579,16 +568,21 @@ Rebuild limits
 --------------
 
 A stripe member that fails its first decode walks its own retry ladder and,
-with ``RR_CTRL.SOFT`` set, its soft read, but never a nested rebuild, and a
-member saved by either step is accumulated (``rbld_member_ladder`` and
-``rbld_member_soft``, seeds 871 and 872, pass). Member reads still go one at
-a time, so a rebuild of one codeword of a 32-die stripe takes 150,892 cycles
-(377.2 us) with 31 member reads (``make top-one-rbld_stripe32:874``).
-Overlapping them needs landing and lost-read tracking per read rather than per
-context, which is not built. A member that needs the soft read waits for a
-soft region while its context holds the rebuild region, so if both soft
-regions are held by moves waiting for the rebuild region to copy their soft
-result, neither side can go on (reasoned, not run).
+with ``RR_CTRL.SOFT`` set, its soft read, but never a nested rebuild. Up to
+four members are read at once, one per recovery context, and a rebuild of
+one codeword of a 32-die stripe takes 54,989 cycles (137.5 us,
+``make top-one-rbld_stripe32:874``), down from 150,899 cycles with one read
+at a time. The member half of the rebuild region is unused.
+
+The reference model stops at the first failing member in die order, while
+members already in flight finish their current step, so in a stripe with a
+dead member and a member that needs the ladder the die can see more Set
+Features than the model counts. No test builds this case. A member that
+needs the soft read waits for a soft region while its context holds the
+rebuild region, so if both soft regions are held by moves waiting for the
+rebuild region to copy their soft result, neither side can go on. This is
+reasoned from the RTL and not run, and members read by helper contexts make
+it more likely.
 
 Soft read with reset registers
 ------------------------------
@@ -684,29 +678,21 @@ idle would cure it at the cost of the channel units it keeps. Found by reading
 Timing of mnf_sched and mnf_rr at 400 MHz
 -----------------------------------------
 
-In the ``make synth`` of c4ebdbf, mnf_sched alone is at -70 ps register to
-register and -243 ps with its ports, and mnf_rr alone is at -294 ps with its
-ports. Both port paths depend on the SDC's input delay of 30 % of the period.
+``make syn-mnf_sched`` gives -39.26 ps alone at 2d44890 (TNS -1.4 ns), from
+-266.71 ps at 90109c6. ``ch_reset_req`` is now registered at sched's edge and
+every reset rule inside sched uses the register, so sched acts as if the
+request came a cycle later. That is harmless because q waits for
+``ch_reset_done`` and starts no new request while one is high.
+``ch_reset_done`` and the drop of recovery entries still use the live input.
+The recovery entry lookup is now matched against each channel's own pick.
+Every remaining failing path ends in ``mnf_sched_pipe``: into ``s1_tag_reg``
+through ``disp_cls``, where one gate drives the write address net of the
+eight op-table macros, at the op-table write address itself (-11.89 ps), and
+into ``lun_rcv_held`` from ``fin_lun`` (-6.32 ps).
 
-The mnf_rr path starts at the ``msr_valid`` input. The min-sum result is now
-held in a register at rr's edge, as the BF results already were, and
-``msr_ready`` comes from that register. A result waits one cycle more, which
-is nothing against a min-sum decode. ``make syn-mnf_rr`` at 89ebf9d gives
-+262.6 ps alone, on a path inside the block.
-
-The mnf_sched register path runs from ``fin_lun`` (the stage 2 LUN of
-``u_pipe``) through the match against the recovery entries back into the
-recovery read hold ``lun_rcv_held``. Fixing it needs the match made one stage
-earlier from the stage 1 LUN, with a bypass for an entry loaded or freed in
-between. The port path starts at ``ch_reset_req``, which gates the eligibility
-of every LUN of the channel. A plain register on that input is not correct,
-because sched must dispatch nothing but drops from the request's first cycle
-on (``a_reset_no_dispatch`` of the sched checker) and flips the channel's
-epoch at the end of that cycle to tell the commands fetched before the reset
-from later ones. Seq and rr see the request at once, so a delayed copy in
-sched would shift both against them. Neither mnf_sched path is fixed. The
-block was at -7 ps register to register before the first channel reset drop
-was merged.
+mnf_rr is at +262.6 ps alone (``make syn-mnf_rr`` at 89ebf9d), with the
+min-sum result held in a register at its edge. mnf_rr has since been split
+into modules and not synthesized again.
 
 Channel reset and queued commands
 ---------------------------------
@@ -787,6 +773,15 @@ operation queue of a channel in reset would hold up sched's share of the
 reset, because seq takes nothing until the reset ends. The queue holds four
 operations, and no run so far has shown it full at a reset.
 
+Staging hang after a reset of another channel
+---------------------------------------------
+
+``ver_reset_random`` seed 815 fails. A staging job of channel 7 (tag 174),
+which started about 2,800 cycles before a soft reset of channel 0, never
+ends, and ``a_wait_staging`` fires at cycle 436,266. Channel 7 is not reset.
+Which unit holds the job has not been traced. Seeds 811 to 814 and 816
+pass.
+
 Completion write error
 ----------------------
 
@@ -819,33 +814,40 @@ array time before its first poll.
 Use case 3 bus-time figure
 --------------------------
 
-``test_uc3`` prints a read's bus time from the die trace by counting each
-CE_n-low stretch that holds the read's 30h or is charged to its LUN, and CE_n
-stays low on the last target while the engine is idle, so a stretch can hold
-the read's tR or the other LUN's program data. The perf monitor charges engine
-cycles to the phase on the bus and gives 0.50 us per read for the read's own
-phases and 0.91 us with its suspend and resume at 1:64:64 (seed 331, on a
-build with the resume wait and the unit request change that is not in the
-design). Reasoned from the test and the die model, no single read traced.
+``test_uc3`` counts each read's own cycles on the PHY pins: its 00h-30h, its
+polls until the data output and its output commands with their data, less
+the data beats at four bytes a cycle, plus a share of each suspend and
+resume among the reads sensed while the LUN was suspended. At the first
+seed of each mix on 6c440bb this gives 0.84, 0.72 and 0.64 us against at
+most 0.9 us, where the perf monitor's engine figure, which also holds the
+waits between phases, gives 0.91, 0.97 and 1.03 us. The pin count covers
+158 of 179, 451 of 558 and 646 of 864 reads. Cache reads are left out, and
+why the other reads are missing from it is not traced.
 
 Cache-program suspend rules
 ---------------------------
 
-An aged program or erase is now suspended like any other write until it has
+An aged program or erase is suspended like any other write until it has
 been suspended ``SUSP_MAX_COUNT`` times (``bound_aged_program`` and
 ``bound_aged_erase``, seeds 881 and 882, pass). The cache-program rules are
-not built: the lead time before the next chain page starts staging (no
-``CACHE_LEAD`` field yet), the suspend of a cache page whose cache register
-has emptied, the return of an unloaded page at sched's request, and the FAILC
-latch and ARDY handling in seq. ``bound_cache_empty``, ``bound_chain_staged``
-and ``bound_cache_handed`` (seeds 883 to 885) fail on these and are on the
-known-failures list, the last two before they reach their case. The review of
-the new rules (rows 23 to 34 of the design review) found two blockers in the
-rules as written, a unit deadlock through aged chain pages staged during a
-suspension and a group left partly loaded if the condition is checked per
-plane, and these must be settled before the rules are built. The table of
-``Writes that cannot be suspended`` in the scheduler section marks which
-bounds the RTL keeps.
+not in this revision. A build of them (the lead time ``CACHE_LEAD`` before
+the next chain page stages, the suspend of a cache page whose cache register
+has emptied, and seq's FAILC latch and ARDY wait) passed
+``bound_cache_empty``, ``bound_cache_handed``, ``bound_chain_reads``,
+``bound_chain_units`` and ``bound_handed_failc``, but made
+``susp_dr6_cache_program`` and ``susp_dr14_cache_suspend`` stop on a double
+free of a buffer channel unit. That is not traced, so the build stays out
+until it is. The bound tests of seeds 883 to 892 are on the known-failures
+list.
+
+The review of the settled rules (rows 35 to 40 of the design review) found
+that sched holds every read behind a held read at the head of its list,
+while the specification counts such a read as issuable, so it waits for a
+whole chain (``bound_chain_held``, seed 890, 605,553 cycles against 29,412).
+The later planes of a group have no priority for units, so a group's load
+can run past ``CACHE_LEAD`` (row 37, reasoned). Multi-plane groups are not
+chained with 15h in that build, so ``bound_chain_staged`` and
+``bound_group_partial`` cannot reach their case.
 
 Murphi pipeline model time
 --------------------------
@@ -862,18 +864,36 @@ Layout of mnf_q
 The first ``make pnr-mnf_q`` stopped in clock tree synthesis, because detailed
 placement could not place 2 of 129 hold buffers (DPL-0036), with setup at
 -364 ps and a TNS of -32.7 ns at that point. The second run, at a core
-utilization of 30 % and a placement density of 0.50, was in global route with
-setup at -313 ps on the path into ``u_parts/s1_part_reg`` when this revision
-was recorded. Before placement the block met timing with +561 ps, so the
-part-count path needs pipelining once the layout has finished.
+utilization of 30 % and a placement density of 0.50, reached global route
+with setup at -313 ps on the path into ``u_parts/s1_part_reg`` and did not
+finish. The part-count state RAM now takes its read address from a register
+at each macro column, so ``s1_part_reg`` feeds only the next stage
+(``make syn-mnf_q`` gives +608.76 ps alone at 0122d59). The layout has not
+been run again since.
+
+Layout of mnf_xor and mnf_rr
+----------------------------
+
+The first ``make pnr-mnf_xor`` stopped in clock tree synthesis. Hold repair
+found 4,213 endpoints below zero, the worst at -212 ps on registered inputs
+(``cap_data_reg``), and stopped at its buffer limit after 8,661 buffers
+(RSZ-0060). Those inputs had a minimum input delay of 50 ps against a clock
+tree insertion delay of about 250 ps. An input is launched by a flop of a
+neighbouring block on the same tree, so the SDC now gives every input a
+minimum delay of 10 % of the period. The first ``make pnr-mnf_rr`` stopped in
+detailed placement (DPL-0036): 87 cells of the spill FIFO's macro wrapper
+could not be placed at a utilization of 30 %. mnf_rr has not been laid out
+again.
 
 Module size
 -----------
 
-Seven modules are past 600 lines once comments and blank lines are left
-out: ``mnf_sched_pipe`` (1,257), ``mnf_seq_lun`` (981), ``mnf_top`` (888),
-``mnf_sched`` (874), ``mnf_rr`` (724), ``mnf_rr_rcv`` (721) and
-``mnf_buf_stager`` (672). Of the 888 lines of ``mnf_top``, 558 are port
-connections and 296 are port and net declarations, so its logic is about 34
-lines, and a split would only move instance lists and the testbench's
-hierarchical references. The other six are not split yet.
+Five modules are past 600 lines once comments and blank lines are left
+out: ``mnf_sched_pipe`` (1,271), ``mnf_seq_lun`` (983), ``mnf_sched`` (907),
+``mnf_top`` (888) and ``mnf_buf_stager`` (676). Of the lines of ``mnf_top``,
+558 are port connections and 296 are port and net declarations, so its logic
+is about 34 lines, and a split would only move instance lists and the
+testbench's hierarchical references. mnf_rr and its recovery contexts are
+split into six modules of at most 591 lines. The other four are not split
+yet.
+

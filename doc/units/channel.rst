@@ -589,16 +589,10 @@ because the context polls from tWB on at ``LTIM_POLL`` for the die's tSUS
 (10 us in the testbench). There is no register for tSUS, so the context
 cannot wait it out first.
 
-The figure that ``test_uc3`` prints from the die trace for the same run is
-much larger, a mean of 6,924 ns and a worst read of 101,838 ns, against 3,434
-ns on the revision before. We read it as CE_n time rather than bus time. The
-die logs one entry per CE_n-low stretch of its target and charges it to the
-LUN selected at its end, and the test counts a stretch whole when it holds the
-read's 30h or belongs to its LUN. CE_n stays low on the last target while the
-engine is idle, so a stretch can hold the whole tR of the read, or the other
-LUN's program data before our 78h. With fewer polls on the bus the engine is
-idle more often, which fits the rise. This is how we read the test and the die
-model, and no single read has been traced.
+The die-trace figure that ``test_uc3`` printed for that run counted whole
+CE_n-low stretches, which hold idle engine time and the tR of the read. The
+test now counts each read's own cycles on the PHY pins instead, as the
+scheduler document describes under Bus time on the die pins.
 
 Two changes were in the build of this run. A resumed program was polled at
 ``LTIM_POLL`` for the whole of its remaining tPROG, and it now waits for the

@@ -117,19 +117,19 @@ make target before it is quoted.
 
 | Figure | Target | Measured | Revision | Make target |
 | --- | --- | --- | --- | --- |
-| Use case 1 user throughput over the last 1.5 ms of a 2 ms run | at least 10.2 GB/s | 10.11 GB/s at seed 201, missed | cc8ce04 | `make uc1` |
+| Use case 1 user throughput over the last 1.5 ms of a 2 ms run | at least 10.2 GB/s | 10.14 GB/s at seed 201, missed | 6c440bb | `make uc1` |
 | Decoder busy cycles per codeword in use case 1 (RBER 1e-3) | | 276.7 and 275.2 for the two BF decoders | ec555c4 | `make uc1` |
 | BF decoder cycles per codeword at RBER 2e-3, jobs back to back | at most 288 | 167.2 | a2b496a | `make test-units` (`tb_bf`) |
 | BF decoder cycles per codeword at RBER 1e-3 | | 154.4 | a2b496a | `make test-units` (`tb_bf`) |
 | Bus time of a page read beside its data, NV-DDR3, idle channel | at most 0.9 us | 727.5 ns (291 cycles) | 89ebf9d | `make test-top` (`ddr_read_bus_time`) |
 | Encoder cycles per page, jobs back to back | | 529 | a2b496a | `make test-units` (`tb_enc`) |
 | Min-sum decoder cycles for 20 iterations | at most 11,600 (29 us) | 11,534 (28.8 us) | f198ecc | `make test-units` (`tb_ms`) |
-| Use case 2 write throughput | at least 9.37 GB/s | 7.22 GB/s at seed 301, missed | f0daa31 | `make uc2` |
-| Use case 3 p99 read completion (1:64:64, 1:64:256, 1:64:512) | at most 150 us | 204.1, 323.9 and 468.1 us, missed | cc8ce04 | `make uc3` |
-| Use case 3 write throughput against use case 2 | at least 70 % | 113 %, 91 % and 67.0 %, so 1:64:512 misses | cc8ce04 | `make uc3` |
-| Use case 3 read bus time beside the data, perf monitor | at most 0.9 us | 0.89, 0.95 and 1.01 us | cc8ce04 | `make uc3` |
+| Use case 2 write throughput | at least 9.37 GB/s | 7.13 GB/s at seed 301, missed | 90109c6 | `make uc2` |
+| Use case 3 p99 read completion (1:64:64, 1:64:256, 1:64:512) | at most 150 us | 190.8, 227.8 and 393.4 us at seeds 331, 332 and 333, missed | 6c440bb | `make uc3` (first seed of each mix) |
+| Use case 3 write throughput against use case 2 | at least 70 % | 112 %, 87 % and 66.8 % of 7.13 GB/s, so 1:64:512 misses | 6c440bb | `make uc3` (first seed of each mix) |
+| Use case 3 read bus time, the read's own cycles on the pins | at most 0.9 us | 0.84, 0.72 and 0.64 us | 6c440bb | `make uc3` (first seed of each mix) |
 | AXI bursts outstanding with B or R held, writes and reads | at most 32 each | 32 and 32 | 2a49c27 | `make test-top` (`axi_write_limit`, `axi_read_limit`) |
-| Rebuild of one codeword of a 32-die stripe, first member read to completion | | 150,892 cycles (377.2 us), 31 member reads one at a time | 2a49c27 | `make test-top` (`rbld_stripe32`) |
+| Rebuild of one codeword of a 32-die stripe, first member read to completion | | 54,989 cycles (137.5 us), up to four member reads at once | 440fb15 | `make test-top` (`rbld_stripe32`) |
 | Use case 5, 256 moves over all LUNs at RBER 1e-3 | destination decodes to the source, no AXI data beats | every destination as predicted, 0 data beats, 0.70 GB/s | 950c42c | `make uc5` |
 | Soft decoder frame error rate at RBER 1.1e-2, 1.2e-2 and 1.3e-2 | at most twice NumPy min-sum | 1.07, 1.13 and 1.06 times NumPy | f198ecc | `make uc4` |
 | Use case 6, bring-up from random state, then traffic | pass on several seeds | seeds 601, 602 and 603 pass | ed7743d | `make uc6` |
@@ -138,10 +138,9 @@ make target before it is quoted.
 | Whole top at 400 MHz, slow corner, before placement | no negative slack | -356.7 ps, TNS -477 ns, missed | c4ebdbf | `make synth` |
 | Mutant rows killed, proved equivalent or waived | every row, at most two waived | 35 of 41 killed, 6 proved equivalent, none waived or survived | 2a49c27 | `make mutants` |
 
-The use case 3 rows at 1:64:256 come from the figures that seed 332 printed
-for its window before it hung at cc8ce04. On c4ebdbf, which has the same RTL,
-that seed ran to its end, and its figures there are not in this table. Use
-case 5 has not been run on c4ebdbf.
+6c440bb has the RTL of 90109c6 with the perf monitor's pin classes. The use
+case 3 rows come from one seed of each mix, not the six runs of `make uc3`.
+Use case 5 has not been run since 950c42c.
 
 ### Synthesis
 
@@ -157,9 +156,9 @@ in `build/synth/<block>.timing.rpt`.
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | mnf_xor | 1 | 43,377 | none | +835 ps | +1,576 ps | 873b163 | `make syn-mnf_xor` |
 | mnf_rr | 1 | 47,319 | 16 fakeregfile_128x64 | +262.6 ps | +262.6 ps | 89ebf9d | `make syn-mnf_rr` |
-| mnf_q | 1 | 42,526 | 24 fakeregfile_128x64, 4 fakeram7_256x256 | +561 ps | +1,331 ps | 873b163 | `make syn-mnf_q` |
-| mnf_sched | 1 | 168,648 | 22 fakeregfile_128x64 | -243 ps | -70 ps | c4ebdbf | `make syn-mnf_sched` |
-| mnf_chan | 8 | 197,904 | none | +100.3 ps | not measured | 89ebf9d | `make syn-mnf_chan` |
+| mnf_q | 1 | 42,423 | 24 fakeregfile_128x64, 4 fakeram7_256x256 | +608.76 ps | not measured | 0122d59 | `make syn-mnf_q` |
+| mnf_sched | 1 | 170,341 | 22 fakeregfile_128x64 | -39.26 ps | -39.26 ps | 2d44890 | `make syn-mnf_sched` |
+| mnf_chan | 8 | 198,160 | none | +428.56 ps | +428.56 ps | f21ad99 | `make syn-mnf_chan` |
 | mnf_ms | 1 | 446,926 | 164 fakeregfile_128x64, 20 fakeram7_256x256 | +602 ps | +602 ps | 873b163 | `make syn-mnf_ms` |
 | mnf_buf | 1 | 428,578 | 64 fakeram7_256x256 | +342 ps | +1,072 ps | 873b163 | `make syn-mnf_buf` |
 | mnf_enc | 1 | 218,642 | none | +1,296 ps | +1,296 ps | 873b163 | `make syn-mnf_enc` |
@@ -172,9 +171,11 @@ mnf_sched row, and mnf_rr at -294 ps alone from its `msr_valid` input. The
 linked top's worst paths run from the LUN timing registers in `u_q/u_regs` to the LUN
 timers of every channel. Each channel now takes its own registered copy of
 those timings, and rr holds the min-sum result in a register at its edge.
-The worst path of mnf_chan alone now starts at its `cfg_tim_ddr` input and
-ends at the LUN timers. The linked top has not been timed since (see Timing
-of the whole top in the known issues).
+Each channel also keeps its own copy of the SDR and NV-DDR3 timings, sched
+registers `ch_reset_req` at its edge, and q registers the read address of its
+part-count state at the macro columns. The linked top has not been timed
+since (see Timing of the whole top in the known issues). mnf_rr has been
+split into modules since its row was measured.
 
 The circulant width of mnf_bf and mnf_enc (`CIRC`) and the lane count of
 mnf_ms (`LANES`) are parameters for reduced-size builds, which
@@ -193,7 +194,9 @@ its parasitics.
 
 | Block | Result | Revision | Make target |
 | --- | --- | --- | --- |
-| mnf_q | a first run stopped in clock tree synthesis: 2 of 129 hold buffers could not be placed (DPL-0036), setup at -364 ps and TNS -32.7 ns at that point | c4ebdbf | `make pnr-mnf_q` |
+| mnf_q | a first run stopped in clock tree synthesis: 2 of 129 hold buffers could not be placed (DPL-0036), setup at -364 ps and TNS -32.7 ns at that point; a second, at 30 % utilization, reached global route at -313 ps and did not finish | c4ebdbf | `make pnr-mnf_q` |
+| mnf_xor | a first run stopped in clock tree synthesis at the hold-buffer limit (RSZ-0060), with 4,213 registered inputs below zero hold slack at a 50 ps minimum input delay | 90109c6 | `make pnr-mnf_xor` |
+| mnf_rr | a first run stopped in detailed placement (DPL-0036) on 87 cells of the spill FIFO's macro wrapper | 90109c6 | `make pnr-mnf_rr` |
 
 ## Known issues
 
@@ -211,11 +214,11 @@ under the same title.
 | Suspend after a cache chain | the last page of a chain is suspendable, its 15h pages are not |
 | Read DQ training | a sweep waits for the whole channel to go idle |
 | Top-level test random_mix | passes at seeds 201 to 206 with a cycle budget raised to 3,000,000 |
-| Use case 3 runs | figures are from cc8ce04, before aged writes became suspendable and the mixed-traffic firmware settings, and are not yet rerun |
-| Use case 1 after cache read | 10.11 GB/s against 10.2 GB/s since cache read is on, cause not measured |
-| Use case 2, listed miss | 7.22 GB/s against 9.37 GB/s, members wait in sched for the next member's staging |
+| Use case 3 runs | p99 read completion misses at every mix, one seed each, cause not traced after the aged-write change |
+| Use case 1 after cache read | 10.14 GB/s against 10.2 GB/s, 4.0 % of the pins idle, about 3 % of it engine waits |
+| Use case 2, listed miss | 7.13 GB/s against 9.37 GB/s, 24.5 % of the bus idle while a member waits for the next member's staging |
 | Move tests | every move test passes, `make uc5` not rerun |
-| Rebuild limits | members are read one at a time, 377.2 us for a 32-die stripe, and a soft-region wait against moves is reasoned only |
+| Rebuild limits | four members at once, 137.5 us for a 32-die stripe, and a soft-region wait against moves is reasoned only |
 | Soft read with reset registers | with no ladder levels a failing codeword costs a soft read with a zero LLR table |
 | Recovery throughput | two soft regions, so only two recovery contexts read at once |
 | Allocator free in the free_all cycle | the allocator's proof assumes no free in a `free_all` cycle, which mnf_buf guarantees |
@@ -223,16 +226,17 @@ under the same title.
 | Mutants | no row waived or survived, six proofs taken from the table |
 | CI time | about an hour, set by the top-level runs |
 | Program behind a cache page | a read waits for both pages of a 15h pair, found by reading the RTL |
-| Timing of mnf_sched and mnf_rr at 400 MHz | mnf_sched -70 ps register to register and -243 ps from `ch_reset_req` not fixed, mnf_rr fixed |
+| Timing of mnf_sched and mnf_rr at 400 MHz | mnf_sched -39.26 ps alone, every failing path in `mnf_sched_pipe`, mnf_rr fixed |
 | Channel reset and queued commands | every queued command is dropped, the three move corner cases pass their tests |
-| Top-level tests reset_queued and ver_reset_random | the old failures were test faults, now fixed, and `reset_queued` still sees one queued program complete OK after the reset |
-| Staged program and channel reset | `rst_staged_slice` does not reach the case, and two reads posted just before the reset hang |
+| Top-level tests reset_queued and ver_reset_random | both were test faults and pass |
+| Staged program and channel reset | `rst_staged_slice` passes, a `std` waiting in the slice during a reset is reasoned only |
+| Staging hang after a reset of another channel | `ver_reset_random` seed 815, a staging job of channel 7 never ends, not traced |
 | Completion write error | specified and passing, but the firmware model takes entries by phase outside `ver_cq_error` |
 | Wait bounds of sched and rr | with the reset `LTIM_TIMEOUT` the bounds lie past every test's budget |
 | Suspend polling | no tSUS register, so a suspending die is polled at `LTIM_POLL` |
-| Use case 3 bus-time figure | the die-trace figure counts idle CE_n-low time, use the perf monitor figure |
-| Cache-program suspend rules | aged writes are suspendable, the cache-program rules are not built and two review blockers are open |
+| Use case 3 bus-time figure | counted on the pins per read, cache reads and some others left out |
+| Cache-program suspend rules | not in this revision, their build frees a channel unit twice in two suspend tests, and reads behind a held head wait for a chain |
 | Murphi pipeline model time | `make model` stopped at its 900 s limit on a loaded machine |
-| Layout of mnf_q | the first run stopped in clock tree synthesis, the second was at -313 ps in global route |
-| Global reset from NV-DDR3 on the merged tree | `chan_global_reset_ddr` sees a read to a busy LUN after the reset, not traced |
-| Module size | seven modules are past 600 lines, `mnf_top` only by its port lists |
+| Layout of mnf_q | no finished run, the part-count path since registered |
+| Layout of mnf_xor and mnf_rr | first runs stopped in clock tree synthesis and detailed placement |
+| Module size | five modules are past 600 lines, `mnf_top` only by its port lists |
