@@ -836,8 +836,12 @@ has emptied, and seq's FAILC latch and ARDY wait) passed
 ``bound_cache_empty``, ``bound_cache_handed``, ``bound_chain_reads``,
 ``bound_chain_units`` and ``bound_handed_failc``, but made
 ``susp_dr6_cache_program`` and ``susp_dr14_cache_suspend`` stop on a double
-free of a buffer channel unit. That is not traced, so the build stays out
-until it is. The bound tests of seeds 883 to 892 are on the known-failures
+free of a buffer channel unit. Its cause is in seq: when the next cache
+page reached seq after the final polls of the page before had started, seq
+kept waiting for ARDY after the new page's 15h, read the RDY as not ready
+and sent the new page's data a second time. Clearing that wait when the next
+page is taken lets both tests pass, but the build and the fix are not in
+this revision and have not been through the whole suite. The bound tests of seeds 883 to 892 are on the known-failures
 list.
 
 The review of the settled rules (rows 35 to 40 of the design review) found
@@ -880,7 +884,11 @@ found 4,213 endpoints below zero, the worst at -212 ps on registered inputs
 (RSZ-0060). Those inputs had a minimum input delay of 50 ps against a clock
 tree insertion delay of about 250 ps. An input is launched by a flop of a
 neighbouring block on the same tree, so the SDC now gives every input a
-minimum delay of 10 % of the period. The first ``make pnr-mnf_rr`` stopped in
+minimum delay of 10 % of the period. The second run, with that delay, repaired
+hold with 1,820 buffers and after global route stood at +582.73 ps setup and
++45.21 ps hold at the slow corner, with a clock insertion delay of about
+300 ps (the flow's global route report). It was in detailed route when this
+revision was recorded, so it has no final figures yet. The first ``make pnr-mnf_rr`` stopped in
 detailed placement (DPL-0036): 87 cells of the spill FIFO's macro wrapper
 could not be placed at a utilization of 30 %. mnf_rr has not been laid out
 again.

@@ -195,7 +195,7 @@ its parasitics.
 | Block | Result | Revision | Make target |
 | --- | --- | --- | --- |
 | mnf_q | a first run stopped in clock tree synthesis: 2 of 129 hold buffers could not be placed (DPL-0036), setup at -364 ps and TNS -32.7 ns at that point; a second, at 30 % utilization, reached global route at -313 ps and did not finish | c4ebdbf | `make pnr-mnf_q` |
-| mnf_xor | a first run stopped in clock tree synthesis at the hold-buffer limit (RSZ-0060), with 4,213 registered inputs below zero hold slack at a 50 ps minimum input delay | 90109c6 | `make pnr-mnf_xor` |
+| mnf_xor | a first run stopped in clock tree synthesis at the hold-buffer limit (RSZ-0060), with 4,213 registered inputs below zero hold slack at a 50 ps minimum input delay; the second, at a 250 ps minimum input delay, stood at +582.73 ps setup and +45.21 ps hold after global route and had not finished detailed route | 3191c00 | `make pnr-mnf_xor` |
 | mnf_rr | a first run stopped in detailed placement (DPL-0036) on 87 cells of the spill FIFO's macro wrapper | 90109c6 | `make pnr-mnf_rr` |
 
 ## Known issues
@@ -235,7 +235,7 @@ under the same title.
 | Wait bounds of sched and rr | with the reset `LTIM_TIMEOUT` the bounds lie past every test's budget |
 | Suspend polling | no tSUS register, so a suspending die is polled at `LTIM_POLL` |
 | Use case 3 bus-time figure | counted on the pins per read, cache reads and some others left out |
-| Cache-program suspend rules | not in this revision, their build frees a channel unit twice in two suspend tests, and reads behind a held head wait for a chain |
+| Cache-program suspend rules | not in this revision, a seq fault in their build is traced and fixed but not yet run through the suite, and reads behind a held head wait for a chain |
 | Murphi pipeline model time | `make model` stopped at its 900 s limit on a loaded machine |
 | Layout of mnf_q | no finished run, the part-count path since registered |
 | Layout of mnf_xor and mnf_rr | first runs stopped in clock tree synthesis and detailed placement |
