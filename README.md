@@ -133,10 +133,10 @@ make target before it is quoted.
 | Use case 5, 256 moves over all LUNs at RBER 1e-3 | destination decodes to the source, no AXI data beats | every destination as predicted, 0 data beats, 0.70 GB/s | 950c42c | `make uc5` |
 | Soft decoder frame error rate at RBER 1.1e-2, 1.2e-2 and 1.3e-2 | at most twice NumPy min-sum | 1.07, 1.13 and 1.06 times NumPy | f198ecc | `make uc4` |
 | Use case 6, bring-up from random state, then traffic | pass on several seeds | seeds 601, 602 and 603 pass | ed7743d | `make uc6` |
-| Line and branch coverage of `rtl/` | at least 90 % each | 99.2 % of lines (5,504 of 5,549), 97.9 % of branches (3,134 of 3,202), 62 of 62 cover points | 2a49c27 | `make coverage` |
+| Line and branch coverage of `rtl/` | at least 90 % each | 99.2 % of lines (5,564 of 5,609), 98.0 % of branches (3,182 of 3,248), 62 of 62 cover points | 46ad2da | `make coverage` |
 | Testbench speed, four top-level runs side by side | 2 ms run under 30 minutes | about 5,800 cycles a second | fdd5032 | `make uc1` |
 | Whole top at 400 MHz, slow corner, before placement | no negative slack | -356.7 ps, TNS -477 ns, missed | c4ebdbf | `make synth` |
-| Mutant rows killed, proved equivalent or waived | every row, at most two waived | 35 of 41 killed, 6 proved equivalent, none waived or survived | 2a49c27 | `make mutants` |
+| Mutant rows killed, proved equivalent or waived | every row, at most two waived | 35 of 41 killed, 6 proved equivalent, none waived or survived | 46ad2da | `make mutants` |
 
 6c440bb has the RTL of 90109c6 with the perf monitor's pin classes. The use
 case 3 rows come from one seed of each mix, not the six runs of `make uc3`.
@@ -224,7 +224,7 @@ under the same title.
 | Allocator free in the free_all cycle | the allocator's proof assumes no free in a `free_all` cycle, which mnf_buf guarantees |
 | Timing of the whole top at 400 MHz | -356.7 ps before placement at c4ebdbf, LUN timing paths now registered per channel, top not timed again |
 | Mutants | no row waived or survived, six proofs taken from the table |
-| CI time | about an hour, set by the top-level runs |
+| CI time | 71 minutes at 46ad2da, set by the top-level runs |
 | Program behind a cache page | a read waits for both pages of a 15h pair, found by reading the RTL |
 | Timing of mnf_sched and mnf_rr at 400 MHz | mnf_sched -39.26 ps alone, every failing path in `mnf_sched_pipe`, mnf_rr fixed |
 | Channel reset and queued commands | every queued command is dropped, the three move corner cases pass their tests |
