@@ -148,11 +148,27 @@ top-one-%:
 
 # Use-case runs, outside CI. Each prints its figure against the target and
 # fails on a miss.
+
+# Use case 1: throughput at RBER 1e-3 (uc1) and the BF decoders' busy cycles
+# at RBER 2e-3 (uc1_bf), side by side. make uc1 UC1_RUNS=uc1_bf:202 runs one.
+UC1_RUNS := uc1:201 uc1_bf:202
+
 uc1: $(TB_BIN)
-	@log=$(TB_DIR)/uc1.log; \
-	$(TB_BIN) +test=uc1 +seed=201 +verilator+rand+reset+2 +verilator+seed+201 > $$log 2>&1; \
-	rc=$$?; grep -E "^(UC1|BF[01]|TEST uc1)" $$log; \
-	[ $$rc -eq 0 ] && grep -q "^TEST uc1 PASS" $$log && grep -Eq "^UC1 user throughput.*: +PASS$$" $$log
+	@for run in $(UC1_RUNS); do \
+		name=$${run%%:*}; seed=$${run##*:}; \
+		$(TB_BIN) +test=$$name +seed=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed \
+			> $(TB_DIR)/$$name.log 2>&1 & \
+	done; wait; \
+	ok=1; for run in $(UC1_RUNS); do \
+		name=$${run%%:*}; log=$(TB_DIR)/$$name.log; \
+		grep -E "^(UC1|BF[01]|TEST $$name)" $$log || echo "$$name: no result in $$log"; \
+		grep -q "^TEST $$name PASS" $$log || ok=0; \
+		if [ $$name = uc1_bf ]; then \
+			for decoder in 0 1; do grep -Eq "^UC1 BF$$decoder .*: PASS$$" $$log || ok=0; done; \
+		else \
+			grep -Eq "^UC1 user throughput.*: +PASS$$" $$log || ok=0; \
+		fi; \
+	done; [ $$ok -eq 1 ]
 
 uc2: $(TB_BIN)
 	@log=$(TB_DIR)/uc2.log; \
@@ -207,7 +223,8 @@ uc5: $(TB_BIN)
 	rc=$$?; grep -E "^(UC5|TEST uc5)" $$log; \
 	[ $$rc -eq 0 ] && grep -q "^TEST uc5 PASS" $$log && grep -Eq "^UC5 .*: PASS$$" $$log
 
-# Use case 6 from random state on three seeds, side by side
+# Use case 6 from random state on three seeds, side by side, each with a
+# channel reset in mid-traffic
 UC6_SEEDS := 601 602 603
 
 uc6: $(TB_BIN)

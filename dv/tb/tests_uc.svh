@@ -3,6 +3,8 @@
   localparam longint unsigned UC1_RUN_CYCLES = 800_000;
   localparam longint unsigned UC1_WINDOW_CYCLES = 600_000;
   localparam real UC1_TARGET_GBPS = 10.2;
+  localparam real UC1_BF_RBER = 2.0e-3;
+  localparam int UC1_BF_TARGET_CYCLES = 288;
 
   // Use case 3 run, declared here because the dispatch below uses it
   localparam longint unsigned UC3_RUN_CYCLES = 800_000;
@@ -35,7 +37,7 @@
   // Use case 1: random 16 KiB single-plane reads over every LUN. The
   // variants write SCHED_CTRL with a rule off to measure what it costs.
   task automatic test_uc1(longint unsigned run_cycles, longint unsigned window_cycles, bit judge,
-                          bit [31:0] sched_ctrl = 32'h7);
+                          bit [31:0] sched_ctrl = 32'h7, real rber = 1.0e-3, bit judge_bf = 1'b0);
     mnf_nand_pkg::mnf_nand_cfg cfg;
     int rows[128][$];
     nfc_cmd in_flight[$];
@@ -50,11 +52,11 @@
     real seconds;
     real gbps;
 
-    // 50 us tR, RBER 1e-3, AXI latency of 0.1 to 5 us
+    // 50 us tR, AXI latency of 0.1 to 5 us
     cfg = mnf_nand_pkg::nand_cfg();
     cfg.t_r = 20_000;
     fw.ltim[0] = 32'(cfg.t_r);
-    mnf_nand_pkg::set_rber(1.0e-3);
+    mnf_nand_pkg::set_rber(rber);
     axi_config::rd_lat_min = 40;
     axi_config::rd_lat_max = 2000;
     axi_config::wr_lat_min = 40;
@@ -117,11 +119,21 @@
 
     seconds = real'(window_cycles) * 2.5e-9;
     gbps = real'(window_bytes) / seconds / 1.0e9;
-    $display("UC1 SCHED_CTRL %0h, %0d reads issued, %0d completed in the last %0d cycles, %0d uncorrectable codewords",
-             sched_ctrl, issued, window_reads, window_cycles, uncorrectable);
+    $display("UC1 SCHED_CTRL %0h, RBER %.1e, %0d reads issued, %0d completed in the last %0d cycles, %0d uncorrectable codewords",
+             sched_ctrl, rber, issued, window_reads, window_cycles, uncorrectable);
     $display("UC1 user throughput %.2f GB/s over %.2f ms, target %.1f GB/s: %s", gbps, seconds * 1.0e3,
-             UC1_TARGET_GBPS, !judge ? "not judged at this scale" : (gbps >= UC1_TARGET_GBPS) ? "PASS" : "MISS");
+             UC1_TARGET_GBPS, !judge ? "not judged in this run" : (gbps >= UC1_TARGET_GBPS) ? "PASS" : "MISS");
     report_bf_cycles();
+
+    // Decoder occupancy since reset, with the real buffer taking the results
+    if (judge_bf)
+      for (int d = 0; d < 2; d++) begin
+        real average;
+        average = bf_jobs[d] == 0 ? 0.0 : real'(bf_busy[d]) / real'(bf_jobs[d]);
+        $display("UC1 BF%0d %0d codewords at RBER %.1e, %.1f busy cycles per codeword, target %0d cycles: %s", d,
+                 bf_jobs[d], rber, average, UC1_BF_TARGET_CYCLES,
+                 (bf_jobs[d] != 0 && average <= real'(UC1_BF_TARGET_CYCLES)) ? "PASS" : "MISS");
+      end
     fw.wait_idle(2_000_000);
     sb.check_trace();
     uc_trace_data("UC1", sb.kept_trace, longint'(window_start), longint'(start + run_cycles));
@@ -321,15 +333,24 @@
   // +verilator+rand+reset+2 and the seed), and each channel's PHY model gets
   // random per-bit skew windows. Every target is reset and its parameter
   // page read and checked in SDR, then the channels switch to NV-DDR3, train,
-  // and carry programs and reads.
+  // and carry programs and reads, and one channel is reset in the middle of
+  // that traffic.
   localparam bit [31:0] UC6_DDR_FEATURE = 32'h0000_0020;
+
+  // Every channel has its programs in tPROG by then
+  localparam int UC6_RESET_DELAY = 20_000;
 
   task automatic test_uc6();
     bit good;
     bit [31:0] value;
+    int reset_ch;
+    int aborted;
+    int others_failed;
     nfc_cmd params[$];
     nfc_cmd features[8];
     nfc_cmd programs[$];
+    nfc_cmd on_channel[$];
+    nfc_cmd reads[$];
     for (int c = 0; c < 8; c++) random_skew(c);
     fw.setup();
     fork
@@ -374,15 +395,55 @@
       int lunsel;
       spread_lun(i * 5, ch, tgt, lunsel);
       void'(model.preload(ch, tgt, lunsel, 20'h02000 + i));
-      fw.post(make_read(ch, tgt, lunsel, 20'h02000 + i, 4'($urandom % 15 + 1)));
+      reads.push_back(make_read(ch, tgt, lunsel, 20'h02000 + i, 4'($urandom % 15 + 1)));
+      fw.post(reads[$]);
       spread_lun(i * 7 + 1, ch, tgt, lunsel);
       programs.push_back(make_program(ch, tgt, lunsel, 20'h02100 + i));
       fw.post(programs[$]);
     end
     ring_all();
+
+    // Channel reset in mid-traffic. Its commands may end OK or ABORTED, and
+    // every other command keeps its exact prediction.
+    reset_ch = $urandom % 8;
+    fw.wait_cycles(UC6_RESET_DELAY);
+    foreach (sb.pending[cid]) begin
+      nfc_cmd cmd;
+      cmd = sb.pending[cid];
+      if (cmd.ch != reset_ch) continue;
+      cmd.status_set[ST_ABORTED] = 1;
+      for (int k = 0; k < 4; k++) cmd.lenient[k] = 1;
+      on_channel.push_back(cmd);
+    end
+    $display("[%0d] UC6 reset of channel %0d with %0d of its commands in flight", cycle, reset_ch,
+             on_channel.size());
+    fw.write_reg(R_CH0 + 16'(16 * reset_ch), 32'h1);
+    holes_wait_channel_reset(reset_ch);
     fw.wait_idle(1_500_000);
+    holes_retrain(reset_ch);
+
+    aborted = 0;
+    foreach (on_channel[i]) begin
+      if (on_channel[i].got_status == ST_ABORTED) aborted++;
+      if (on_channel[i].opcode == OP_PROGRAM && on_channel[i].got_status != ST_OK)
+        model.forget_page(on_channel[i].lun(), on_channel[i].row);
+    end
+    others_failed = 0;
+    foreach (programs[i]) if (programs[i].ch != reset_ch && programs[i].got_status != ST_OK) others_failed++;
+    foreach (reads[i]) if (reads[i].ch != reset_ch && reads[i].got_status != ST_OK) others_failed++;
+    $display("UC6 channel %0d reset: %0d of its %0d commands in flight aborted, %0d commands of the other channels not OK",
+             reset_ch, aborted, on_channel.size(), others_failed);
+    sb.check(aborted > 0, $sformatf("the reset of channel %0d aborted no command", reset_ch));
+    sb.check(others_failed == 0, $sformatf("%0d commands of the other channels not OK", others_failed));
+
+    // Read back, the reset channel included
     foreach (programs[i])
-      fw.post(make_read(programs[i].ch, programs[i].tgt, programs[i].lunsel, programs[i].row, 4'hf));
+      if (programs[i].got_status == ST_OK)
+        fw.post(make_read(programs[i].ch, programs[i].tgt, programs[i].lunsel, programs[i].row, 4'hf));
+    for (int t = 0; t < 8; t++) begin
+      void'(model.preload(reset_ch, t, 0, 20'h02200 + t));
+      fw.post(make_read(reset_ch, t, 0, 20'h02200 + t, 4'hf));
+    end
     fw.doorbell(0);
     fw.wait_idle(1_500_000);
 
@@ -451,7 +512,7 @@
         use_ddr = 1;
         max_cycles = 600_000;
       end
-      "uc1_cache_off", "uc1_groups_off", "uc1_both_off": begin
+      "uc1_cache_off", "uc1_groups_off", "uc1_both_off", "uc1_bf": begin
         use_ddr = 1;
         max_cycles = 2_000_000;
       end
@@ -481,7 +542,7 @@
       end
       "uc6": begin
         use_ddr = 0;
-        max_cycles = 3_000_000;
+        max_cycles = 4_000_000;
       end
       "uc5": begin
         use_ddr = 1;
@@ -500,6 +561,7 @@
       "uc1_cache_off": test_uc1(UC1_RUN_CYCLES, UC1_WINDOW_CYCLES, 1'b1, 32'h6);
       "uc1_groups_off": test_uc1(UC1_RUN_CYCLES, UC1_WINDOW_CYCLES, 1'b1, 32'h3);
       "uc1_both_off": test_uc1(UC1_RUN_CYCLES, UC1_WINDOW_CYCLES, 1'b1, 32'h2);
+      "uc1_bf": test_uc1(UC1_RUN_CYCLES, UC1_WINDOW_CYCLES, 1'b0, 32'h7, UC1_BF_RBER, 1'b1);
       "uc3_64": test_uc3(64, UC3_RUN_CYCLES, UC3_WARM_CYCLES, 1'b1);
       "uc3_256": test_uc3(256, UC3_RUN_CYCLES, UC3_WARM_CYCLES, 1'b1);
       "uc3_512": test_uc3(512, UC3_RUN_CYCLES, UC3_WARM_CYCLES, 1'b1);
