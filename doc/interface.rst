@@ -17,10 +17,12 @@ reset, ``rst_n``. Every flop that holds control state is reset. While ``rst_n``
 is low:
 
 * every AXI ``*valid`` output and every AXI ``*ready`` output is low,
-* ``s_apb_pready`` is low, so no APB transfer completes,
-* every channel holds all ``ce_n`` high, ``we_n`` and ``re_n`` high, ``cle``
-  and ``ale`` low, and ``dq_oe`` and ``dqs_oe`` low,
-* ``irq`` is low.
+* ``s_apb_pready`` is low, so no APB transfer completes.
+
+From the first rising edge of ``clk`` with ``rst_n`` low, every channel holds
+all ``ce_n`` high, ``we_n`` and ``re_n`` high, ``cle`` and ``ale`` low, and
+``dq_oe`` and ``dqs_oe`` low, and ``irq`` is low. These outputs come from
+flops, so in the first cycle of a reset they still show the state before it.
 
 In the first cycle after ``rst_n`` rises the APB port accepts a transfer, and
 the registers hold their reset values. No command is fetched until
@@ -737,6 +739,10 @@ AXI error on completion write         completion ring stops (CQ_CTRL.STOPPED),
                                       set, entries from CQ_TAIL on written
                                       again once STOPPED is cleared
 illegal descriptor                    INVALID
+read of an erased page                not recognised as erased. UNCORR, after
+                                      recovery where that is on. With NO_CRC
+                                      the decoder can reach some codeword,
+                                      so data and status are free
 ===================================== =========================================
 
 Channel soft reset

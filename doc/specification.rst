@@ -137,8 +137,9 @@ decoder. When that fails too and the read names its stripe (the XOR flag
 and the stripe's dies in the descriptor), rr rebuilds the codeword from the
 other members and the parity page and checks the result's CRCs. Only then
 is the codeword reported uncorrectable. Recovery reads are the highest class
-of their LUN. Recovery reads are not yet held by the read-after-program
-rule, and REGEN_PARITY is not built.
+of their LUN, and they wait under the read-after-program and read-after-erase
+holds like a host read. A REGEN_PARITY goes from sched to rr, which reads the
+stripe's other members and rebuilds the parity in their XOR context.
 
 Scheduler rules
 ===============

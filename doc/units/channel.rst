@@ -369,8 +369,9 @@ read eight bytes long, and ``mnf_seq_train`` marks a bit as passing at ``t``
 when it is right in all eight bytes. Each bit keeps the longest run of passing
 taps, and the first such run wins a tie. After the last tap a bit with a
 window is driven at ``start + (length - 1) / 2`` of its run, which for a
-window of 7 to 9 gives 8. A bit without a window keeps its ``CH_DLY_TAP``
-value, and ``CH_TRAIN`` bits 7:0 show the bits that found one.
+window of 7 to 9 gives 8. A bit without a window takes the value last
+written to ``CH_DLY_TAP`` (0 after reset), not its tap from an earlier TRAIN,
+and ``CH_TRAIN`` bits 7:0 show the bits that found one.
 
 The sweep runs on the target named by the TRAIN, and ``CH_TRAIN`` keeps a
 result for each target. A TRAIN in which all eight bits found a window sets
@@ -661,8 +662,6 @@ the channel comes back to NV-DDR3 and carries traffic.
 Not built
 =========
 
-* The ``LEVEL`` field of a read is not used, so a read-offset level must be
-  set by a separate LUN Set Features.
 * Per-target interface modes. Every target of a channel is in the channel's
   mode, which holds because FFh changes no mode in NV-DDR3 and only
   MODE_SW and the channel reset change it, always on every target.

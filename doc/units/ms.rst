@@ -72,8 +72,9 @@ hard decision (1 means the bit is more likely a 1) and bits 1 to 0 are a
 confidence ``m`` from 0 to 3. With thresholds ordered as above, index 0 is a
 confident 0, index 4 a weak 0, index 5 a weak 1 and index 7 a confident 1, and
 the other four indices only occur on a noisy read. The table is free, so
-firmware decides every mapping. For example, ``0x7c8503`` gives indices 0 and
-7 confidence 3 and indices 4 and 5 confidence 1.
+firmware decides every mapping. For example, ``0xE29003`` makes index 0 a
+confident 0 (entry 3), index 4 a weak 0 (1), index 5 a weak 1 (5) and index 7
+a confident 1 (7).
 
 The decoder turns the entry into the starting posterior
 

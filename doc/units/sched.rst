@@ -73,13 +73,13 @@ TRAIN              other    ``TRAIN``
 MOVE               write    ``PROGRAM``      in the destination LUN's lists,
                                              staged from its relocation slot
                                              (see the Relocation section)
-REGEN_PARITY       none     none             not built yet, the token is
-                                             dropped
+REGEN_PARITY       none     none             handed to rr on ``rgn``
 ================== ======== ================ ==================================
 
 The LUN of a token is ``{CH, TGT, LUNSEL}``, which is the LUN number of the
-interface document. Every LUN operation carries ``PURPOSE`` host and
-``LEVEL`` 0. ``CACHE`` is set only on a read that continues a cache read
+interface document. A LUN operation of a token carries ``PURPOSE`` host and
+``LEVEL`` 0, and recovery and move source reads carry their own (see
+`Recovery reads`_). ``CACHE`` is set only on a read that continues a cache read
 chain (see `Cache read`_).
 
 Pipeline
@@ -756,11 +756,6 @@ group runs from ``fin_lun`` (``s2_lun_reg``) through the 128-way select of
 the recovery and move flags, the hazard row's entry search, the overflow
 count of a write token without an entry and the claim compare of
 ``u_look_rcv`` into ``lun_rcv_held`` (120 endpoints, -741 ps in total).
-
-Not built yet
-=============
-
-REGEN_PARITY tokens are not built (dropped, and the checker fails on them).
 
 Trace
 =====
