@@ -894,6 +894,71 @@ detailed placement (DPL-0036): 87 cells of the spill FIFO's macro wrapper
 could not be placed at a utilization of 30 %. mnf_rr has not been laid out
 again.
 
+Blocks without a layout
+-----------------------
+
+``make pnr`` lays out mnf_q, mnf_xor and mnf_rr at full size, and none of the
+three has a finished layout. mnf_sched, mnf_chan, mnf_buf, mnf_ms, mnf_enc and
+mnf_bf hold nearly all of the cells and are not in ``PNR_BLOCKS``, so they
+are never laid out. mnf_bf, mnf_enc and mnf_ms have reduced-size parameters
+(``CIRC`` and ``LANES``), and no layout at a reduced size has finished.
+mnf_sched, mnf_chan and mnf_buf have no reduced size and no split for a
+layout unit by unit. No block therefore has a routed layout, and the release
+check of ``make pnr`` is not met.
+
+Port budgets between blocks
+---------------------------
+
+``syn/constraint.sdc`` gives every input and output a maximum delay of 30 % of
+the period. A path that leaves one block and enters another may then use
+70 % of the period inside each, 140 % in all, and more through a block with a
+combinational path from input to output (``lop_ready`` of mnf_seq,
+``cwl_ready`` of mnf_rr, ``tok_ready`` of mnf_sched). There is no
+``set_load``, ``set_driving_cell`` or input transition, so outputs are timed
+unloaded and inputs ideally driven. The minimum input delay is 10 % (250 ps,
+a slow-corner clock tree of the neighbouring block) at both corners, while
+the minimum output delay is 2 %, so nothing makes a block's outputs keep the
+premise of its neighbour's inputs. ``syn/sta.tcl`` times the linked top for
+setup only and with ideal clocks, so no run checks hold between blocks.
+
+The budgets were set for each block alone. Budgets that sum to one period
+across every boundary, or a checked rule that boundary outputs are
+registered, need every boundary path classified, and that has not been
+done. Until then the slacks of a block alone hold only under the 30 %
+premise, and hold between blocks is not checked at all.
+
+No run of the synthesized netlist
+---------------------------------
+
+No target builds a netlist fit for simulation, runs a top-level test on it,
+or starts it from X in Icarus to check that every control output is known
+after reset. The only top netlist links one mnf_chan built with ``CHANNEL`` 0
+for all eight channels, with the parameters stripped from the instances,
+which is fit for timing only. A netlist with every channel built with its own
+parameters has not been made, so neither release check on the synthesized
+netlist has been run.
+
+BF figure of use case 1
+-----------------------
+
+Use case 1 asks for at most 288 busy cycles per codeword on each BF decoder
+at RBER 2e-3. ``make uc1`` runs ``uc1_bf`` for it, the use case 1 traffic at
+RBER 2e-3 with the real buffer behind the decoders, judged per decoder. That
+run has not finished on this revision, so the figure is not measured with the
+real buffer. The only figure at RBER 2e-3 is that of the unit bench
+(167.2 cycles in ``tb_bf``, whose buffer takes every result at once).
+
+Channel reset in use case 6
+---------------------------
+
+``make uc6`` resets one channel, picked by the seed, with ``CH_CTRL.RESET``
+20,000 cycles into the NV-DDR3 traffic. At d449a7c seeds 601 to 603 pass.
+The reset aborts 7 of 8, 3 of 4 and 7 of 8 of the channel's commands in
+flight, and every command of the other seven channels completes OK as
+predicted. Use case 6 still counts as missed while the staging hang of
+``ver_reset_random`` seed 815 stands, because there a reset of one channel
+leaves a staging job of another channel that never ends.
+
 Module size
 -----------
 

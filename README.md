@@ -93,14 +93,14 @@ described in `doc/dv/ci.rst`.
 | `make mutants-eqy` | the equivalence proofs of the mutant rows that no test can kill (outside CI; `EQY_ROWS` picks the rows) |
 | `make formal` | the SymbiYosys proofs of `formal/`, described in `doc/dv/formal.rst` |
 | `make model` | the three Murphi models of the scheduler (outside CI, needs rumur) |
-| `make uc1` | use case 1, a 2 ms run of random reads over all 128 LUNs (outside CI) |
+| `make uc1` | use case 1, two 2 ms runs of random reads over all 128 LUNs side by side, `uc1` at RBER 1e-3 for the throughput and `uc1_bf` at RBER 2e-3 for the BF decoders' busy cycles (outside CI) |
 | `make uc2`, `make uc3` | use case 2 and the three mixes of use case 3 (outside CI) |
 | `make uc4` | use case 4, the soft decoder's frame error rate against NumPy min-sum (outside CI) |
 | `make uc5` | use case 5, 256 moves over all LUNs at RBER 1e-3 with every destination read back (outside CI) |
-| `make uc6` | use case 6, bring-up from random state and traffic on seeds 601 to 603 (outside CI) |
+| `make uc6` | use case 6, bring-up from random state, traffic and a channel reset in mid-traffic on seeds 601 to 603 (outside CI) |
 | `make random-long` | a longer run of the random mixed test (outside CI) |
 | `make synth` | ORFS synthesis of every block alone and of the top with the blocks as black boxes, then slow-corner timing before placement of each block and of the linked top (outside CI); `make syn-<block>` and `make sta-mnf_top` run one step |
-| `make pnr` | the stock ORFS flow from synthesis through detailed route of each block of `PNR_BLOCKS`, then `scripts/pnr_report.py` on its reports (outside CI); `make pnr-<block>` lays out one block |
+| `make pnr` | the stock ORFS flow from synthesis through detailed route of each block of `PNR_BLOCKS` (mnf_q, mnf_xor and mnf_rr), then `scripts/pnr_report.py` on its reports, failing on negative slack, DRC, antenna violations or unrouted nets (outside CI); `make pnr-<block>` lays out one block |
 
 Every top-level test brings the channels up in SDR, trains them, switches
 them to NV-DDR3 and runs there, except `apb_regs`, `sdr_program_read` and
@@ -119,22 +119,23 @@ make target before it is quoted.
 | --- | --- | --- | --- | --- |
 | Use case 1 user throughput over the last 1.5 ms of a 2 ms run | at least 10.2 GB/s | 10.14 GB/s at seed 201, missed | 6c440bb | `make uc1` |
 | Decoder busy cycles per codeword in use case 1 (RBER 1e-3) | | 276.7 and 275.2 for the two BF decoders | ec555c4 | `make uc1` |
-| BF decoder cycles per codeword at RBER 2e-3, jobs back to back | at most 288 | 167.2 | a2b496a | `make test-units` (`tb_bf`) |
-| BF decoder cycles per codeword at RBER 1e-3 | | 154.4 | a2b496a | `make test-units` (`tb_bf`) |
-| Bus time of a page read beside its data, NV-DDR3, idle channel | at most 0.9 us | 727.5 ns (291 cycles) | 89ebf9d | `make test-top` (`ddr_read_bus_time`) |
+| BF decoder busy cycles per codeword in use case 1 at RBER 2e-3, real buffer behind the decoders | at most 288 each | not measured with the real buffer | d449a7c | `make uc1` (`uc1_bf`, seed 202) |
+| BF decoder cycles per codeword at RBER 2e-3 in the unit bench, jobs back to back and every result taken at once | | 167.2, unit bench only | a2b496a | `make test-units` (`tb_bf`) |
+| BF decoder cycles per codeword at RBER 1e-3 in the unit bench | | 154.4, unit bench only | a2b496a | `make test-units` (`tb_bf`) |
+| Bus time of a page read beside its data, NV-DDR3, idle channel | at most 0.9 us | 727.5 ns (291 cycles), not measured since 89ebf9d | 89ebf9d | `make test-top` (`ddr_read_bus_time`) |
 | Encoder cycles per page, jobs back to back | | 529 | a2b496a | `make test-units` (`tb_enc`) |
-| Min-sum decoder cycles for 20 iterations | at most 11,600 (29 us) | 11,534 (28.8 us) | f198ecc | `make test-units` (`tb_ms`) |
+| Min-sum decoder cycles for 20 iterations | at most 11,600 (29 us) | 11,534 (28.8 us) in the unit bench, not measured since f198ecc | f198ecc | `make test-units` (`tb_ms`) |
 | Use case 2 write throughput | at least 9.37 GB/s | 7.13 GB/s at seed 301, missed | 90109c6 | `make uc2` |
 | Use case 3 p99 read completion (1:64:64, 1:64:256, 1:64:512) | at most 150 us | 190.8, 227.8 and 393.4 us at seeds 331, 332 and 333, missed | 6c440bb | `make uc3` (first seed of each mix) |
 | Use case 3 write throughput against use case 2 | at least 70 % | 112 %, 87 % and 66.8 % of 7.13 GB/s, so 1:64:512 misses | 6c440bb | `make uc3` (first seed of each mix) |
-| Use case 3 read bus time, the read's own cycles on the pins | at most 0.9 us | 0.84, 0.72 and 0.64 us | 6c440bb | `make uc3` (first seed of each mix) |
-| AXI bursts outstanding with B or R held, writes and reads | at most 32 each | 32 and 32 | 2a49c27 | `make test-top` (`axi_write_limit`, `axi_read_limit`) |
+| Use case 3 read bus time, the read's own cycles on the pins | at most 0.9 us | 0.84, 0.72 and 0.64 us, cache reads and some others not counted | 6c440bb | `make uc3` (first seed of each mix) |
+| AXI bursts outstanding with B or R held, writes and reads | at most 32 each | 32 and 32, not measured since 2a49c27 | 2a49c27 | `make test-top` (`axi_write_limit`, `axi_read_limit`) |
 | Rebuild of one codeword of a 32-die stripe, first member read to completion | | 54,989 cycles (137.5 us), up to four member reads at once | 440fb15 | `make test-top` (`rbld_stripe32`) |
-| Use case 5, 256 moves over all LUNs at RBER 1e-3 | destination decodes to the source, no AXI data beats | every destination as predicted, 0 data beats, 0.70 GB/s | 950c42c | `make uc5` |
-| Soft decoder frame error rate at RBER 1.1e-2, 1.2e-2 and 1.3e-2 | at most twice NumPy min-sum | 1.07, 1.13 and 1.06 times NumPy | f198ecc | `make uc4` |
-| Use case 6, bring-up from random state, then traffic | pass on several seeds | seeds 601, 602 and 603 pass | ed7743d | `make uc6` |
+| Use case 5, 256 moves over all LUNs at RBER 1e-3 | destination decodes to the source, no AXI data beats | every destination as predicted, 0 data beats, 0.70 GB/s, not rerun since 950c42c | 950c42c | `make uc5` |
+| Soft decoder frame error rate at RBER 1.1e-2, 1.2e-2 and 1.3e-2 | at most twice NumPy min-sum | 1.07, 1.13 and 1.06 times NumPy, mnf_ms alone in `tb_ms`, not rerun since f198ecc | f198ecc | `make uc4` |
+| Use case 6, bring-up from random state, traffic and a channel reset in mid-traffic | pass on several seeds, the reset channel's commands aborted with status and the other seven unaffected | seeds 601, 602 and 603 pass (the reset aborts 7 of 8, 3 of 4 and 7 of 8 commands in flight), missed while the staging hang of `ver_reset_random` seed 815 stands | d449a7c | `make uc6` |
 | Line and branch coverage of `rtl/` | at least 90 % each | 99.2 % of lines (5,564 of 5,609), 98.0 % of branches (3,182 of 3,248), 62 of 62 cover points | 46ad2da | `make coverage` |
-| Testbench speed, four top-level runs side by side | 2 ms run under 30 minutes | about 5,800 cycles a second | fdd5032 | `make uc1` |
+| Testbench speed, four top-level runs side by side | 2 ms run under 30 minutes | about 5,800 cycles a second, not measured since fdd5032 | fdd5032 | `make uc1` |
 | Whole top at 400 MHz, slow corner, before placement | no negative slack | -356.7 ps, TNS -477 ns, missed | c4ebdbf | `make synth` |
 | Mutant rows killed, proved equivalent or waived | every row, at most two waived | 35 of 41 killed, 6 proved equivalent, none waived or survived | 46ad2da | `make mutants` |
 
@@ -147,7 +148,7 @@ Use case 5 has not been run since 950c42c.
 `make synth` synthesizes every block alone with the ORFS Yosys step and then
 the top with the blocks as black boxes. OpenSTA links the top with every
 block netlist and times the whole hierarchy at the slow corner and 400 MHz.
-A block timed alone sees the SDC's port delays of 30 % of the period. There
+A block timed alone sees the SDC's port delays of 30 % of the period, which do not add up across a boundary (see Port budgets between blocks in the known issues). There
 is no wire load, so every slack before placement is optimistic. The eight
 channels share one mnf_chan netlist built with `CHANNEL` 0. The reports are
 in `build/synth/<block>.timing.rpt`.
@@ -186,11 +187,21 @@ mnf_ms). A reduced build does not decode or encode the product's code.
 ### Layout
 
 `make pnr-<block>` runs the stock ORFS flow on one block at full size and
-400 MHz, with the corners WC and BC, and `scripts/pnr_report.py` then prints
-setup and hold slack at both corners, the TNS, core area and utilization,
-DRC and antenna counts and power. A figure that the flow's reports do not
-give per corner is timed by `syn/pnr_corners.tcl` on the routed netlist and
-its parasitics.
+400 MHz, with the corners WC and BC (`PNR_PARAMS` sets reduced-size
+parameters, for example `PNR_PARAMS="CIRC 32"`). `scripts/pnr_report.py` then
+loads the final database with its extracted parasitics through
+`syn/pnr_corners.tcl`, prints setup and hold slack and the number of
+endpoints at negative slack at both corners, the flow's TNS, DRC and antenna
+counts, the signal nets without a wire, area and power, and fails the target
+on any negative slack, DRC or antenna violation, unrouted net, missing
+parasitics or missing report.
+
+`make pnr` lays out mnf_q, mnf_xor and mnf_rr at full size, and none of the
+three has a finished layout. mnf_sched, mnf_chan, mnf_buf, mnf_ms, mnf_enc and
+mnf_bf, which hold nearly all of the cells, have no layout at all. None of
+them is in `PNR_BLOCKS`, and no reduced-size layout of mnf_bf, mnf_enc
+(`CIRC 32`) or mnf_ms (`LANES 32`) has finished. mnf_sched, mnf_chan and
+mnf_buf have no reduced-size parameters.
 
 | Block | Result | Revision | Make target |
 | --- | --- | --- | --- |
@@ -239,4 +250,9 @@ under the same title.
 | Murphi pipeline model time | `make model` stopped at its 900 s limit on a loaded machine |
 | Layout of mnf_q | no finished run, the part-count path since registered |
 | Layout of mnf_xor and mnf_rr | first runs stopped in clock tree synthesis and detailed placement |
+| Blocks without a layout | six of nine blocks, nearly all of the cells, are never laid out, and the other three have no finished layout |
+| Port budgets between blocks | every port gets 30 % of the period, so a path across two blocks may take 140 %, no port load or drive, and no hold check of the assembled top |
+| No run of the synthesized netlist | no target simulates a netlist or checks in Icarus that control outputs leave reset known |
+| BF figure of use case 1 | the 2e-3 figure with the real buffer is not measured, only the unit bench's 167.2 cycles |
+| Channel reset in use case 6 | `make uc6` resets one channel in mid-traffic and passes, missed while the staging hang of `ver_reset_random` seed 815 stands |
 | Module size | five modules are past 600 lines, `mnf_top` only by its port lists |
