@@ -141,15 +141,16 @@ make target before it is quoted.
 
 6c440bb has the RTL of 90109c6 with the perf monitor's pin classes. The use
 case 3 rows come from one seed of each mix, not the six runs of `make uc3`.
-Use case 5 has not been run since 950c42c.
 
 ### Synthesis
 
 `make synth` synthesizes every block alone with the ORFS Yosys step and then
 the top with the blocks as black boxes. OpenSTA links the top with every
 block netlist and times the whole hierarchy at the slow corner and 400 MHz.
-A block timed alone sees the SDC's port delays of 30 % of the period, which do not add up across a boundary (see Port budgets between blocks in the known issues). There
-is no wire load, so every slack before placement is optimistic. The eight
+A block timed alone sees the SDC's port delays of 30 % of the period, which
+do not add up across a boundary (see Port budgets between blocks in the
+known issues). There is no wire load, so every slack before placement is
+optimistic. The eight
 channels share one mnf_chan netlist built with `CHANNEL` 0. The reports are
 in `build/synth/<block>.timing.rpt`.
 
