@@ -938,16 +938,6 @@ which is fit for timing only. A netlist with every channel built with its own
 parameters has not been made, so neither release check on the synthesized
 netlist has been run.
 
-BF figure of use case 1
------------------------
-
-Use case 1 asks for at most 288 busy cycles per codeword on each BF decoder
-at RBER 2e-3. ``make uc1`` runs ``uc1_bf`` for it, the use case 1 traffic at
-RBER 2e-3 with the real buffer behind the decoders, judged per decoder. That
-run has not finished on this revision, so the figure is not measured with the
-real buffer. The only figure at RBER 2e-3 is that of the unit bench
-(167.2 cycles in ``tb_bf``, whose buffer takes every result at once).
-
 Channel reset in use case 6
 ---------------------------
 

@@ -119,7 +119,7 @@ make target before it is quoted.
 | --- | --- | --- | --- | --- |
 | Use case 1 user throughput over the last 1.5 ms of a 2 ms run | at least 10.2 GB/s | 10.14 GB/s at seed 201, missed | 6c440bb | `make uc1` |
 | Decoder busy cycles per codeword in use case 1 (RBER 1e-3) | | 276.7 and 275.2 for the two BF decoders | ec555c4 | `make uc1` |
-| BF decoder busy cycles per codeword in use case 1 at RBER 2e-3, real buffer behind the decoders | at most 288 each | not measured with the real buffer | d449a7c | `make uc1` (`uc1_bf`, seed 202) |
+| BF decoder busy cycles per codeword in use case 1 at RBER 2e-3, real buffer behind the decoders | at most 288 each | 286.6 and 286.8 at seed 202 over 2,428 and 2,420 codewords | d449a7c | `make uc1` (`uc1_bf`, seed 202) |
 | BF decoder cycles per codeword at RBER 2e-3 in the unit bench, jobs back to back and every result taken at once | | 167.2, unit bench only | a2b496a | `make test-units` (`tb_bf`) |
 | BF decoder cycles per codeword at RBER 1e-3 in the unit bench | | 154.4, unit bench only | a2b496a | `make test-units` (`tb_bf`) |
 | Bus time of a page read beside its data, NV-DDR3, idle channel | at most 0.9 us | 727.5 ns (291 cycles), not measured since 89ebf9d | 89ebf9d | `make test-top` (`ddr_read_bus_time`) |
@@ -254,6 +254,5 @@ under the same title.
 | Blocks without a layout | six of nine blocks, nearly all of the cells, are never laid out, and the other three have no finished layout |
 | Port budgets between blocks | every port gets 30 % of the period, so a path across two blocks may take 140 %, no port load or drive, and no hold check of the assembled top |
 | No run of the synthesized netlist | no target simulates a netlist or checks in Icarus that control outputs leave reset known |
-| BF figure of use case 1 | the 2e-3 figure with the real buffer is not measured, only the unit bench's 167.2 cycles |
 | Channel reset in use case 6 | `make uc6` resets one channel in mid-traffic and passes, missed while the staging hang of `ver_reset_random` seed 815 stands |
 | Module size | five modules are past 600 lines, `mnf_top` only by its port lists |
