@@ -337,7 +337,7 @@
   // that traffic.
   localparam bit [31:0] UC6_DDR_FEATURE = 32'h0000_0020;
 
-  // Every channel has its programs in tPROG by then
+  // Well inside the tPROG (120,000 cycles) of the first programs
   localparam int UC6_RESET_DELAY = 20_000;
 
   task automatic test_uc6();
