@@ -202,11 +202,20 @@ module mnf_buf_xbar_chk #(
     assert property ($onehot0(grant[g*NPORT+:NPORT]));
   end
 
+  // Cycles since reset, so that the return check never reaches back past it
+  int cycles_out_of_reset;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) cycles_out_of_reset <= 0;
+    else if (cycles_out_of_reset < `MNF_BUF_RD_LAT) cycles_out_of_reset <= cycles_out_of_reset + 1;
+  end
+
   for (genvar p = 0; p < NPORT; p++) begin : g_port
     a_read_returns :
     assert property (s_req_ready[p] && !s_req_we[p] |-> ##`MNF_BUF_RD_LAT s_rsp_valid[p]);
     a_return_asked :
-    assert property (s_rsp_valid[p] |-> $past(s_req_ready[p] && !s_req_we[p], `MNF_BUF_RD_LAT));
+    assert property (s_rsp_valid[p] && cycles_out_of_reset == `MNF_BUF_RD_LAT |->
+                     $past(s_req_ready[p] && !s_req_we[p], `MNF_BUF_RD_LAT));
   end
 
 endmodule

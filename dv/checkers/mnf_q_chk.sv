@@ -59,15 +59,17 @@ module mnf_q_chk (
 
   always_ff @(posedge clk) begin
     reset_held  <= !rst_n;
-    tok_stalled <= tok_valid && !tok_ready;
-    fch_stalled <= fch_valid && !fch_ready;
-    cwr_stalled <= cwr_valid && !cwr_ready;
-    cwd_stalled <= cwd_valid && !cwd_ready;
+    // A reset edge clears the flags, because the handshake sampled there may
+    // be from before the reset
+    tok_stalled <= rst_n && tok_valid && !tok_ready;
+    fch_stalled <= rst_n && fch_valid && !fch_ready;
+    cwr_stalled <= rst_n && cwr_valid && !cwr_ready;
+    cwd_stalled <= rst_n && cwd_valid && !cwd_ready;
     tok_data_q  <= tok_data;
     fch_q       <= {fch_addr, fch_len, fch_id};
     cwr_q       <= {cwr_addr, cwr_len, cwr_id};
     cwd_q       <= {cwd_data, cwd_last};
-    lkp_taken   <= lkp_valid && lkp_ready;
+    lkp_taken   <= rst_n && lkp_valid && lkp_ready;
   end
 
   // Nothing moves from the second cycle of reset on, because the first
@@ -157,7 +159,8 @@ module mnf_q_chk (
   end
 
   a_cq_stopped_issue :
-  assert property (@(posedge clk) disable iff (!rst_n) cwr_new |-> !$past(cq_stopped) && !$past(cq_err));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cwr_new && $past(rst_n) |-> !$past(cq_stopped) && !$past(cq_err));
   a_cq_rewrite_at_tail :
   assert property (@(posedge clk) disable iff (!rst_n) cwr_new && stop_pending |-> cwr_addr == tail_addr)
   else $error("first completion burst after a stop at %h, CQ_TAIL %0d", cwr_addr, cq_tail);

@@ -215,8 +215,18 @@ module mnf_rr_chk (
                      prt_data[`MNF_PRT_STATUS] == `MNF_ST_TIMEOUT ||
                      prt_data[`MNF_PRT_STATUS] == `MNF_ST_LUN_FAILED)));
   a_reset_done_needs_request :
-  assert property ((ch_reset_done & ~$past(ch_reset_req)) == '0);
+  assert property ($past(rst_n) |-> (ch_reset_done & ~$past(ch_reset_req)) == '0);
   // Rebuild accumulator and stripe lookup
+  //
+  // The latency check starts once the read latency has passed since reset,
+  // because before that $past returns values from before a short reset.
+  int cycles_out_of_reset;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) cycles_out_of_reset <= 0;
+    else if (cycles_out_of_reset < `MNF_BUF_RD_LAT) cycles_out_of_reset <= cycles_out_of_reset + 1;
+  end
+
   a_rr_req_hold :
   assert property (rr_req_valid && !rr_req_ready |=> rr_req_valid && $stable(rr_req_we) &&
                    $stable(rr_req_addr));
@@ -229,13 +239,13 @@ module mnf_rr_chk (
   a_rr_write_accumulator :
   assert property (rr_req_valid && rr_req_we |-> rr_req_addr >= `MNF_REG_RBLD_BASE || regen_addr || reloc_addr);
   a_rr_rsp_latency :
-  assert property (rr_rsp_valid == $past(
+  assert property (cycles_out_of_reset == `MNF_BUF_RD_LAT |-> rr_rsp_valid == $past(
       rr_req_valid && rr_req_ready && !rr_req_we, `MNF_BUF_RD_LAT
   ));
   a_rlk_hold :
   assert property (rlk_valid && !rlk_ready |=> rlk_valid && $stable(rlk_tag));
   a_rlr_answers :
-  assert property (rlr_valid == $past(rlk_valid && rlk_ready));
+  assert property ($past(rst_n) |-> rlr_valid == $past(rlk_valid && rlk_ready));
   a_no_orphan_recovery_read :
   assert property (!orphan_take);
 

@@ -110,7 +110,7 @@ module mnf_seq_chk (
   a_re_selected :
   assert property (phy_re_n != 4'hf |-> phy_ce_n != 8'hff);
   a_ce_quiet :
-  assert property (phy_ce_n != $past(
+  assert property ($past(rst_n) && phy_ce_n != $past(
       phy_ce_n
   ) |-> phy_we_n == 4'hf && phy_re_n == 4'hf && $past(
       phy_we_n
