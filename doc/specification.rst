@@ -304,10 +304,17 @@ They assume the worst case of every queue in front of the wait, not a typical
 one, and they only have to be finite and known.
 
 Two quantities outside the block enter the bounds. Host memory is assumed to
-answer every AXI request within ``L`` = 4,000 cycles (10 us) and to take or
-give at least one beat every two cycles. A test that holds the host longer
-on purpose raises ``L`` by its hold (``axi_write_stall`` holds W for 40,000
-cycles). A page moves over the bus in ``P``
+answer every AXI request within ``L`` cycles and to take or give at least one
+beat every two cycles. AXI sets no limit on how long host memory may hold a
+ready or a response, so ``L`` is 4,000 cycles (10 us) plus the longest host
+wait the checker has seen since reset. A host wait is a run of cycles in
+which an AW, W or AR beat is offered and not taken, a write burst with its
+address and last beat taken has no ``BVALID``, or a read is open without
+``RVALID``. For example, when host memory holds ``WREADY`` low for 25,000
+cycles, ``L`` grows to 29,000 during the hold and the DMA-out bound ``D`` to
+66,640, so the stall fires no assertion. During a hang inside the block the
+host waits on nothing, so ``L`` stays where it was and the hang still exceeds
+its bound. A page moves over the bus in ``P``
 cycles, which is 4,608 in NV-DDR3 (four bytes a cycle) and 18,432 times the
 larger of ``tWP + tWH`` and ``tRP + tREH`` of the SDR set in SDR. From these
 we define the channel share ``S = 16 (P + L)``, the time in which every LUN

@@ -61,11 +61,22 @@ module mnf_wait_chk (
     input logic                         prt_rr_valid,
     input logic                         prt_rr_ready,
     input logic [       `MNF_PRT_W-1:0] prt_rr_data,
-    input logic [       `MNF_DMO_W-1:0] dmo_data
+    input logic [       `MNF_DMO_W-1:0] dmo_data,
+    input logic                         m_axi_awvalid,
+    input logic                         m_axi_awready,
+    input logic                         m_axi_wvalid,
+    input logic                         m_axi_wready,
+    input logic                         m_axi_wlast,
+    input logic                         m_axi_bvalid,
+    input logic                         m_axi_bready,
+    input logic                         m_axi_arvalid,
+    input logic                         m_axi_arready,
+    input logic                         m_axi_rvalid,
+    input logic                         m_axi_rready,
+    input logic                         m_axi_rlast
 );
 
-  // Host memory assumed by the bounds: an answer within 4,000 cycles
-  // A test that holds the host longer on purpose raises this to match
+  // Host latency L. The bounds add the longest host wait seen since reset.
   longint host_latency = 4000;
   localparam longint PAGE_BYTES = 18432;
   localparam longint DDR_PAGE_CYCLES = PAGE_BYTES / 4;
@@ -102,6 +113,52 @@ module mnf_wait_chk (
 
   longint now;
 
+  function automatic longint later(longint a, longint b);
+    return a > b ? a : b;
+  endfunction
+
+  // Host waits. An AW, W or AR beat waits while it is not taken, and the
+  // host owes a B once a burst has its address and last beat in, and an R
+  // while a read is open. Only the host can end these waits, so any length
+  // is legal, and the bounds grow with the longest one.
+  longint aw_wait;
+  longint w_wait;
+  longint ar_wait;
+  longint b_wait;
+  longint r_wait;
+  longint host_wait_longest;
+  int     writes_addressed;
+  int     writes_sent;
+  int     reads_open;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_wait <= 0;
+      w_wait <= 0;
+      ar_wait <= 0;
+      b_wait <= 0;
+      r_wait <= 0;
+      host_wait_longest <= 0;
+      writes_addressed <= 0;
+      writes_sent <= 0;
+      reads_open <= 0;
+    end else begin
+      aw_wait <= m_axi_awvalid && !m_axi_awready ? aw_wait + 1 : 0;
+      w_wait <= m_axi_wvalid && !m_axi_wready ? w_wait + 1 : 0;
+      ar_wait <= m_axi_arvalid && !m_axi_arready ? ar_wait + 1 : 0;
+      b_wait <= writes_addressed > 0 && writes_sent > 0 && !m_axi_bvalid ? b_wait + 1 : 0;
+      r_wait <= reads_open > 0 && !m_axi_rvalid ? r_wait + 1 : 0;
+      host_wait_longest <= later(later(host_wait_longest, later(aw_wait, w_wait)),
+                                 later(ar_wait, later(b_wait, r_wait)));
+      writes_addressed <= writes_addressed + int'(m_axi_awvalid && m_axi_awready) -
+          int'(m_axi_bvalid && m_axi_bready);
+      writes_sent <= writes_sent + int'(m_axi_wvalid && m_axi_wready && m_axi_wlast) -
+          int'(m_axi_bvalid && m_axi_bready);
+      reads_open <= reads_open + int'(m_axi_arvalid && m_axi_arready) -
+          int'(m_axi_rvalid && m_axi_rready && m_axi_rlast);
+    end
+  end
+
   // Bounds, from the registers as they stand
   longint page_cycles[8];
   longint bus_share[8];
@@ -115,12 +172,14 @@ module mnf_wait_chk (
   longint recovery_bound;
 
   always_comb begin
+    longint latency;
     longint lun_busy;
     longint suspend_factor;
     longint sdr_byte;
     longint sdr_write;
     longint sdr_read;
     longint ms_iter;
+    latency = host_latency + host_wait_longest;
     lun_busy = longint'(cfg_ltim[`MNF_LTIM_TIMEOUT]) + longint'(cfg_ltim[`MNF_LTIM_POLL]);
     suspend_factor = 1 + longint'(cfg_sched[`MNF_SCFG_SUSP_MAX]) * longint'(cfg_sched[`MNF_SCFG_SUSP_RDS]);
     sdr_write = longint'(cfg_tim_sdr[`MNF_TIM_TWP]) + longint'(cfg_tim_sdr[`MNF_TIM_TWH]);
@@ -129,13 +188,13 @@ module mnf_wait_chk (
     ms_iter = cfg_ms_max_iter > 5'd20 ? 20 : longint'(cfg_ms_max_iter);
     bf_bound = 16 * (144 + 132) + 39 * longint'(cfg_bf_max_iter) + 64;
     ms_bound = 16 * (432 + 132) + 564 * ms_iter + 400;
-    dma_bound = 2 * host_latency + 2 * AXI_IDS * 144;
+    dma_bound = 2 * latency + 2 * AXI_IDS * 144;
     for (int c = 0; c < 8; c++) begin
       page_cycles[c] = ch_ddr[c] ? DDR_PAGE_CYCLES : PAGE_BYTES * sdr_byte;
-      bus_share[c] = 16 * (page_cycles[c] + host_latency);
+      bus_share[c] = 16 * (page_cycles[c] + latency);
       lun_op_bound[c] = suspend_factor * (lun_busy + bus_share[c]);
       unit_bound[c] = bus_share[c] + 32 * bf_bound + dma_bound;
-      staging_bound[c] = unit_bound[c] + 2 * host_latency + 2 * 528 + 4 * (132 + 60) + 2 * 576;
+      staging_bound[c] = unit_bound[c] + 2 * latency + 2 * 528 + 4 * (132 + 60) + 2 * 576;
       turn_bound[c] = 4 * lun_op_bound[c] + staging_bound[c];
     end
     recovery_bound = 0;
@@ -186,10 +245,6 @@ module mnf_wait_chk (
   string    late_what;
   longint   late_age;
   longint   late_bound;
-
-  function automatic longint later(longint a, longint b);
-    return a > b ? a : b;
-  endfunction
 
   task automatic start_parity_wait(int index);
     staging[index].start = now;
@@ -625,7 +680,19 @@ bind mnf_top mnf_wait_chk u_mnf_wait_chk (
     .prt_rr_valid   (prt_rr_valid),
     .prt_rr_ready   (prt_rr_ready),
     .prt_rr_data    (prt_rr_data),
-    .dmo_data       (dmo_data)
+    .dmo_data       (dmo_data),
+    .m_axi_awvalid  (m_axi_awvalid),
+    .m_axi_awready  (m_axi_awready),
+    .m_axi_wvalid   (m_axi_wvalid),
+    .m_axi_wready   (m_axi_wready),
+    .m_axi_wlast    (m_axi_wlast),
+    .m_axi_bvalid   (m_axi_bvalid),
+    .m_axi_bready   (m_axi_bready),
+    .m_axi_arvalid  (m_axi_arvalid),
+    .m_axi_arready  (m_axi_arready),
+    .m_axi_rvalid   (m_axi_rvalid),
+    .m_axi_rready   (m_axi_rready),
+    .m_axi_rlast    (m_axi_rlast)
 );
 
 // Landing queues of one channel
