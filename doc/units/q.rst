@@ -99,10 +99,11 @@ nothing behind the table read stalls.
 
 A descriptor is invalid when its opcode is not in the opcode table, a READ
 has an empty mask, a PROGRAM's mask is not 0xF, or any of the five pointers
-(metadata and the four scatter entries) has a nonzero bit in 4:0. Every
-pointer is checked whatever the opcode. An invalid descriptor gets a tag and
-its record, with count 0 and status INVALID, so it completes at once and
-sends no token.
+(metadata and the four scatter entries) has a nonzero bit in 4:0. The
+pointers are checked whatever the opcode, except the metadata pointer of a
+MOVE with the XOR flag, whose dwords 6 and 7 hold the source stripe. An
+invalid descriptor gets a tag and its record, with count 0 and status
+INVALID, so it completes at once and sends no token.
 
 Fetch errors
 ------------

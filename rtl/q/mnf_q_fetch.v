@@ -265,7 +265,10 @@ module mnf_q_fetch (
     endcase
   end
 
-  wire dsc_misaligned = (|dsc[192+:5]) || (|dsc[256+:5]) || (|dsc[320+:5]) || (|dsc[384+:5]) || (|dsc[448+:5]);
+  // A MOVE with XOR carries its source stripe where the metadata pointer would be
+  wire dsc_stripe_in_meta = (dsc_op == `MNF_OP_MOVE) && dsc_flags[`MNF_FLAG_XOR];
+  wire meta_misaligned = !dsc_stripe_in_meta && (|dsc[192+:5]);
+  wire dsc_misaligned = meta_misaligned || (|dsc[256+:5]) || (|dsc[320+:5]) || (|dsc[384+:5]) || (|dsc[448+:5]);
   wire dsc_is_read = (dsc_op == `MNF_OP_READ);
   wire dsc_invalid = !op_known || (dsc_is_read && (dsc_mask == 4'h0)) ||
       ((dsc_op == `MNF_OP_PROGRAM) && (dsc_mask != 4'hf)) || dsc_misaligned;
