@@ -221,7 +221,10 @@ granted since our own last poll or change column. Otherwise we send the
 random form, 00h, the next read's column and row, and 31h. 3Fh has no
 address either, so when the other LUN has had a phase since ours, the
 context first polls with 78h, which selects its LUN again, and holds the
-other LUN off the bus from that poll until the 3Fh is granted.
+other LUN off the bus from that poll until the 3Fh is granted. That poll is
+enough even when the other LUN left feature, parameter page or ID bytes
+open, because 3Fh needs only the LUN selection. The flag of ``mnf_seq``
+stays set in that case, and the page after the 3Fh goes out through 06h-E0h.
 
 For example, reads of rows 0x26000 to 0x26002 of one LUN, all codewords,
 give 00h-30h for 0x26000, 31h after its poll, the output of 0x26000, 31h

@@ -699,7 +699,11 @@ module mnf_seq_lun #(
     end else begin
       if (conf_ack) conf_pend_reg <= 1'b0;
 
-      if (sibling_grant) reselect_reg <= 1'b1;
+      // The 78h before 3Fh selects our LUN even when mnf_seq reports it as
+      // the other LUN's grant because feature bytes are open. 3Fh needs no
+      // more, so that poll clears the flag, or the close would wait forever.
+      if (grant && (state_reg == L_POLL_REQ) && close_poll) reselect_reg <= 1'b0;
+      else if (sibling_grant) reselect_reg <= 1'b1;
       else if (grant && ((state_reg == L_POLL_REQ) || ((state_reg == L_OCMD_REQ) && !out_plain)))
         reselect_reg <= 1'b0;
 
