@@ -153,6 +153,8 @@ module mnf_if (
   wire [`MNF_ITEM_W-1:0] item = (state_reg == S_IDLE) ? queue_data : cur_reg;
   wire [3:0] kind = item[`MNF_ITEM_KIND];
   wire [2:0] item_target = item[`MNF_ITEM_TGT];
+  // The CE_n gap that a mode item opens runs in the new mode
+  wire [7:0] mode_t_ch = item[`MNF_ITEM_DDR] ? cfg_tim_ddr[`MNF_TIM_TCH] : cfg_tim_sdr[`MNF_TIM_TCH];
   wire din_first = (kind == `MNF_IK_DINF) || item[`MNF_ITEM_FIRST];
   wire din_last = (kind == `MNF_IK_DINF) || item[`MNF_ITEM_LAST];
   wire dispatch = (state_reg == S_START) || ((state_reg == S_IDLE) && queue_valid);
@@ -369,7 +371,7 @@ module mnf_if (
                 end
               end
               `MNF_IK_MODE: begin
-                if (select_valid_reg) ch_left_reg <= span(cfg_tim_sdr[`MNF_TIM_TCH]);
+                if (select_valid_reg) ch_left_reg <= span(mode_t_ch);
                 select_valid_reg <= 1'b0;
                 ddr_reg          <= item[`MNF_ITEM_DDR];
                 state_reg        <= S_IDLE;

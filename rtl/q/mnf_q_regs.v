@@ -130,6 +130,7 @@ module mnf_q_regs (
 
   // Channels
   reg [31:0] dly_tap_reg[0:NCH-1];
+  reg [NCH-1:0] tap_written_reg;
   reg [NCH-1:0] reset_pend_reg;
   reg [NCH-1:0] reset_req_reg;
 
@@ -237,6 +238,25 @@ module mnf_q_regs (
 
   wire [NCH-1:0] reset_busy = reset_pend_reg | reset_req_reg;
 
+  // Taps in force
+  // A trained bit reads the channel's own tap and any other bit reads the
+  // register. A write that changes the register takes the channel a few
+  // cycles to hand its bits back, so until the channel shows no trained bit
+  // every bit reads the register.
+  reg [32*NCH-1:0] tap_in_force;
+  integer tap_ch;
+  integer tap_bit;
+
+  always @* begin
+    for (tap_ch = 0; tap_ch < NCH; tap_ch = tap_ch + 1) begin
+      for (tap_bit = 0; tap_bit < 8; tap_bit = tap_bit + 1) begin
+        if (ch_train_result[24*tap_ch+tap_bit] && !tap_written_reg[tap_ch])
+          tap_in_force[32*tap_ch+4*tap_bit+:4] = ch_dly_tap[32*tap_ch+4*tap_bit+:4];
+        else tap_in_force[32*tap_ch+4*tap_bit+:4] = dly_tap_reg[tap_ch][4*tap_bit+:4];
+      end
+    end
+  end
+
   reg hit;
   reg [31:0] rd_value;
   wire [31:0] written;
@@ -259,7 +279,7 @@ module mnf_q_regs (
       case (ch_off)
         4'h0: rd_value = {30'd0, ch_ddr[ch_idx], reset_busy[ch_idx]};
         4'h4: rd_value = {16'd0, ch_lun_failed[16*ch_idx+:16]};
-        4'h8: rd_value = ch_dly_tap[32*ch_idx+:32];
+        4'h8: rd_value = tap_in_force[32*ch_idx+:32];
         default: rd_value = {8'd0, ch_train_result[24*ch_idx+:24]};
       endcase
     end else if (in_tim_sdr) begin
@@ -329,9 +349,12 @@ module mnf_q_regs (
     end
   end
 
-  assign s_apb_pready  = pready_reg;
-  assign s_apb_prdata  = (pready_reg && !s_apb_pwrite) ? prdata_reg : 32'd0;
-  assign s_apb_pslverr = pready_reg && pslverr_reg;
+  // The reset clears pready_reg only at its first edge
+  wire apb_ready = pready_reg && rst_n;
+
+  assign s_apb_pready  = apb_ready;
+  assign s_apb_prdata  = (apb_ready && !s_apb_pwrite) ? prdata_reg : 32'd0;
+  assign s_apb_pslverr = apb_ready && pslverr_reg;
 
   // Write strobes per register
   // A write merges its strobes into the value read in the first access
@@ -396,6 +419,7 @@ module mnf_q_regs (
       susp_op_reg      <= 8'h61;
       resume_op_reg    <= 8'hd2;
       reset_pend_reg   <= {NCH{1'b0}};
+      tap_written_reg  <= {NCH{1'b0}};
       reset_req_reg    <= {NCH{1'b0}};
       mode_faddr_reg   <= 8'h01;
       mode_fdata_reg   <= 32'h20;
@@ -489,6 +513,9 @@ module mnf_q_regs (
       // bit from the previous one, so a stale done cannot end it at once.
       for (i = 0; i < NCH; i = i + 1) begin
         if (wr && in_ch && (ch_idx == i[2:0]) && (ch_off == 4'h8)) dly_tap_reg[i] <= written;
+        if (wr && in_ch && (ch_idx == i[2:0]) && (ch_off == 4'h8) && (written != dly_tap_reg[i]))
+          tap_written_reg[i] <= 1'b1;
+        else if (ch_train_result[24*i+:8] == 8'd0) tap_written_reg[i] <= 1'b0;
         if (wr && in_ch && (ch_idx == i[2:0]) && (ch_off == 4'h0) && wbits[0] && !reset_busy[i]) begin
           reset_pend_reg[i] <= 1'b1;
         end else if (reset_pend_reg[i] && !done_any[i]) begin
