@@ -108,11 +108,64 @@
     end
   endtask
 
+  // MOVE with XOR over a stripe holding a die of channel 0, targets 0 to 4
+
+  task automatic test_fix_move_xor_low();
+    rec_stripe stripe;
+    nfc_cmd move;
+    nfc_cmd read;
+    page_state source;
+    int source_die;
+    int low_die;
+    int dies[$];
+    int rebuilt;
+    rec_model rec;
+    rec = rec_model::get();
+    mnf_nand_pkg::set_rber(1.0e-3);
+    bring_up();
+    rec_configure(32'h5, '{2, -2}, 8'h89);
+
+    low_die = $urandom % 5;
+    dies = '{low_die, 17, 35, 50};
+    stripe = review_stripe(dies, 60, 0, 20'h06600, 2);
+    rbld_close_stripe(stripe);
+    source_die = 17;
+    source = model.lookup(source_die / 8 * 16 + source_die % 8 * 2 + stripe.lunsel, stripe.row);
+    rec_kill_page(source_die, stripe.lunsel, stripe.row);
+
+    move = make_move(move_lun(source_die / 8, source_die % 8, stripe.lunsel), stripe.row, move_lun(5, 3, 0),
+                     20'h06705);
+    move.flags[FLAG_XOR] = 1'b1;
+    move.fdata = 32'(stripe.parity_die);
+    move.meta_ptr = stripe.die_mask();
+    $display("fix: stripe dies %h, parity die %0d, dword 6 bits 4:0 %b", stripe.die_mask(), stripe.parity_die,
+             move.meta_ptr[4:0]);
+    rebuilt = 0;
+    for (int k = 0; k < 4; k++) begin
+      int iter;
+      if (rec.classify(move, model.scramble, model.bf_max_iter, k, iter) == rec_model::STEP_REBUILD) rebuilt++;
+    end
+    sb.check(rebuilt == 4, $sformatf("the model rebuilds %0d of the source's codewords, the test needs 4", rebuilt));
+
+    fw.submit(move);
+    fw.wait_idle(1_500_000);
+    $display("fix: %s", rec.summary());
+    sb.check(move.got_status == ST_OK && move.got_unc == 0,
+             $sformatf("%s: MOVE with XOR status %02h unc %h, expected OK", move.describe(), move.got_status,
+                       move.got_unc));
+    sb.check(rec.fixed[rec_model::STEP_REBUILD] == 4,
+             $sformatf("the rebuild fixed %0d codewords, the test needs 4", rec.fixed[rec_model::STEP_REBUILD]));
+    sb.check(fix_die_holds(move.dch, move.dtgt, move.dlunsel, move.drow, source),
+             $sformatf("%s: destination row %05h does not hold the source data", move.describe(), move.drow));
+    fix_read_destination(move, source, read);
+  endtask
+
   // Every test runs in NV-DDR3
   function automatic bit fix_defaults(string name);
     use_ddr = 1;
     case (name)
       "fix_move_erase": max_cycles = 2_000_000;
+      "fix_move_xor_low": max_cycles = 3_000_000;
       default: begin
         use_ddr = 0;
         return 1'b0;
@@ -125,6 +178,7 @@
     found = 1'b1;
     case (name)
       "fix_move_erase": test_fix_move_erase();
+      "fix_move_xor_low": test_fix_move_xor_low();
       default: found = 1'b0;
     endcase
   endtask
