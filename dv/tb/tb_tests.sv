@@ -124,6 +124,7 @@
   `include "tests_rbld.svh"
   `include "tests_bound.svh"
   `include "tests_chk.svh"
+  `include "tests_fix.svh"
 
   // Cycle budget and bus mode of each test, overridden by +max_cycles, +ddr and +scale
   function automatic void test_defaults();
@@ -160,6 +161,7 @@
     if (rbld_defaults(test_name)) return;
     if (bound_defaults(test_name)) return;
     if (chk_defaults(test_name)) return;
+    if (fix_defaults(test_name)) return;
   endfunction
 
   task automatic run_test();
@@ -223,6 +225,8 @@
     bound_run(test_name, found);
     if (found) return;
     chk_run(test_name, found);
+    if (found) return;
+    fix_run(test_name, found);
     if (found) return;
     $display("TEST %s FAIL: unknown test", test_name);
     $fatal(1, "unknown test %s", test_name);
