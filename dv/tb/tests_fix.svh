@@ -160,12 +160,160 @@
     fix_read_destination(move, source, read);
   endtask
 
+  // Cache read chain of LUN 0 with a feature, ID or parameter read of the same target
+
+  typedef enum int {
+    FIX_LUN_GET_FEAT,
+    FIX_READ_ID,
+    FIX_GET_FEAT,
+    FIX_PARAM_PAGE
+  } fix_other_e;
+
+  // First trace entry of a kind on LUN 0 of the target from index first on, after a cycle
+  function automatic longint fix_lun0_after(mnf_nand_pkg::trace_kind_e kind, int ch, int tgt, int first,
+                                            longint after);
+    for (int i = first; i < sb.kept_trace.size(); i++) begin
+      mnf_nand_pkg::mnf_nand_trace entry;
+      entry = sb.kept_trace[i];
+      if (entry.kind == kind && entry.channel == ch && entry.target == tgt && entry.lun == 0 &&
+          entry.start_cycle > after)
+        return entry.start_cycle;
+    end
+    return -1;
+  endfunction
+
+  task automatic fix_post_other(fix_other_e other, int ch, int tgt, output nfc_cmd cmd);
+    case (other)
+      FIX_LUN_GET_FEAT: post_feature(OP_LUN_GET_FEAT, ch, tgt, 1, 8'h81, 32'd0, cmd);
+      FIX_READ_ID: post_feature(OP_READ_ID, ch, tgt, 0, 8'h00, 32'd0, cmd);
+      FIX_GET_FEAT: post_feature(OP_GET_FEAT, ch, tgt, 0, 8'h82, 32'd0, cmd);
+      default: post_param_page(ch, tgt, cmd);
+    endcase
+    fw.doorbell(3);
+  endtask
+
+  function automatic mnf_nand_pkg::trace_kind_e fix_other_kind(fix_other_e other);
+    case (other)
+      FIX_LUN_GET_FEAT: return mnf_nand_pkg::TR_LUN_GET_FEAT;
+      FIX_READ_ID: return mnf_nand_pkg::TR_READ_ID;
+      FIX_GET_FEAT: return mnf_nand_pkg::TR_GET_FEAT;
+      default: return mnf_nand_pkg::TR_PARAM;
+    endcase
+  endfunction
+
+  // Rounds of a three-read chain with the other command posted a growing
+  // time after the chain's second 31h. The window in which the other command
+  // blocks the chain's 3Fh is narrow and moves with the read-out time, so the
+  // delay is swept across the second page's sense and read-out.
+  task automatic test_fix_cache_reselect(fix_other_e other);
+    localparam int ROUNDS = 12;
+    localparam int ROW = 20'h03a00;
+    int ch;
+    int tgt;
+    int open_rounds;
+    bit [31:0] feature_value;
+    bit [63:0] data;
+    bit found;
+    bit good;
+    nfc_cmd cmd;
+    mnf_nand_pkg::trace_kind_e other_kind;
+    other_kind = fix_other_kind(other);
+    ch = $urandom % 8;
+    tgt = $urandom % 8;
+    feature_value = $urandom;
+    fw.sched_ctrl = 32'h1;
+    bring_up();
+
+    if (other == FIX_LUN_GET_FEAT) post_feature(OP_LUN_SET_FEAT, ch, tgt, 1, 8'h81, feature_value, cmd);
+    else post_feature(OP_SET_FEAT, ch, tgt, 0, 8'h82, feature_value, cmd);
+    fw.doorbell(3);
+    fw.wait_idle(200_000);
+    sb.check_trace();
+    sb.keep_trace = 1;
+
+    open_rounds = 0;
+    for (int round = 0; round < ROUNDS; round++) begin
+      nfc_cmd reads[$];
+      int first;
+      int delay;
+      int waited;
+      longint second_cache;
+      longint first_cache;
+      longint other_cycle;
+      longint cache_end;
+      delay = 150 + 150 * round;
+      first = sb.kept_trace.size();
+
+      // Three reads of consecutive rows under one doorbell
+      for (int i = 0; i < 3; i++) begin
+        void'(model.preload(ch, tgt, 0, ROW + 4 * round + i));
+        reads.push_back(make_read(ch, tgt, 0, ROW + 4 * round + i, 4'h1));
+        fw.post(reads[i]);
+      end
+      fw.doorbell(0);
+
+      waited = 0;
+      second_cache = -1;
+      while (second_cache < 0 && waited < 100_000) begin
+        @(posedge clk);
+        sb.check_trace();
+        first_cache = fix_lun0_after(mnf_nand_pkg::TR_CACHE_READ, ch, tgt, first, -1);
+        second_cache = fix_lun0_after(mnf_nand_pkg::TR_CACHE_READ, ch, tgt, first, first_cache);
+        waited++;
+      end
+      sb.check(second_cache >= 0, $sformatf("round %0d: the reads did not form a cache read chain", round));
+      fw.wait_cycles(delay);
+      fix_post_other(other, ch, tgt, cmd);
+      fw.wait_idle(60_000);
+      sb.check_trace();
+
+      // Every command OK with its data
+      foreach (reads[i])
+        sb.check(reads[i].got_status == ST_OK,
+                 $sformatf("round %0d: %s: chain read %0d status %02h", round, reads[i].describe(), i,
+                           reads[i].got_status));
+      sb.check(cmd.got_status == ST_OK, $sformatf("round %0d: %s: status %02h", round, cmd.describe(),
+                                                  cmd.got_status));
+      if (cmd.got_status == ST_OK) begin
+        case (other)
+          FIX_LUN_GET_FEAT, FIX_GET_FEAT: expect_feature(cmd, feature_value);
+          FIX_READ_ID: begin
+            data = completion_data(cmd, found);
+            sb.check(found && data == fix_id_value(),
+                     $sformatf("%s: ID bytes %h, the die gives %h", cmd.describe(), data, fix_id_value()));
+          end
+          default: check_param_page(cmd, good);
+        endcase
+      end
+
+      other_cycle = -1;
+      for (int i = first; i < sb.kept_trace.size(); i++)
+        if (sb.kept_trace[i].kind == other_kind && sb.kept_trace[i].channel == ch &&
+            sb.kept_trace[i].target == tgt && other_cycle < 0)
+          other_cycle = sb.kept_trace[i].cycle;
+      cache_end = fix_lun0_after(mnf_nand_pkg::TR_CACHE_END, ch, tgt, first, -1);
+      $display("fix: round %0d, channel %0d target %0d, delay %0d, 31h at %0d and %0d, %s at %0d, 3Fh at %0d",
+               round, ch, tgt, delay, first_cache, second_cache, other_kind.name(), other_cycle,
+               cache_end);
+      if (other_cycle > first_cache && first_cache >= 0 && (cache_end < 0 || other_cycle < cache_end))
+        open_rounds++;
+      if (sb.pending.num() != 0) begin
+        sb.error($sformatf("round %0d: %0d commands left without completion, the chain %s", round,
+                           sb.pending.num(), cache_end < 0 ? "never sent 3Fh" : "closed"));
+        break;
+      end
+    end
+    sb.check(open_rounds > 0, "in no round did the other command reach the die while the chain was open");
+  endtask
+
   // Every test runs in NV-DDR3
   function automatic bit fix_defaults(string name);
     use_ddr = 1;
     case (name)
       "fix_move_erase": max_cycles = 2_000_000;
       "fix_move_xor_low": max_cycles = 3_000_000;
+      "fix_cache_reselect", "fix_cache_reselect_id", "fix_cache_reselect_feat", "fix_cache_reselect_param":
+        max_cycles = 1_000_000;
       default: begin
         use_ddr = 0;
         return 1'b0;
@@ -179,6 +327,10 @@
     case (name)
       "fix_move_erase": test_fix_move_erase();
       "fix_move_xor_low": test_fix_move_xor_low();
+      "fix_cache_reselect": test_fix_cache_reselect(FIX_LUN_GET_FEAT);
+      "fix_cache_reselect_id": test_fix_cache_reselect(FIX_READ_ID);
+      "fix_cache_reselect_feat": test_fix_cache_reselect(FIX_GET_FEAT);
+      "fix_cache_reselect_param": test_fix_cache_reselect(FIX_PARAM_PAGE);
       default: found = 1'b0;
     endcase
   endtask
