@@ -306,6 +306,86 @@
     sb.check(open_rounds > 0, "in no round did the other command reach the die while the chain was open");
   endtask
 
+  // CH_DLY_TAP read in the transfer right after its write
+
+  task automatic fix_apb_wait(string what, bit [15:0] address);
+    int waits;
+    waits = 0;
+    forever begin
+      @(posedge clk);
+      if (apb.pready === 1'b1) break;
+      waits++;
+      if (waits > fw.apb_max_wait) begin
+        sb.error($sformatf("APB %s of %04h: no PREADY after %0d wait states", what, address, waits));
+        break;
+      end
+    end
+  endtask
+
+  // Write, then a read whose setup phase is the cycle after the write's last access cycle
+  task automatic fix_write_then_read(bit [15:0] address, bit [31:0] data, output bit [31:0] rdata);
+    fw.lock_apb();
+    @(negedge clk);
+    apb.psel = 1'b1;
+    apb.penable = 1'b0;
+    apb.pwrite = 1'b1;
+    apb.paddr = address;
+    apb.pwdata = data;
+    apb.pstrb = 4'hf;
+    apb.pprot = 3'b000;
+    @(negedge clk);
+    apb.penable = 1'b1;
+    fix_apb_wait("write", address);
+
+    @(negedge clk);
+    apb.penable = 1'b0;
+    apb.pwrite = 1'b0;
+    apb.pwdata = 32'd0;
+    apb.pstrb = 4'h0;
+    @(negedge clk);
+    apb.penable = 1'b1;
+    fix_apb_wait("read", address);
+    rdata = apb.prdata;
+    sb.check(apb.pslverr === 1'b0, $sformatf("APB read of %04h answered PSLVERR", address));
+    @(negedge clk);
+    apb.psel = 1'b0;
+    apb.penable = 1'b0;
+    fw.apb_busy = 0;
+  endtask
+
+  task automatic test_fix_dly_tap_read();
+    int ch;
+    bit [15:0] address;
+    bit [31:0] trained;
+    bit [31:0] written;
+    bit [31:0] value;
+    bring_up();
+    ch = $urandom % 8;
+    address = R_CH0 + 16'(16 * ch + 8);
+    fw.read_reg(address, trained);
+    written = $urandom;
+    if (written == trained) written = ~trained;
+
+    fix_write_then_read(address, written, value);
+    sb.check(value == written, $sformatf("channel %0d CH_DLY_TAP reads %h right after a write of %h (trained %h)",
+                                         ch, value, written, trained));
+    fw.wait_cycles(10);
+    fw.read_reg(address, value);
+    sb.check(value == written, $sformatf("channel %0d CH_DLY_TAP reads %h ten cycles after a write of %h", ch,
+                                         value, written));
+    sb.check(phy_dly_tap[32*ch+:32] == written,
+             $sformatf("channel %0d phy_dly_tap %h after a write of %h", ch, phy_dly_tap[32*ch+:32], written));
+
+    // The trained taps go back the same way, and the channel must read again
+    fix_write_then_read(address, trained, value);
+    sb.check(value == trained, $sformatf("channel %0d CH_DLY_TAP reads %h right after a write of %h", ch, value,
+                                         trained));
+    fw.wait_cycles(10);
+    void'(model.preload(ch, 2, 1, 20'h01700));
+    fw.submit(make_read(ch, 2, 1, 20'h01700, 4'hf));
+    fw.wait_idle(400_000);
+  endtask
+
   // Every test runs in NV-DDR3
   function automatic bit fix_defaults(string name);
     use_ddr = 1;
@@ -331,6 +411,7 @@
       "fix_cache_reselect_id": test_fix_cache_reselect(FIX_READ_ID);
       "fix_cache_reselect_feat": test_fix_cache_reselect(FIX_GET_FEAT);
       "fix_cache_reselect_param": test_fix_cache_reselect(FIX_PARAM_PAGE);
+      "fix_dly_tap_read": test_fix_dly_tap_read();
       default: found = 1'b0;
     endcase
   endtask
