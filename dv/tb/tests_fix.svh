@@ -386,6 +386,108 @@
     fw.wait_idle(400_000);
   endtask
 
+  // CE_n high time at target changes after MODE_SWITCH, from the pins
+
+  bit fix_tch_watch;
+  int fix_tch_cycles;
+  int fix_tch_gaps;
+  longint fix_ce_rise[8];
+  int fix_ce_last[8];
+  bit fix_ce_rise_ddr[8];
+  logic [7:0] fix_ce_prev[8];
+
+  initial begin
+    fix_tch_watch = 0;
+    fix_tch_gaps = 0;
+    for (int c = 0; c < 8; c++) fix_ce_last[c] = -1;
+  end
+
+  always @(posedge clk) begin
+    if (fix_tch_watch && rst_n) begin
+      for (int c = 0; c < 8; c++) begin
+        logic [7:0] ce_n;
+        ce_n = phy_ce_n[8*c+:8];
+        for (int t = 0; t < 8; t++) begin
+          if (ce_n[t] && !fix_ce_prev[c][t]) begin
+            fix_ce_rise[c] = longint'(cycle);
+            fix_ce_last[c] = t;
+            fix_ce_rise_ddr[c] = phy_ddr[c];
+          end
+          if (!ce_n[t] && fix_ce_prev[c][t] && fix_ce_last[c] >= 0 && fix_ce_last[c] != t &&
+              fix_ce_rise_ddr[c]) begin
+            fix_tch_gaps++;
+            sb.check(longint'(cycle) - fix_ce_rise[c] >= fix_tch_cycles,
+                     $sformatf("channel %0d: CE_n high %0d cycles from target %0d to target %0d, NV-DDR3 tCH %0d",
+                               c, longint'(cycle) - fix_ce_rise[c], fix_ce_last[c], t, fix_tch_cycles));
+          end
+        end
+        fix_ce_prev[c] = ce_n;
+      end
+    end else begin
+      for (int c = 0; c < 8; c++) fix_ce_prev[c] = phy_ce_n[8*c+:8];
+    end
+  end
+
+  task automatic test_fix_tch_switch();
+    mnf_nand_pkg::mnf_nand_cfg cfg;
+    nfc_cmd ids[$];
+    nfc_cmd cmd;
+    bit [31:0] value;
+    bit [63:0] data;
+    bit found;
+    int tch;
+    int tch_errors;
+    cfg = mnf_nand_pkg::nand_cfg();
+    tch = 200 + $urandom % 56;
+    fw.tim_ddr[11] = 8'(tch);
+    cfg.set_timing(1, pack_timing(fw.tim_ddr));
+    fix_tch_cycles = tch;
+    tch_errors = int'(mnf_nand_pkg::error_count("tCH"));
+    fw.setup();
+    fork
+      fw.service();
+    join_none
+
+    // MODE_SWITCH and a READ_ID of another target under one doorbell
+    fix_tch_watch = 1;
+    for (int c = 0; c < 8; c++) begin
+      fw.post(fw.new_cmd(OP_MODE_SWITCH, c, 0, 0, 0, 4'h0));
+      post_feature(OP_READ_ID, c, $urandom % 7, 0, 8'h00, 32'd0, cmd);
+      ids.push_back(cmd);
+    end
+    fw.doorbell(3);
+    fw.wait_idle(400_000);
+    for (int c = 0; c < 8; c++) begin
+      fw.read_reg(R_CH0 + 16'(16 * c), value);
+      sb.check(value[1], $sformatf("channel %0d not in NV-DDR3 after the mode switch", c));
+      sb.check(ids[c].got_status == ST_OK, $sformatf("%s: status %02h", ids[c].describe(), ids[c].got_status));
+    end
+
+    // Training, then the ID of each target is read in NV-DDR3
+    for (int c = 0; c < 8; c++) fw.post(fw.new_cmd(OP_TRAIN, c, 0, 0, 0, 4'h0));
+    fw.doorbell(3);
+    fw.wait_idle(400_000);
+    ids.delete();
+    for (int c = 0; c < 8; c++) begin
+      post_feature(OP_READ_ID, c, (c + 3) % 8, 0, 8'h00, 32'd0, cmd);
+      ids.push_back(cmd);
+    end
+    fw.doorbell(3);
+    fw.wait_idle(400_000);
+    foreach (ids[c]) begin
+      data = completion_data(ids[c], found);
+      sb.check(ids[c].got_status == ST_OK && found && data == fix_id_value(),
+               $sformatf("%s: status %02h, ID bytes %h, the die gives %h", ids[c].describe(), ids[c].got_status,
+                         data, fix_id_value()));
+    end
+    fix_tch_watch = 0;
+
+    $display("fix: NV-DDR3 tCH %0d, %0d target changes watched, die model tCH errors %0d", tch, fix_tch_gaps,
+             int'(mnf_nand_pkg::error_count("tCH")) - tch_errors);
+    sb.check(fix_tch_gaps >= 8, $sformatf("only %0d target changes in NV-DDR3 watched", fix_tch_gaps));
+    sb.check(int'(mnf_nand_pkg::error_count("tCH")) == tch_errors, "the die models report tCH errors");
+  endtask
+
   // Every test runs in NV-DDR3
   function automatic bit fix_defaults(string name);
     use_ddr = 1;
@@ -394,6 +496,7 @@
       "fix_move_xor_low": max_cycles = 3_000_000;
       "fix_cache_reselect", "fix_cache_reselect_id", "fix_cache_reselect_feat", "fix_cache_reselect_param":
         max_cycles = 1_000_000;
+      "fix_dly_tap_read", "fix_tch_switch": max_cycles = 1_500_000;
       default: begin
         use_ddr = 0;
         return 1'b0;
@@ -412,6 +515,7 @@
       "fix_cache_reselect_feat": test_fix_cache_reselect(FIX_GET_FEAT);
       "fix_cache_reselect_param": test_fix_cache_reselect(FIX_PARAM_PAGE);
       "fix_dly_tap_read": test_fix_dly_tap_read();
+      "fix_tch_switch": test_fix_tch_switch();
       default: found = 1'b0;
     endcase
   endtask
