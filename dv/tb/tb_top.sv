@@ -204,13 +204,9 @@ module tb_top;
       (!arvalid || (arlock == 1'b0 && arcache == 4'b0011 && arprot == 3'b000 && arqos == 4'd0)))
   else $error("AXI lock, cache, prot or qos differs from the constants");
 
-  // No APB completion in reset, from the second reset cycle on
-  logic in_reset_q;
-  initial in_reset_q = 1'b0;
-  always @(posedge clk) in_reset_q <= !rst_n;
-
+  // No APB completion in any reset cycle, the first one included
   a_apb_no_ready_in_reset :
-  assert property (@(posedge clk) !rst_n && in_reset_q |-> !apb.pready)
+  assert property (@(posedge clk) !rst_n |-> !apb.pready)
   else $error("PREADY high in reset");
 
   // Test state

@@ -488,7 +488,61 @@
     sb.check(int'(mnf_nand_pkg::error_count("tCH")) == tch_errors, "the die models report tCH errors");
   endtask
 
-  // Every test runs in NV-DDR3
+  // PREADY in a global reset that starts inside an access
+
+  task automatic test_fix_pready_reset();
+    bit [31:0] value;
+    bit slverr;
+    bring_up();
+    fw.service_on = 0;
+    fw.lock_apb();
+
+    // Setup, then the first access cycle with its wait state
+    @(negedge clk);
+    apb.psel = 1'b1;
+    apb.penable = 1'b0;
+    apb.pwrite = 1'b1;
+    apb.paddr = R_COAL_COUNT;
+    apb.pwdata = 32'd9;
+    apb.pstrb = 4'hf;
+    apb.pprot = 3'b000;
+    @(negedge clk);
+    apb.penable = 1'b1;
+    @(posedge clk);
+    sb.check(apb.pready === 1'b0, "COAL_COUNT write completed in its first access cycle");
+
+    // Reset from the second access cycle, the bus held for its first cycle
+    @(negedge clk);
+    rst_n = 1'b0;
+    for (int i = 0; i < 4; i++) begin
+      @(posedge clk);
+      if (apb.pready !== 1'b0)
+        sb.error($sformatf("[%0d] PREADY %b in reset cycle %0d with PSEL %b PENABLE %b", cycle, apb.pready, i + 1,
+                           apb.psel, apb.penable));
+      @(negedge clk);
+      apb.psel = 1'b0;
+      apb.penable = 1'b0;
+    end
+    sb.drop_pending(model);
+    fw.forget_rings();
+
+    // An access in the first cycle after reset
+    rst_n = 1'b1;
+    fw.apb_transfer(0, R_COAL_COUNT, 0, value, slverr, 4'hf, 1);
+    sb.check(value == 32'd1 && !slverr,
+             $sformatf("COAL_COUNT in the first cycle after reset reads %h, PSLVERR %b", value, slverr));
+    fw.read_reg(R_ID, value);
+    sb.check(value == ID_VALUE, $sformatf("ID after reset reads %h", value));
+    sb.completed_at_reset = sb.completed;
+
+    fw.setup();
+    fw.service_on = 1;
+    void'(model.preload(3, 4, 1, 20'h01900));
+    fw.submit(make_read(3, 4, 1, 20'h01900, 4'hf));
+    fw.wait_idle(400_000);
+  endtask
+
+  // The reset test stays in SDR, every other one runs in NV-DDR3
   function automatic bit fix_defaults(string name);
     use_ddr = 1;
     case (name)
@@ -497,6 +551,10 @@
       "fix_cache_reselect", "fix_cache_reselect_id", "fix_cache_reselect_feat", "fix_cache_reselect_param":
         max_cycles = 1_000_000;
       "fix_dly_tap_read", "fix_tch_switch": max_cycles = 1_500_000;
+      "fix_pready_reset": begin
+        max_cycles = 600_000;
+        use_ddr = 0;
+      end
       default: begin
         use_ddr = 0;
         return 1'b0;
@@ -516,6 +574,7 @@
       "fix_cache_reselect_param": test_fix_cache_reselect(FIX_PARAM_PAGE);
       "fix_dly_tap_read": test_fix_dly_tap_read();
       "fix_tch_switch": test_fix_tch_switch();
+      "fix_pready_reset": test_fix_pready_reset();
       default: found = 1'b0;
     endcase
   endtask
