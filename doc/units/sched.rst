@@ -881,12 +881,19 @@ the marks are proved on their own (see `Ordering`_). It leaves out staging,
 groups, barriers, claims competing with dispatches on other channels,
 recovery reads from rr and the round-robin order (the lowest ready LUN goes
 first). A fourth command kind is the source read of a move. It is fetched in
-order like the others, waits for a slot grant that can come in any later
-cycle, and then sits in a one-entry recovery table of its LUN. A claim event
-gives it its marks, and it is picked ahead of the LUN's lists once marked
-and not held, so the read-after-program check covers it. With the held flag
-of the table forced low the model finds a move read that passes an earlier
-program of its page.
+order like the others, takes its marks and counts itself on its LUN in its
+token's stage 2, waits for a slot grant that can come in any later cycle
+(in fetch order), and then sits in a one-entry recovery table of its LUN. An
+event of the LUN looks up its hold, and it is picked ahead of the LUN's
+lists once looked up and not held, so the read-after-program check covers
+it. With the held flag of the table forced low the model finds a move read
+that passes an earlier program of its page. Writes carry the moves-fetched
+mark of `Writes after a move`_, a dropped move read is counted by the next
+event of its LUN, and the model checks at each write dispatch that no move
+of the LUN fetched before the write still waits for its read. The constant
+``MOVE_WAIT_RULE`` set to false drops the wait, and the model then finds
+counterexample S9. ``FETCH_MARK_RULE`` set to false takes the read's marks
+in the table again, and the model then deadlocks (S10).
 The channel reset is in the model as the epoch bits of the RTL. It may start
 once per run in any cycle in which a command is queued, and from then on the
 lowest LUN with a list head of the old epoch is picked for a drop, a write
@@ -1023,6 +1030,15 @@ head goes ahead of a read     fetched after it
 fetched before it, so the
 read waits for a write
 fetched after it
+S9: a move, then a program    a write waits for the source read of every
+of the same LUN; the program  move of its LUN fetched before it
+goes while the move waits
+for its slot
+S10: a move, then a program  a move source read takes its marks at the
+of its source page, with the  move's fetch
+wait and the read's marks
+taken in the table; each
+holds the other
 ============================= ================================================
 
 S1's erase case (program, erase, program of one page), S5 and S7 only show
@@ -1032,7 +1048,9 @@ the two-LUN run fail. S6 came from the two-LUN run with the pending-write
 condition taken out of the hold, S7 from the one-LUN run with the
 overflow hold counting every unclaimed write, as the RTL did before, and S8
 from the two-LUN run with an aged write going ahead of every read, as the
-RTL did before.
+RTL did before. S9 and S10 came from the one-LUN run with three commands.
+S9 is the case of a MOVE and an ERASE of its source block on one ring, which
+lost the page on the RTL before the wait.
 
 Directed tests
 --------------

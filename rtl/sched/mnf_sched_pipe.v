@@ -1031,9 +1031,18 @@ module mnf_sched_pipe (
 
   // A write waits while a move of its LUN fetched before it has not sent its
   // source read. Moves end their reads in fetch order, so the count of ended
-  // reads tells when all of those moves are done.
-  wire [MOVES_W-1:0] moves_ahead = mid[LS_WMOVES+:MOVES_W] - mid[LS_MDONE+:MOVES_W];
-  wire mid_move_wait = mid[LS_WNE] && (moves_ahead != {MOVES_W{1'b0}}) && !moves_ahead[MOVES_W-1];
+  // reads tells when all of those moves are done. The three possible heads
+  // are compared in parallel, to keep the compare off the pop decision.
+  wire [MOVES_W-1:0] mdone_new = mid[LS_MDONE+:MOVES_W];
+  wire [MOVES_W-1:0] ahead_cur = cur[LS_WMOVES+:MOVES_W] - mdone_new;
+  wire [MOVES_W-1:0] ahead_next = link2[LK_NMOVES+:MOVES_W] - mdone_new;
+  wire [MOVES_W-1:0] ahead_tok = cur_mfetch - mdone_new;
+  wire wait_cur = (ahead_cur != {MOVES_W{1'b0}}) && !ahead_cur[MOVES_W-1];
+  wire wait_next = (ahead_next != {MOVES_W{1'b0}}) && !ahead_next[MOVES_W-1];
+  wire wait_tok = (ahead_tok != {MOVES_W{1'b0}}) && !ahead_tok[MOVES_W-1];
+  wire head_popped = ev_disp_go && (s2_cls_reg == CLS_WRITE);
+  wire head_new = tok_write && !cur_ne_write;
+  wire mid_move_wait = mid[LS_WNE] && (head_popped ? wait_next : head_new ? wait_tok : wait_cur);
 
   // Hold and room on the updated row
   //
