@@ -963,6 +963,7 @@ Model                                States    Time
 LUN protocol                         993,263   7 s
 pipeline, two LUNs, three commands   7,795,726 261 s
 pipeline, one LUN, four commands     3,647,378 77 s
+pipeline, one LUN, three commands    3,036,126 52 s
 units                                5,511     1 s
 ==================================== ========= ===========
 
@@ -972,6 +973,11 @@ rumur's default of eight threads.
 The pipeline model with two LUNs and four commands ran past five minutes and
 25 million states, so it is not used. The run with one LUN and four commands
 is from before the move read was added to the model and was not repeated.
+The one-LUN run with three commands is from the model with the write wait
+behind a move, on three threads. The two-LUN run of that model was stopped
+after 574 s (four threads) and 30.5 million states with no error found up
+to then. It may not finish within the 900 s of ``make model`` on a loaded
+machine, and the earlier two-LUN row no longer describes it.
 
 Counterexamples and rules
 -------------------------
