@@ -1040,11 +1040,11 @@ S9: a move, then a program    a write waits for the source read of every
 of the same LUN; the program  move of its LUN fetched before it
 goes while the move waits
 for its slot
-S10: a move, then a program  a move source read takes its marks at the
-of its source page, with the  move's fetch
-wait and the read's marks
-taken in the table; each
-holds the other
+S10: a move, then a           a move source read takes its marks at the
+program of its source page,   move's fetch
+with the wait and the read's
+marks taken in the table;
+each holds the other
 ============================= ================================================
 
 S1's erase case (program, erase, program of one page), S5 and S7 only show
