@@ -577,12 +577,7 @@ at a time. The member half of the rebuild region is unused.
 The reference model stops at the first failing member in die order, while
 members already in flight finish their current step, so in a stripe with a
 dead member and a member that needs the ladder the die can see more Set
-Features than the model counts. No test builds this case. A member that
-needs the soft read waits for a soft region while its context holds the
-rebuild region, so if both soft regions are held by moves waiting for the
-rebuild region to copy their soft result, neither side can go on. This is
-reasoned from the RTL and not run, and members read by helper contexts make
-it more likely.
+Features than the model counts. No test builds this case.
 
 Soft read with reset registers
 ------------------------------

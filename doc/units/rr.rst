@@ -266,12 +266,16 @@ region               three holds of other contexts, by the round-robin over
 hold of a region     three recovery reads, one decoder wait, one decode of at
                      most ``MS_MAX_ITER`` iterations, and then the host
                      transfer of a passing codeword, or for a move the
-                     rebuild region wait and a 132-word copy
+                     accumulator wait and a 132-word copy
+accumulator          one pass of each other context and one check pass,
+                     about 400 cycles each
 ==================== =========================================================
 
 A hold is made of steps that the specification bounds (recovery read,
 min-sum decode job and DMA-out job in its Wait bounds), so none of these
-waits lasts until host traffic ends.
+waits lasts until host traffic ends. A context that holds a soft region
+never waits for the rebuild region (see `Region order`_), so a hold does
+not include a rebuild.
 
 For example, ``random_mix`` (seed 204) reads erased pages on purpose with a
 zero LLR table, so each of its 97 failing codewords takes a full soft step.
@@ -351,7 +355,7 @@ Each reader handles its member like this:
    corrected information words of the slot into the accumulator (the first
    member to arrive is copied). XOR does not depend on the order, so
    members are taken as they come, lowest waiting context first, one pass
-   at a time. A member saved by the soft read is taken from read 0 of its
+   at a time. The copies of moves (see `Moves`_) share this queue. A member saved by the soft read is taken from read 0 of its
    soft region, and the region is given back when the pass ends. Each word
    takes a read of the member, a read of the accumulator and a write, about
    three cycles on the ``rr`` port, so a pass of about 400 cycles is short
@@ -365,7 +369,8 @@ the walk has failed), every helper is back and the owner has no read in
 flight.
 
 After the last member a check pass reads the accumulator and compares the
-eight sector CRCs with the slots it carries. If they all match, the owner
+eight sector CRCs with the slots it carries. It starts when no pass is
+running and goes ahead of any copy that is waiting. If they all match, the owner
 sends ``dmo`` from the accumulator and holds the region until ``slot_free``
 for it. If not, or if a member failed every step, it sends the ``UNCORR``
 part. The iteration count of a rebuilt codeword is the highest of its own
@@ -480,10 +485,11 @@ steps with these changes:
 
 * ladder reads land at the codeword's address in the relocation slot, so
   BF corrects it in place;
-* after a passing soft read the context claims the rebuild region and
-  copies the 132 information words from read 0 of its soft region to the
-  slot with ``mnf_rr_rbld`` (a copy is an accumulate pass of a first
-  member);
+* after a passing soft read the context copies the 132 information words
+  from read 0 of its soft region to the slot with ``mnf_rr_rbld`` (a copy
+  is an accumulate pass of a first member). It queues for the engine with
+  the stripe members of any rebuild that is running, but it does not take
+  the rebuild region;
 * a rebuild accumulates into the slot, reading the stripe of a MOVE from
   dwords 5 to 7 of its descriptor;
 * no step sends ``dmo``, ``UNCORR`` parts or rebuild results. The outcome
@@ -506,6 +512,25 @@ write leaving its LUN. Where it counts it as a write, the source LUN's write
 count underflows and ``a_flight_leave`` of ``mnf_sched_chk`` stops the run
 (``move_uncorrectable``, seed 506, at cycle 15,366).
 
+Region order
+============
+
+A recovery can hold the rebuild region, a soft region, the min-sum decoder
+and the accumulator engine, and it takes them in that order. The owner of the
+rebuild region can wait for a soft region, because its members take one for
+their soft reads. No context waits for the rebuild region while it holds a
+soft region. A soft step that fails gives its region back in the cycle its
+context starts to wait for the rebuild region, and a move that passes the
+soft read copies its codeword with the engine alone. The decoder and the
+engine are each held for one job or one pass and wait for nothing else, so
+no circular wait can form.
+
+For example, a host read rebuilds codeword ``k`` of a dead page, and its
+member on the next die needs the soft read while two moves hold both soft
+regions. The moves copy their corrected codewords between the member passes,
+send their outcome and give their regions back, and the member then takes
+one and the rebuild goes on.
+
 Known gaps
 ==========
 
@@ -515,11 +540,6 @@ Known gaps
 * At most four members are read at once, because each member needs a
   recovery slot and there are four. The second word block of the rebuild
   region is not used as a fifth member slot.
-* A member that needs the soft read waits for a soft region while the owner
-  holds the rebuild region. If both soft regions are held by moves waiting
-  for the rebuild region to copy their soft result, neither side can go on.
-  With helpers, more members can be in that position at once. This follows
-  from the code and has not been run.
 * The reference model walks the members from die 0 up and stops at the first
   member that fails every step. The unit stops handing out dies at that
   point too, but readers already past their first read finish their current

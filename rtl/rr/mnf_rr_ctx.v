@@ -11,7 +11,9 @@
 // the context holding its slot (or region) until buf reports that the
 // codeword has gone to the host. A codeword of a move is recovered into its
 // relocation slot and reports its outcome through the lost-read path, so it
-// never sends a dmo or a part.
+// never sends a dmo or a part. A context that holds a soft region never waits
+// for the rebuild region, which is what keeps a rebuild and the soft reads
+// of other contexts from waiting on each other.
 module mnf_rr_ctx (
     input wire clk,
     input wire rst_n,
@@ -91,8 +93,6 @@ module mnf_rr_ctx (
     input  wire [              1:0] rb_index,
     output wire                     owner_look,
     output wire                     owner_next,
-    output wire                     owner_copy_wait,
-    output wire                     owner_copy_run,
     output wire                     owner_check,
     output wire                     owner_result,
     output wire                     owner_dma,
@@ -129,13 +129,12 @@ module mnf_rr_ctx (
     input  wire                     rb_fail,
     output wire [              3:0] acc_ready,
     output wire [ `MNF_BADDR_W-1:0] acc_source,
-    output wire [ `MNF_BADDR_W-1:0] copy_source,
+    output wire                     acc_copy,
+    output wire [ `MNF_BADDR_W-1:0] copy_target,
     input  wire                     acc_busy,
     input  wire [              1:0] acc_context,
     input  wire [              1:0] acc_index,
-    input  wire                     acc_member_done,
-    input  wire                     copy_start,
-    input  wire                     copy_done,
+    input  wire                     acc_pass_done,
     input  wire                     check_done,
     input  wire                     rb_pass,
     input  wire                     rb_move_end,
@@ -171,8 +170,7 @@ module mnf_rr_ctx (
   localparam [3:0] C_RB_ACC = 4'd11;
   localparam [3:0] C_RB_CHECK = 4'd12;
   localparam [3:0] C_RB_RESULT = 4'd13;
-  localparam [3:0] C_CP_WAIT = 4'd14;
-  localparam [3:0] C_CP_RUN = 4'd15;
+  localparam [3:0] C_COPY = 4'd14;
 
   genvar g;
   integer i;
@@ -220,7 +218,6 @@ module mnf_rr_ctx (
   wire [ CONTEXTS-1:0] context_wait_region;
   wire [ CONTEXTS-1:0] context_wait_ms;
   wire [ CONTEXTS-1:0] context_wait_rbld;
-  wire [ CONTEXTS-1:0] context_wait_copy;
   wire [CONTEXTS-1:0] find_match;
   wire [CONTEXTS-1:0] end_match;
   wire [CONTEXTS-1:0] lost_match;
@@ -230,6 +227,8 @@ module mnf_rr_ctx (
   wire [CONTEXTS-1:0] member_cancel;
   wire [CONTEXTS-1:0] member_end;
   wire [CONTEXTS-1:0] acc_wait;
+  wire [CONTEXTS-1:0] copy_wait;
+  wire [CONTEXTS-1:0] pass_end;
 
   generate
     for (g = 0; g < CONTEXTS; g = g + 1) begin : g_context_flags
@@ -256,8 +255,7 @@ module mnf_rr_ctx (
       assign context_wait_region[g] = (state_reg[g] == C_SOFT_WAIT) && !soft_reg[g] && !lun_conflict[g] &&
                                       !member_stop[g];
       assign context_wait_ms[g] = (state_reg[g] == C_SOFT_WAIT) && soft_reg[g];
-      assign context_wait_rbld[g] = (state_reg[g] == C_RB_WAIT) || (state_reg[g] == C_CP_WAIT);
-      assign context_wait_copy[g] = (state_reg[g] == C_CP_WAIT);
+      assign context_wait_rbld[g] = (state_reg[g] == C_RB_WAIT);
       assign find_match[g] = (state_reg[g] == C_LAND) && (read_lun_reg[g] == find_lun);
       // With two reads in flight the ending one is the older, whose
       // codeword has already landed
@@ -266,6 +264,10 @@ module mnf_rr_ctx (
                              (flight_reg[g] == 2'd1);
       assign context_lost[g] = (state_reg[g] == C_LOST);
       assign acc_wait[g] = (state_reg[g] == C_RB_ACC) && !(acc_busy && (acc_context == g));
+      // A move copies its soft result on the accumulator between member
+      // passes, keeping its region but never taking the rebuild region
+      assign copy_wait[g] = (state_reg[g] == C_COPY) && !(acc_busy && (acc_context == g));
+      assign pass_end[g] = acc_pass_done && (acc_context == g);
       assign member_cancel[g] = member_stop[g] && ((state_reg[g] == C_REQ) || acc_wait[g] ||
                                                    ((state_reg[g] == C_SOFT_WAIT) && !soft_reg[g]));
     end
@@ -483,8 +485,6 @@ module mnf_rr_ctx (
 
   assign owner_look        = (rb_state == C_RB_LOOK);
   assign owner_next        = (rb_state == C_RB_NEXT);
-  assign owner_copy_wait   = (rb_state == C_CP_WAIT);
-  assign owner_copy_run    = (rb_state == C_CP_RUN);
   assign owner_check       = (rb_state == C_RB_CHECK);
   assign owner_result      = (rb_state == C_RB_RESULT);
   assign owner_dma         = (rb_state == C_DMA);
@@ -500,9 +500,10 @@ module mnf_rr_ctx (
   assign context_idle      = |context_free;
   assign member_busy       = |member_reg;
   assign member_lost_any   = |member_lost;
-  assign acc_ready         = acc_wait & ~member_stop;
+  assign acc_ready         = (acc_wait & ~member_stop) | copy_wait;
   assign acc_source        = soft_reg[acc_index] ? region_base(region_reg[acc_index]) : slot_base(acc_index);
-  assign copy_source       = region_base(region_reg[rb_owner]);
+  assign acc_copy          = copy_wait[acc_index];
+  assign copy_target       = move_addr_reg[acc_index];
   assign drop_claimed      = regen_reg[drop_index] && claimed_reg[drop_index];
   assign drop_context      = drop_index;
   assign end_status        = lost_status;
@@ -510,7 +511,7 @@ module mnf_rr_ctx (
   generate
     for (g = 0; g < CONTEXTS; g = g + 1) begin : g_member_end
       assign member_end[g] = (step_member_end && (step_index == g)) || member_lost[g] || member_cancel[g] ||
-                             (acc_member_done && (acc_context == g));
+                             (pass_end[g] && member_reg[g]);
     end
   endgenerate
 
@@ -567,7 +568,7 @@ module mnf_rr_ctx (
       if (step_valid) begin
         if (step_rbld && step_pass) state_reg[step_index] <= C_RB_ACC;
         else if (step_rbld) state_reg[step_index] <= member_ladder_more ? C_REQ : C_SOFT_WAIT;
-        else if (step_pass && step_move) state_reg[step_index] <= step_soft ? C_CP_WAIT : C_LOST;
+        else if (step_pass && step_move) state_reg[step_index] <= step_soft ? C_COPY : C_LOST;
         else if (step_pass) state_reg[step_index] <= C_DMA;
         else if (ladder_more) state_reg[step_index] <= C_REQ;
         else if (go_soft) state_reg[step_index] <= C_SOFT_WAIT;
@@ -592,12 +593,13 @@ module mnf_rr_ctx (
       if (msj_fire) state_reg[owner_reg] <= C_MS_RUN;
 
       // Rebuild
-      if (rb_claim && !context_wait_copy[rb_index]) begin
+      if (rb_claim) begin
         soft_reg[rb_index]  <= 1'b0;
         state_reg[rb_index] <= C_RB_LOOK;
       end
-      if (copy_start) state_reg[rb_owner] <= C_CP_RUN;
-      if (copy_done) state_reg[rb_owner] <= C_LOST;
+      for (i = 0; i < CONTEXTS; i = i + 1) begin
+        if (pass_end[i] && (state_reg[i] == C_COPY)) state_reg[i] <= C_LOST;
+      end
       if (rb_move_end) state_reg[rb_owner] <= C_LOST;
       if (stripe_answer) state_reg[rb_owner] <= stripe_named ? C_RB_NEXT : C_RB_RESULT;
       if (rg_answer) state_reg[rb_owner] <= rg_start ? C_RB_NEXT : C_LOST;

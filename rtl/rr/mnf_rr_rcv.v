@@ -112,8 +112,9 @@ module mnf_rr_rcv (
   // Between the pending table, the contexts and the walk
   wire acc_busy;
   wire [1:0] acc_context;
+  wire acc_copy;
   wire [1:0] acc_index;
-  wire acc_member_done;
+  wire acc_pass_done;
   wire [3:0] acc_ready;
   wire [`MNF_BADDR_W-1:0] acc_source;
   wire allocate;
@@ -122,9 +123,7 @@ module mnf_rr_rcv (
   wire [3:0] context_helper;
   wire context_idle;
   wire [4*`MNF_LUN_W-1:0] context_lun;
-  wire copy_done;
-  wire [`MNF_BADDR_W-1:0] copy_source;
-  wire copy_start;
+  wire [`MNF_BADDR_W-1:0] copy_target;
   wire drop_claimed;
   wire [1:0] drop_context;
   wire drop_fire;
@@ -137,8 +136,6 @@ module mnf_rr_rcv (
   wire member_parity;
   wire member_send;
   wire owner_check;
-  wire owner_copy_run;
-  wire owner_copy_wait;
   wire [1:0] owner_cwidx;
   wire owner_dma;
   wire owner_flight_idle;
@@ -292,8 +289,6 @@ module mnf_rr_rcv (
       .rb_index         (rb_index),
       .owner_look       (owner_look),
       .owner_next       (owner_next),
-      .owner_copy_wait  (owner_copy_wait),
-      .owner_copy_run   (owner_copy_run),
       .owner_check      (owner_check),
       .owner_result     (owner_result),
       .owner_dma        (owner_dma),
@@ -330,13 +325,12 @@ module mnf_rr_rcv (
       .rb_fail          (rb_fail),
       .acc_ready        (acc_ready),
       .acc_source       (acc_source),
-      .copy_source      (copy_source),
+      .acc_copy         (acc_copy),
+      .copy_target      (copy_target),
       .acc_busy         (acc_busy),
       .acc_context      (acc_context),
       .acc_index        (acc_index),
-      .acc_member_done  (acc_member_done),
-      .copy_start       (copy_start),
-      .copy_done        (copy_done),
+      .acc_pass_done    (acc_pass_done),
       .check_done       (check_done),
       .rb_pass          (rb_pass),
       .rb_move_end      (rb_move_end),
@@ -358,8 +352,6 @@ module mnf_rr_rcv (
       .rb_index         (rb_index),
       .owner_look       (owner_look),
       .owner_next       (owner_next),
-      .owner_copy_wait  (owner_copy_wait),
-      .owner_copy_run   (owner_copy_run),
       .owner_check      (owner_check),
       .owner_result     (owner_result),
       .owner_dma        (owner_dma),
@@ -405,13 +397,12 @@ module mnf_rr_rcv (
       .rb_fail          (rb_fail),
       .acc_ready        (acc_ready),
       .acc_source       (acc_source),
-      .copy_source      (copy_source),
+      .acc_copy         (acc_copy),
+      .copy_target      (copy_target),
       .acc_busy         (acc_busy),
       .acc_context      (acc_context),
       .acc_index        (acc_index),
-      .acc_member_done  (acc_member_done),
-      .copy_start       (copy_start),
-      .copy_done        (copy_done),
+      .acc_pass_done    (acc_pass_done),
       .check_done       (check_done),
       .rb_pass          (rb_pass),
       .rb_move_end      (rb_move_end),

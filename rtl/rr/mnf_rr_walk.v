@@ -7,7 +7,10 @@
 // first, to itself and to idle contexts that join as helpers, so the member
 // reads of different dies are in flight together. Members that decode are
 // XORed into the accumulator one pass at a time in whatever order they
-// arrive, and the walk ends once every member reader is back.
+// arrive, and the walk ends once every member reader is back. Between those
+// passes the same engine copies the soft result of a move into its relocation
+// slot, without the rebuild region, so a move in soft read never waits for a
+// rebuild.
 module mnf_rr_walk (
     input wire clk,
     input wire rst_n,
@@ -22,8 +25,6 @@ module mnf_rr_walk (
     // State and fields of the owner
     input wire                    owner_look,
     input wire                    owner_next,
-    input wire                    owner_copy_wait,
-    input wire                    owner_copy_run,
     input wire                    owner_check,
     input wire                    owner_result,
     input wire                    owner_dma,
@@ -81,13 +82,12 @@ module mnf_rr_walk (
     // Accumulator
     input  wire [             3:0] acc_ready,
     input  wire [`MNF_BADDR_W-1:0] acc_source,
-    input  wire [`MNF_BADDR_W-1:0] copy_source,
+    input  wire                    acc_copy,
+    input  wire [`MNF_BADDR_W-1:0] copy_target,
     output wire                    acc_busy,
     output wire [             1:0] acc_context,
     output wire [             1:0] acc_index,
-    output wire                    acc_member_done,
-    output wire                    copy_start,
-    output wire                    copy_done,
+    output wire                    acc_pass_done,
     output wire                    check_done,
     output wire                    rb_pass,
     output wire                    rb_move_end,
@@ -158,6 +158,7 @@ module mnf_rr_walk (
   reg  [          7:0] rb_fail_status_reg;
   reg                  acc_busy_reg;
   reg  [          1:0] acc_context_reg;
+  reg                  check_busy_reg;
 
   // Rebuild region claim, lowest waiting context first
   wire [CONTEXTS-1:0] rb_pick = wait_rbld & ~(wait_rbld - 1'b1);
@@ -228,9 +229,14 @@ module mnf_rr_walk (
   wire walk_fail = rb_walk_reg && !rb_fail_reg && (member_lost || step_member_fail);
   wire [7:0] walk_fail_status = member_lost ? lost_status : `MNF_ST_UNCORR;
 
-  // Accumulate passes, one member at a time, lowest waiting context first
+  // Member passes and move copies, one at a time, lowest waiting context
+  // first. The owner's check pass goes ahead of both once the walk is over.
   wire [CONTEXTS-1:0] acc_pick = acc_ready & ~(acc_ready - 1'b1);
-  wire acc_start = !acc_busy_reg && (|acc_pick);
+  wire engine_free = !acc_busy_reg && !check_busy_reg;
+  wire check_want = rb_valid_reg && owner_check;
+  wire acc_start = engine_free && !check_want && (|acc_pick);
+  wire copy_start = acc_start && acc_copy;
+  wire check_start = engine_free && check_want;
   reg [1:0] acc_pick_index;
   always @* begin
     acc_pick_index = 2'd0;
@@ -240,26 +246,22 @@ module mnf_rr_walk (
   wire acc_done;
   wire acc_crc_ok;
   assign acc_index = acc_pick_index;
-  assign acc_member_done = acc_done && acc_busy_reg;
+  assign acc_pass_done = acc_done && acc_busy_reg;
   assign acc_busy = acc_busy_reg;
   assign acc_context = acc_context_reg;
-
-  // The soft read of a move is corrected in the soft region, so it is
-  // copied to the relocation slot under the rebuild region's accumulator
-  assign copy_start = rb_valid_reg && owner_copy_wait;
-  assign copy_done = acc_done && owner_copy_run;
-  assign check_done = acc_done && owner_check;
+  assign check_done = acc_done && check_busy_reg;
   wire [ADDR_W-1:0] regen_acc = `MNF_REG_XOR_BASE + {2'd0, rb_xctx_reg, 9'd0} + {7'd0, rb_xctx_reg, 4'd0} +
                                 {5'd0, owner_cwidx, 7'd0} + {10'd0, owner_cwidx, 2'd0};
 
   mnf_rr_rbld u_acc (
       .clk         (clk),
       .rst_n       (rst_n),
-      .start_acc   (acc_start || copy_start),
-      .start_check (rb_check),
+      .start_acc   (acc_start),
+      .start_check (check_start),
       .first       (rb_first_reg || copy_start),
-      .src_addr    (copy_start ? copy_source : acc_source),
-      .acc_addr    (owner_regen ? regen_acc : owner_move ? owner_move_addr : `MNF_REG_RBLD_BASE),
+      .src_addr    (acc_source),
+      .acc_addr    (copy_start ? copy_target : owner_regen ? regen_acc : owner_move ? owner_move_addr :
+                    `MNF_REG_RBLD_BASE),
       .done        (acc_done),
       .crc_ok      (acc_crc_ok),
       .rr_req_valid(rr_req_valid),
@@ -304,6 +306,7 @@ module mnf_rr_walk (
       rb_fail_reg      <= 1'b0;
       acc_busy_reg     <= 1'b0;
       acc_context_reg  <= 2'd0;
+      check_busy_reg   <= 1'b0;
     end else begin
       if (rb_claim) begin
         rb_valid_reg     <= 1'b1;
@@ -324,9 +327,11 @@ module mnf_rr_walk (
       if (acc_start) begin
         acc_busy_reg    <= 1'b1;
         acc_context_reg <= acc_pick_index;
-        rb_first_reg    <= 1'b0;
       end
-      if (acc_member_done) acc_busy_reg <= 1'b0;
+      if (acc_start && !acc_copy) rb_first_reg <= 1'b0;
+      if (acc_pass_done) acc_busy_reg <= 1'b0;
+      if (check_start) check_busy_reg <= 1'b1;
+      if (check_done) check_busy_reg <= 1'b0;
       if (rg_next_cw) rb_first_reg <= 1'b1;
       if (rb_done && !rg_next_cw) rb_walk_reg <= 1'b0;
       if (check_done) rb_pass_reg <= acc_crc_ok;
