@@ -123,6 +123,7 @@
   `include "tests_axi.svh"
   `include "tests_rbld.svh"
   `include "tests_bound.svh"
+  `include "tests_fix2.svh"
 
   // Cycle budget and bus mode of each test, overridden by +max_cycles, +ddr and +scale
   function automatic void test_defaults();
@@ -158,6 +159,7 @@
     if (axi_defaults(test_name)) return;
     if (rbld_defaults(test_name)) return;
     if (bound_defaults(test_name)) return;
+    if (fix2_defaults(test_name)) return;
   endfunction
 
   task automatic run_test();
@@ -219,6 +221,8 @@
     rbld_run(test_name, found);
     if (found) return;
     bound_run(test_name, found);
+    if (found) return;
+    fix2_run(test_name, found);
     if (found) return;
     $display("TEST %s FAIL: unknown test", test_name);
     $fatal(1, "unknown test %s", test_name);
