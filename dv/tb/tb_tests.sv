@@ -125,6 +125,7 @@
   `include "tests_bound.svh"
   `include "tests_chk.svh"
   `include "tests_fix.svh"
+  `include "tests_fix2.svh"
 
   // Cycle budget and bus mode of each test, overridden by +max_cycles, +ddr and +scale
   function automatic void test_defaults();
@@ -162,6 +163,7 @@
     if (bound_defaults(test_name)) return;
     if (chk_defaults(test_name)) return;
     if (fix_defaults(test_name)) return;
+    if (fix2_defaults(test_name)) return;
   endfunction
 
   task automatic run_test();
@@ -227,6 +229,8 @@
     chk_run(test_name, found);
     if (found) return;
     fix_run(test_name, found);
+    if (found) return;
+    fix2_run(test_name, found);
     if (found) return;
     $display("TEST %s FAIL: unknown test", test_name);
     $fatal(1, "unknown test %s", test_name);
