@@ -357,7 +357,7 @@ module mnf_rr_rcv_chk (
   localparam logic [3:0] C_RB_LOOK = 4'd9;
   localparam logic [3:0] C_RB_ACC = 4'd11;
   localparam logic [3:0] C_RB_RESULT = 4'd13;
-  localparam logic [3:0] C_CP_RUN = 4'd15;
+  localparam logic [3:0] C_UNUSED = 4'd15;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -384,8 +384,10 @@ module mnf_rr_rcv_chk (
     assert property (rbld_mode[a] && state[a] != C_IDLE && state[a] != C_RB_WAIT |->
                      rb_valid && (rb_owner == a || helper_mode[a]));
     a_rebuild_states_owned :
-    assert property ((state[a] >= C_RB_LOOK && state[a] <= C_RB_RESULT) || state[a] == C_CP_RUN |->
+    assert property (state[a] >= C_RB_LOOK && state[a] <= C_RB_RESULT |->
                      rb_valid && (rb_owner == a || (helper_mode[a] && state[a] == C_RB_ACC)));
+    a_state_code :
+    assert property (state[a] != C_UNUSED);
     a_helper_owner :
     assert property (helper_mode[a] |-> rb_valid && rb_owner != a && rbld_mode[a]);
     // Only the owner of the soft staging region runs the min-sum steps
