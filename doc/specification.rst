@@ -857,10 +857,14 @@ Murphi pipeline model time
 --------------------------
 
 The scheduler's units model now has suspend and the next cache-program page
-and passes alone with 64,220 states. In ``make model`` the pipeline model ran
-into its 900 s limit at 28 million states on a loaded machine, so the target
-failed before it reached the units model. The pipeline model itself was not
-changed.
+and passes alone with 64,220 states. The pipeline model now has the marks a
+move takes at its fetch and the wait of writes fetched after a move. With
+one LUN and three commands it passes in 52 s (3,036,126 states), and it finds
+the lost page without the wait and a deadlock with the marks taken in the
+recovery table. The two-LUN run that ``make model`` uses was stopped at 30.5
+million states after 574 s with no error found, so it is undecided, and an
+earlier run without the move wait had already reached the 900 s limit of
+``make model`` on a loaded machine.
 
 Layout of mnf_q
 ---------------
@@ -872,8 +876,9 @@ utilization of 30 % and a placement density of 0.50, reached global route
 with setup at -313 ps on the path into ``u_parts/s1_part_reg`` and did not
 finish. The part-count state RAM now takes its read address from a register
 at each macro column, so ``s1_part_reg`` feeds only the next stage
-(``make syn-mnf_q`` gives +608.76 ps alone at 0122d59). The layout has not
-been run again since.
+(``make syn-mnf_q`` gives +608.76 ps alone at 0122d59). After two runs the
+layout of mnf_q is a listed miss with its best figure, -313 ps of setup slack
+at global route.
 
 Layout of mnf_xor and mnf_rr
 ----------------------------
@@ -890,20 +895,35 @@ hold with 1,820 buffers and after global route stood at +582.73 ps setup and
 300 ps (the flow's global route report). It was in detailed route when this
 revision was recorded, so it has no final figures yet. The first ``make pnr-mnf_rr`` stopped in
 detailed placement (DPL-0036): 87 cells of the spill FIFO's macro wrapper
-could not be placed at a utilization of 30 %. mnf_rr has not been laid out
-again.
+could not be placed at a utilization of 30 %. A run of mnf_xor at 20a63ef
+finished detailed route with no router DRC violation, setup slack of
++605.7 ps and hold slack of +85.5 ps at the slow corner and +796.8 ps and
++49.6 ps at the fast one, 20,123.7 um2 at 31.3 % utilization and 12.0 mW. The
+report of that revision did not count unrouted nets or antenna violations,
+and the run's reports were not kept, so ``make pnr-mnf_xor`` has to be run
+again for the full check. The second run of mnf_rr at 20a63ef, with a macro
+halo of 5 um and a longer legalizer displacement given on the command line,
+placed the block and reached global route at +0.37 ps setup, a TNS of zero
+and no hold violation. Detailed route then ran out of memory at 17.5 GB with
+5,095 violations at 70 %. After two runs mnf_rr is a listed miss with those
+figures.
 
 Blocks without a layout
 -----------------------
 
-``make pnr`` lays out mnf_q, mnf_xor and mnf_rr at full size, and none of the
-three has a finished layout. mnf_sched, mnf_chan, mnf_buf, mnf_ms, mnf_enc and
-mnf_bf hold nearly all of the cells and are not in ``PNR_BLOCKS``, so they
-are never laid out. mnf_bf, mnf_enc and mnf_ms have reduced-size parameters
-(``CIRC`` and ``LANES``), and no layout at a reduced size has finished.
-mnf_sched, mnf_chan and mnf_buf have no reduced size and no split for a
-layout unit by unit. No block therefore has a routed layout, and the release
-check of ``make pnr`` is not met.
+``make pnr`` lays out mnf_q, mnf_xor and mnf_rr at full size. Only mnf_xor has
+been routed (see Layout of mnf_xor and mnf_rr). mnf_sched, mnf_chan, mnf_buf,
+mnf_ms, mnf_enc and mnf_bf hold nearly all of the cells and are not in
+``PNR_BLOCKS``. mnf_bf, mnf_enc and mnf_ms have reduced-size parameters
+(``CIRC`` and ``LANES``). ``make pnr-mnf_enc PNR_PARAMS="CIRC 32"`` at 20a63ef
+placed the block and after global route stood at +640.06 ps setup at the
+slow corner with no setup or hold violation and 132 maximum-slew violations,
+on 5,123 um2 at 30 % utilization. Its detailed route was killed for memory at
+12.2 GB in the first optimization pass, while the machine was also building
+testbenches, so it has no final figures. No layout of mnf_bf or mnf_ms at a
+reduced size has been run. mnf_sched, mnf_chan and mnf_buf have no reduced
+size and no split for a layout unit by unit. The release check of
+``make pnr`` is therefore not met.
 
 Port budgets between blocks
 ---------------------------
@@ -947,6 +967,39 @@ flight, and every command of the other seven channels completes OK as
 predicted. Use case 6 still counts as missed while the staging hang of
 ``ver_reset_random`` seed 815 stands, because there a reset of one channel
 leaves a staging job of another channel that never ends.
+
+Reference model pointer check
+-----------------------------
+
+The reference model checks the 32-byte alignment of the pointers of a READ
+or PROGRAM only. The design checks every pointer of every opcode, as the
+interface asks, except dwords 6 and 7 of a MOVE with XOR, which hold the
+source stripe. The two therefore disagree on a misaligned pointer of any
+other opcode, for example the scatter entry of an ERASE. No test posts one,
+and neither side has been changed.
+
+Cache read reselect variants
+----------------------------
+
+``fix_cache_reselect`` (seed 912) runs a three-page cache read chain on one
+LUN with a LUN Get Features of the other LUN of the target while the chain is
+open, and passes. Its variants with a READ_ID, GET_FEAT or PARAM_PAGE of the
+target in that place are written in ``tests_fix.svh`` but not listed. In the
+GET_FEAT variant (seed 914) sched held the target-wide command until the
+chain had closed in all twelve rounds, so it never met an open chain, and the
+other two were not run far enough to tell. The fix in seq covers every
+phase that leaves bytes open on the other LUN, by reading of the code, not
+by a run of those three variants.
+
+Timing after the move wait and the copy change
+----------------------------------------------
+
+mnf_sched and mnf_rr have not been synthesized since the writes fetched
+after a move got their wait and a move's copy into its relocation slot left
+the rebuild region. The move wait adds a 12-bit count compare in stage 2 of
+``mnf_sched_pipe``, beside its worst paths, and rr's accumulator start gains
+a condition and an address multiplexer. Both are reasoned to fit, not
+measured, and mnf_sched was already -39.26 ps short alone.
 
 Module size
 -----------

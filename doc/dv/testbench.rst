@@ -381,7 +381,11 @@ configuration nets of the top. Each wait has its own assertion
 ``a_wait_recovery``, ``a_wait_bf``, ``a_wait_ms``, ``a_wait_dma``,
 ``a_wait_sched``, ``a_wait_parity_members`` and
 ``a_wait_recovery_context``), and its message names the LUN, tag or
-decoder, the cycles waited and the bound.
+decoder, the cycles waited and the bound. The host latency ``L`` of those
+bounds is 4,000 cycles plus the longest host wait that the checker has seen
+since reset on the AXI ports (a beat offered and not taken, a write burst
+without its BVALID, an open read without RVALID), so a legal host stall
+raises the bounds instead of firing them.
 
 A command in sched is followed by its tag from ``tok`` to the first ``lop``
 of that tag, its part on ``prt_sched`` or ``prt_buf``, or a ``std`` with
@@ -421,9 +425,10 @@ with ``PASS`` or ``MISS`` against 10.2 GB/s, and ``make uc1`` fails on a miss
 or on any scoreboard error. It also prints, per BF decoder, the number of
 jobs and the cycles with a job accepted on ``dj`` and its result not yet
 taken on ``dr``, per codeword. That figure includes time a result waits for
-rr, so it is an upper bound on the decoder's own cycles. Note that the
-requirements' limit of 288 cycles is stated at RBER 2e-3, so uc1 prints the
-figure without judging it.
+rr, so it is an upper bound on the decoder's own cycles. The requirements'
+limit of 288 cycles is stated at RBER 2e-3, so ``make uc1`` also runs
+``uc1_bf``, the same traffic at RBER 2e-3 beside ``uc1``, which judges each
+decoder's figure against 288 and fails the target on a miss.
 
 ``uc1_short`` is the same test over one eighth of the time, and runs in
 ``make test-top``. Its throughput figure is printed but not judged, because
@@ -450,8 +455,8 @@ ran to its end without a scoreboard error and printed 3.88 GB/s (35.2 % of
 the bound), a miss. Only five groups were posted in its 800,000 cycles.
 ``uc2_short`` runs a quarter of the time and is not judged.
 
-``make uc5`` prints one line naming what is missing and exits non-zero,
-because the MOVE command is not built.
+``make uc5`` runs use case 5, 256 moves over all LUNs at RBER 1e-3, and
+reads every destination back.
 
 ``make uc6`` runs use case 6 on seeds 601, 602 and 603 side by side. The
 block starts from random register contents (the build uses
@@ -462,13 +467,12 @@ page and checks its three copies for the ONFI signature, a CRC-16 computed
 in the test and the die's contents, switches every channel to NV-DDR3, trains
 it and checks the taps against the windows and the timing-mode feature (20h)
 with Get Features. Then it runs 32 reads with random masks and 32 programs
-with their read-back. Each seed prints one ``UC6 seed`` line, and the target
-fails when any seed fails.
-
-At present ``uc1_short`` stops on a die check (``column`` or ``busy_lun``)
-in NV-DDR3 within the first 50,000 cycles for seeds 205, 206 and 207, and in
-SDR (``+ddr=0``) at cycle 298,600 for seed 205. It is on the known-failures
-list, and no throughput figure has been measured yet.
+with their read-back. 20,000 cycles into that traffic one channel, drawn
+from the seed, gets a soft reset (``CH_CTRL.RESET``). Its commands in flight
+may end OK or ABORTED, at least one must end ABORTED, and every command of
+the other seven channels must end exactly as the model predicts. The channel
+is then trained again. Each seed prints one ``UC6 seed`` line, and the
+target fails when any seed fails.
 
 Use case 3
 ----------
@@ -1223,6 +1227,50 @@ and ``dr12_reset_staging`` do, and the model then removes it rather than
 adding it again. Either way, a context left with no member reads free in
 ``xor_free_mask()``, as ``XOR_CTX_FREE`` does, and a PROG_PARITY of an empty
 or never opened context is expected to write a page of zeros.
+
+Ordering, descriptor, register and recovery-region tests
+---------------------------------------------------------
+
+These tests in ``tests_fix.svh``, ``tests_fix2.svh`` and ``tests_chk.svh``
+each reach one fault that was found on the design or the checkers and then
+fixed. The third column says how each failed before its fix. They run in
+NV-DDR3 apart from ``fix_pready_reset``.
+
+======================= ================================================ ================================================
+Test                    Drives                                           Checks, and the failure before the fix
+======================= ================================================ ================================================
+fix_move_erase          on four channels a MOVE and then an ERASE of     MOVE and ERASE OK, the source read on the die
+                        the move's source block on ring 2, one           before the erase, the destination holds the
+                        doorbell, tBERS 4,000                            source page; before, the erase went first and
+                                                                         the MOVE ended UNCORR
+fix_move_xor_low        a MOVE with XOR over a stripe that includes      the MOVE OK with four rebuilt codewords and the
+                        one of dies 0 to 4, one source page dead         destination read back; before, INVALID
+fix_cache_reselect      twelve rounds of a three-page cache read chain   every command OK with its data, and the feature
+                        on LUN 0 and a LUN Get Features of LUN 1 of the  read seen on the die while a chain was open;
+                        same target while the chain runs                 before, the chain never sent 3Fh
+fix_dly_tap_read        a write of ``CH_DLY_TAP`` after a TRAIN and a    the written value on that read, a later read and
+                        read whose setup phase is the next cycle         the pins; before, the trained taps
+fix_tch_switch          NV-DDR3 tCH of 200 to 255, MODE_SWITCH, then a   CE_n high for at least the NV-DDR3 tCH at every
+                        READ_ID of another target                        target change, from the pins; before, the SDR
+                                                                         tCH after the mode item
+fix_pready_reset        ``rst_n`` low in the second access cycle of a    PREADY low in every reset cycle, then an access
+                        COAL_COUNT write (SDR)                           in the first cycle after reset; before, PREADY
+                                                                         high in the first reset cycle
+fix_rr_regions          RR_CTRL 7, a READ with XOR of a dead codeword    the READ rebuilt and OK, both MOVEs OK with their
+                        whose stripe member needs the soft read, then    destinations read back, the model's step counts;
+                        two MOVEs whose sources need the soft read       before, all three never completed
+fix_rr_regions_one      the same with one MOVE                           as above (the control, which passed before)
+fix_rr_regions_many     the same with the codeword and the delays        as above
+                        drawn from the seed (932 to 934)
+chk_short_reset         ``rst_n`` low for one edge (950, 954) or two     no assertion fires, every command as the model
+                        (951, 955) from random state, then bring-up      predicts; before, ``a_cwd_hold`` and
+                        and traffic                                      ``a_rr_rsp_latency`` fired after the reset
+chk_host_stall          eight page reads, then WREADY (952) or BVALID    every read as predicted, a DMA-out wait past
+                        (953) held for 21,000 to 25,000 cycles           16,640 cycles, and no wait bound fired; before,
+                                                                         ``a_wait_dma`` fired on the legal stall (a first
+                                                                         form with holds from 17,000 cycles, seeds 952,
+                                                                         955 and 957)
+======================= ================================================ ================================================
 
 Cover points
 ============

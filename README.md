@@ -197,18 +197,23 @@ counts, the signal nets without a wire, area and power, and fails the target
 on any negative slack, DRC or antenna violation, unrouted net, missing
 parasitics or missing report.
 
-`make pnr` lays out mnf_q, mnf_xor and mnf_rr at full size, and none of the
-three has a finished layout. mnf_sched, mnf_chan, mnf_buf, mnf_ms, mnf_enc and
-mnf_bf, which hold nearly all of the cells, have no layout at all. None of
-them is in `PNR_BLOCKS`, and no reduced-size layout of mnf_bf, mnf_enc
-(`CIRC 32`) or mnf_ms (`LANES 32`) has finished. mnf_sched, mnf_chan and
-mnf_buf have no reduced-size parameters.
+`make pnr` lays out mnf_q, mnf_xor and mnf_rr at full size. Only mnf_xor
+has been routed to the end, by the report of an earlier revision that did not
+count unrouted nets, and mnf_q and mnf_rr are listed misses after two runs
+each. mnf_sched, mnf_chan, mnf_buf, mnf_ms, mnf_enc and mnf_bf, which hold
+nearly all of the cells, have no finished layout. None of them is in
+`PNR_BLOCKS`. A layout of mnf_enc at `CIRC 32` reached global route, and no
+reduced-size layout of mnf_bf or mnf_ms (`LANES 32`) has been run. mnf_sched,
+mnf_chan and mnf_buf have no reduced-size parameters.
 
 | Block | Result | Revision | Make target |
 | --- | --- | --- | --- |
 | mnf_q | a first run stopped in clock tree synthesis: 2 of 129 hold buffers could not be placed (DPL-0036), setup at -364 ps and TNS -32.7 ns at that point; a second, at 30 % utilization, reached global route at -313 ps and did not finish | c4ebdbf | `make pnr-mnf_q` |
 | mnf_xor | a first run stopped in clock tree synthesis at the hold-buffer limit (RSZ-0060), with 4,213 registered inputs below zero hold slack at a 50 ps minimum input delay; the second, at a 250 ps minimum input delay, stood at +582.73 ps setup and +45.21 ps hold after global route and had not finished detailed route | 3191c00 | `make pnr-mnf_xor` |
+| mnf_xor | routed to the end with 0 router DRC violations, setup +605.7 ps and hold +85.5 ps at WC, +796.8 ps and +49.6 ps at BC, 20,123.7 um2 at 31.3 % utilization, 12.0 mW; the report of that revision did not count unrouted nets or antenna violations, and the run's reports were not kept | 20a63ef | `make pnr-mnf_xor` |
 | mnf_rr | a first run stopped in detailed placement (DPL-0036) on 87 cells of the spill FIFO's macro wrapper | 90109c6 | `make pnr-mnf_rr` |
+| mnf_rr | a second run, with a 5 um macro halo and a longer legalizer displacement set on the command line, placed and reached global route at +0.37 ps setup, TNS 0 and no hold violation; detailed route ran out of memory at 17.5 GB with 5,095 violations at 70 % | 20a63ef | `make pnr-mnf_rr` |
+| mnf_enc at `CIRC 32` | placed and through clock tree synthesis; after global route +640.06 ps setup at WC with no setup or hold violation and 132 maximum-slew violations, 5,123 um2 at 30 % utilization (the flow's global route report); detailed route was killed for memory at 12.2 GB in its first optimization pass, on a machine that was also building testbenches | 20a63ef | `make pnr-mnf_enc PNR_PARAMS="CIRC 32"` |
 
 ## Known issues
 
@@ -230,7 +235,7 @@ under the same title.
 | Use case 1 after cache read | 10.14 GB/s against 10.2 GB/s, 4.0 % of the pins idle, about 3 % of it engine waits |
 | Use case 2, listed miss | 7.13 GB/s against 9.37 GB/s, 24.5 % of the bus idle while a member waits for the next member's staging |
 | Move tests | every move test passes, `make uc5` not rerun |
-| Rebuild limits | four members at once, 137.5 us for a 32-die stripe, and a soft-region wait against moves is reasoned only |
+| Rebuild limits | four members at once, 137.5 us for a 32-die stripe |
 | Soft read with reset registers | with no ladder levels a failing codeword costs a soft read with a zero LLR table |
 | Recovery throughput | two soft regions, so only two recovery contexts read at once |
 | Allocator free in the free_all cycle | the allocator's proof assumes no free in a `free_all` cycle, which mnf_buf guarantees |
@@ -248,11 +253,14 @@ under the same title.
 | Suspend polling | no tSUS register, so a suspending die is polled at `LTIM_POLL` |
 | Use case 3 bus-time figure | counted on the pins per read, cache reads and some others left out |
 | Cache-program suspend rules | not in this revision, a seq fault in their build is traced and fixed but not yet run through the suite, and reads behind a held head wait for a chain |
-| Murphi pipeline model time | `make model` stopped at its 900 s limit on a loaded machine |
-| Layout of mnf_q | no finished run, the part-count path since registered |
-| Layout of mnf_xor and mnf_rr | first runs stopped in clock tree synthesis and detailed placement |
-| Blocks without a layout | six of nine blocks, nearly all of the cells, are never laid out, and the other three have no finished layout |
+| Murphi pipeline model time | with the wait of writes behind a move, the one-LUN pipeline model passes in 52 s, and the two-LUN model of `make model` was stopped undecided at 30.5 million states after 574 s |
+| Layout of mnf_q | a miss after two runs, best -313 ps setup at global route, the part-count path since registered |
+| Layout of mnf_xor and mnf_rr | mnf_xor routed at 20a63ef, unrouted nets not counted; mnf_rr a miss after two runs, +0.37 ps at global route and detailed route out of memory |
+| Blocks without a layout | six of nine blocks, nearly all of the cells, have no finished layout, and mnf_enc at `CIRC 32` stopped in detailed route for memory |
 | Port budgets between blocks | every port gets 30 % of the period, so a path across two blocks may take 140 %, no port load or drive, and no hold check of the assembled top |
 | No run of the synthesized netlist | no target simulates a netlist or checks in Icarus that control outputs leave reset known |
 | Channel reset in use case 6 | `make uc6` resets one channel in mid-traffic and passes, missed while the staging hang of `ver_reset_random` seed 815 stands |
+| Reference model pointer check | the model checks the alignment of READ and PROGRAM pointers only, while the design checks every pointer of every opcode, so the two disagree on a misaligned pointer of another opcode, which no test posts |
+| Cache read reselect variants | `fix_cache_reselect` covers a LUN Get Features of the other LUN; its READ_ID, GET_FEAT and PARAM_PAGE variants are written but left out of the list, because their commands never met an open chain |
+| Timing after the move wait and the copy change | mnf_sched and mnf_rr were not synthesized after the writes behind a move got their wait and a move's copy left the rebuild region |
 | Module size | five modules are past 600 lines, `mnf_top` only by its port lists |
