@@ -691,8 +691,6 @@ program before read, same page    either old or new data; the order is free
   (read fetched first)
 program after erase, same block   the program waits for the erase
 erase after program, same block   the erase waits for the program
-erase or program after a MOVE,    waits for the move's source read
-  source block
 programs of one block             issued to the die in fetch order, moves
                                   included; a move holds its place from fetch
 two reads of one page             independent, any order

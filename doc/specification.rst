@@ -450,10 +450,13 @@ slot, and the final event of a move's ladder or soft read ends a recovery read
 in sched, not a write. The source read of a move now waits in sched's recovery
 entries for earlier programs of its page, as a recovery read does, but
 ``move_src_after_program`` (seed 511) passed also on a revision without that
-hold, so it does not show the hazard at that seed (why is not traced).
-Copy-back (00h-35h, 85h-10h) is built for moves within one LUN and plane
-whose program heads the LUN's write list, and sched sends the copy-back
-program as a lone page with nothing staged behind it. The copy-back hold starts when the read is loaded
+hold, so it does not show the hazard at that seed (why is not traced). The
+hold takes the read's marks after its slot grant, so the read can wait for
+more writes than it must, and an erase fetched after a move can still go
+before the move's source read (reasoned, not tested). Copy-back (00h-35h,
+85h-10h) is built for moves within one LUN and plane whose program heads the
+LUN's write list, and sched sends the copy-back program as a lone page with
+nothing staged behind it. The copy-back hold starts when the read is loaded
 into the recovery entries, and the read of another move of that LUN is loaded
 only after the hold ends. A first verdict with the fail bit ends the hold, so
 recovery reads reach the LUN and the program goes with 80h-10h. A channel

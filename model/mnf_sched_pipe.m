@@ -3,8 +3,7 @@
 -- A move is represented by its source read, which waits for a relocation
 -- slot and then sits in the recovery table of its LUN. One channel reset may
 -- come at any point of a run, and it drops every command queued before it,
--- moves included. A move takes its read marks at fetch, and the writes of its
--- LUN fetched after it wait until its source read has gone or was dropped.
+-- moves included.
 
 const
   NLUN: 2;
@@ -12,10 +11,6 @@ const
   NROW: 3;
   NHZ: 1;
   LEVQ: 2;
-  -- writes wait for the source reads of earlier moves of their LUN
-  MOVE_WAIT_RULE: true;
-  -- a move source read takes its marks at fetch, not in the table
-  FETCH_MARK_RULE: true;
 
 type
   lun_t: 0..NLUN-1;
@@ -65,9 +60,6 @@ type
     wdisp: cnt_t;
     wbase: cnt_t;
     wflight: cnt_t;
-    mfetch: cnt_t;
-    mdone: cnt_t;
-    whmoves: cnt_t;
   end;
 
   -- next pointer with the next command's fields
@@ -79,7 +71,6 @@ type
     nmark: cnt_t;
     nseq: cnt_t;
     nep: boolean;
-    nmoves: cnt_t;
   end;
 
   op_rec: record
@@ -146,11 +137,6 @@ var
   rcv_held: array [lun_t] of boolean;
   claim_sel: array [lun_t] of boolean;
   slot_wait: array [tag_t] of boolean;
-  -- marks of a move taken at its fetch
-  mv_mark: array [tag_t] of cnt_t;
-  mv_seq: array [tag_t] of cnt_t;
-  -- source reads dropped at the reset, to be counted by an event of the LUN
-  cut_pend: array [lun_t] of cnt_t;
   -- list heads for the drop at a channel reset
   rd_ne: array [lun_t] of boolean;
   rd_ep: array [lun_t] of boolean;
@@ -310,9 +296,6 @@ begin
   assert cmd[t].lun = l "command dispatched on the wrong LUN";
   assert inseq[l] = NCMD "second operation on a busy LUN";
   for u: tag_t do
-    if u < t & cmd[u].lun = l & cmd[u].kind = K_MOVE & is_write(cmd[t].kind) then
-      assert cmd[u].st != C_QUEUED "write passed the source read of an earlier move";
-    end;
     if u < t & cmd[u].lun = l & cmd[u].st != C_DONE & cmd[u].st != C_DIE
        & is_write(cmd[u].kind) & blk_of(cmd[u].row) = blk_of(cmd[t].row) then
       if !is_write(cmd[t].kind) then
@@ -386,22 +369,14 @@ end;
 -- input says that the write head of the LUN in stage 2 has just reached the
 -- aging limit.
 
--- The write head waits for the source read of an earlier move of its LUN.
--- The RTL keeps this as a per-LUN flag set in stage 2 together with the row.
-
-function move_wait(st: lst_rec): boolean;
-begin
-  return MOVE_WAIT_RULE & st.wh != NCMD & st.whmoves > st.mdone;
-end;
-
 function rcv_ready(e: rcv_rec; h: boolean): boolean;
 begin
   return e.v & e.marked & !h;
 end;
 
-function claim_wanted(e: rcv_rec; c: boolean; n: cnt_t): boolean;
+function claim_wanted(e: rcv_rec; c: boolean): boolean;
 begin
-  return (e.v & !e.marked | n > 0) & !c;
+  return e.v & !e.marked & !c;
 end;
 
 procedure cycle(tok_v: boolean; tk: kind_t; tl: lun_t; tr: row_t; age: boolean);
@@ -422,7 +397,6 @@ var wb_old: wb_rec;
 var rcv_old: array [lun_t] of rcv_rec;
 var rcv_held_old: array [lun_t] of boolean;
 var claim_sel_old: array [lun_t] of boolean;
-var cut_old: array [lun_t] of cnt_t;
 var dsel: lunx_t;
 var dread: boolean;
 begin
@@ -447,7 +421,6 @@ begin
   rcv_old := rcv;
   rcv_held_old := rcv_held;
   claim_sel_old := claim_sel;
-  cut_old := cut_pend;
 
   -- Stage 2: merge, update, write back
   clear_stage(n0);
@@ -462,9 +435,6 @@ begin
     case EV_TOK:
       if s2.kind = K_MOVE then
         slot_wait[s2.tag] := true;
-        mv_mark[s2.tag] := st.ovf_in;
-        mv_seq[s2.tag] := st.wfetch;
-        st.mfetch := st.mfetch + 1;
       elsif s2.kind = K_READ then
         if st.rt = NCMD then
           st.rh := s2.tag;
@@ -480,7 +450,6 @@ begin
           link[st.rt].nmark := st.ovf_in;
           link[st.rt].nseq := st.wfetch;
           link[st.rt].nep := s2.ep;
-          undefine link[st.rt].nmoves;
           lw.v := true;
           lw.addr := st.rt;
           lw.data := link[st.rt];
@@ -503,14 +472,12 @@ begin
           st.whnoent := !ok;
           st.whaged := false;
           st.whep := s2.ep;
-          st.whmoves := st.mfetch;
         else
           link[st.wt].next := s2.tag;
           link[st.wt].nkind := s2.kind;
           link[st.wt].nrow := s2.row;
           link[st.wt].nnoent := !ok;
           link[st.wt].nep := s2.ep;
-          link[st.wt].nmoves := st.mfetch;
           undefine link[st.wt].nmark;
           undefine link[st.wt].nseq;
           lw.v := true;
@@ -551,7 +518,6 @@ begin
       end;
       if s2.rc then
         -- taken from the recovery table at the pick
-        st.mdone := st.mdone + 1;
       elsif s2.wr then
         assert st.wh = s2.tag "write head moved under a dispatch";
         if s2.ab then
@@ -573,14 +539,12 @@ begin
           st.wt := NCMD;
           undefine st.whkind;
           undefine st.whrow;
-          undefine st.whmoves;
           st.whnoent := false;
         else
           st.whkind := nl.nkind;
           st.whrow := nl.nrow;
           st.whnoent := nl.nnoent;
           st.whep := nl.nep;
-          st.whmoves := nl.nmoves;
         end;
         st.whaged := false;
       else
@@ -620,21 +584,12 @@ begin
       st.whaged := true;
     end;
 
-    -- A read dropped at the reset is counted as gone.
-    if cut_pend[s2.lun] > 0 then
-      st.mdone := st.mdone + 1;
-      cut_pend[s2.lun] := cut_pend[s2.lun] - 1;
-    end;
-
-    -- A move source read looks up its hold in the first event after it
-    -- arrives, with the marks of its fetch (or, without the rule, the counts
-    -- of that event).
+    -- A move source read takes the LUN's counts in the first event after it
+    -- arrives, so it is held like a host read fetched at that point.
     if rcv[s2.lun].v & !rcv[s2.lun].marked then
       rcv[s2.lun].marked := true;
-      if !FETCH_MARK_RULE then
-        rcv[s2.lun].mark := st.ovf_in;
-        rcv[s2.lun].seq := st.wfetch;
-      end;
+      rcv[s2.lun].mark := st.ovf_in;
+      rcv[s2.lun].seq := st.wfetch;
     end;
     if rcv[s2.lun].v then
       rcv_held[s2.lun] := held(st, rcv[s2.lun].row, rcv[s2.lun].mark, rcv[s2.lun].seq);
@@ -685,7 +640,7 @@ begin
   sel := NLUN;
   for l: lun_t do
     if sel = NLUN & !rst_on & !busy_old[l]
-       & (rdy_rd_old[l] | (rdy_wr_old[l] & !move_wait(lst_old[l])) | rcv_ready(rcv_old[l], rcv_held_old[l])) then
+       & (rdy_rd_old[l] | rdy_wr_old[l] | rcv_ready(rcv_old[l], rcv_held_old[l])) then
       sel := l;
     end;
   end;
@@ -705,9 +660,9 @@ begin
     end;
     undefine levq[LEVQ - 1];
     levn := levn - 1;
-  elsif exists l: lun_t do claim_wanted(rcv_old[l], claim_sel_old[l], cut_old[l]) end then
+  elsif exists l: lun_t do claim_wanted(rcv_old[l], claim_sel_old[l]) end then
     for l: lun_t do
-      if !n0.v & claim_wanted(rcv_old[l], claim_sel_old[l], cut_old[l]) then
+      if !n0.v & claim_wanted(rcv_old[l], claim_sel_old[l]) then
         n0.v := true;
         n0.ev := EV_CLAIM;
         n0.lun := l;
@@ -729,7 +684,7 @@ begin
     n0.ev := EV_DISP;
     n0.lun := dl;
     n0.rc := rcv_ready(rcv_old[dl], rcv_held_old[dl]);
-    n0.wr := !n0.rc & (!rdy_rd_old[dl] | (rdy_wr_old[dl] & !move_wait(lst_old[dl]) & aged_old[dl]));
+    n0.wr := !n0.rc & (!rdy_rd_old[dl] | (rdy_wr_old[dl] & aged_old[dl]));
     busy[dl] := true;
     if n0.rc then
       n0.tag := rcv_old[dl].tag;
@@ -798,21 +753,19 @@ end;
 ruleset age: boolean do
   rule "cycle"
     s1.v | s2.v | levn > 0
-    | exists l: lun_t do (!rst_on & !busy[l] & (rdy_rd[l] | (rdy_wr[l] & !move_wait(lst[l]))
-                                                | rcv_ready(rcv[l], rcv_held[l])))
-                         | claim_wanted(rcv[l], claim_sel[l], cut_pend[l]) | drop_ready(l) end
+    | exists l: lun_t do (!rst_on & !busy[l] & (rdy_rd[l] | rdy_wr[l] | rcv_ready(rcv[l], rcv_held[l])))
+                         | claim_wanted(rcv[l], claim_sel[l]) | drop_ready(l) end
   ==>
   begin
     cycle(false, K_READ, 0, 0, age);
   end;
 end;
 
--- mnf_sched_move grants slots in fetch order and offers the source read
+-- mnf_sched_move grants a slot and offers the source read
 
 ruleset t: tag_t do
   rule "move slot granted"
     slot_wait[t] & !rcv[cmd[t].lun].v & !rst_on
-    & forall u: tag_t do !(u < t & slot_wait[u]) end
   ==>
   begin
     slot_wait[t] := false;
@@ -820,8 +773,8 @@ ruleset t: tag_t do
     rcv[cmd[t].lun].tag := t;
     rcv[cmd[t].lun].row := cmd[t].row;
     rcv[cmd[t].lun].marked := false;
-    rcv[cmd[t].lun].mark := mv_mark[t];
-    rcv[cmd[t].lun].seq := mv_seq[t];
+    undefine rcv[cmd[t].lun].mark;
+    undefine rcv[cmd[t].lun].seq;
     rcv_held[cmd[t].lun] := false;
   end;
 end;
@@ -854,7 +807,6 @@ ruleset l: lun_t do
   begin
     check_drop(l, rcv[l].tag);
     cmd[rcv[l].tag].st := C_DONE;
-    cut_pend[l] := cut_pend[l] + 1;
     undefine rcv[l];
     rcv[l].v := false;
     rcv_held[l] := false;
@@ -869,7 +821,6 @@ ruleset t: tag_t do
     check_drop(cmd[t].lun, t);
     slot_wait[t] := false;
     cmd[t].st := C_DONE;
-    cut_pend[cmd[t].lun] := cut_pend[cmd[t].lun] + 1;
   end;
 end;
 
@@ -921,9 +872,6 @@ begin
     lst[l].wfetch := 0;
     lst[l].wdisp := 0;
     lst[l].wflight := 0;
-    lst[l].mfetch := 0;
-    lst[l].mdone := 0;
-    cut_pend[l] := 0;
     busy[l] := false;
     rdy_rd[l] := false;
     rdy_wr[l] := false;
@@ -950,8 +898,6 @@ begin
     undefine cmd[t];
     cmd[t].st := C_FREE;
     slot_wait[t] := false;
-    undefine mv_mark[t];
-    undefine mv_seq[t];
   end;
   clear_stage(s1);
   clear_stage(s2);

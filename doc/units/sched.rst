@@ -12,8 +12,7 @@ earlier program of the same page or an earlier erase of the same block.
 
 The unit handles one event per cycle in a three-stage pipeline. An event is a
 new token, a LUN event from a channel, a staging result, a flush of a staged
-program, a dispatch, a hazard-row claim (see `Ordering`_) or the mark of a
-move on its source LUN (see `Writes after a move`_). All per-LUN
+program, a dispatch or a hazard-row claim (see `Ordering`_). All per-LUN
 lists and hazard rows live in RAM, and the pipeline forwards rows between
 events on the same LUN, so a burst of tokens for one LUN is taken at one per
 cycle.
@@ -101,9 +100,7 @@ Stage       Work
 
 Stage 0 takes, in this order: a LUN event (round-robin over the channels), a
 staging result, a flush, then a dispatch or a token, alternating when both
-wait. A move token spends its first turn on its mark event and is taken two
-cycles later at the earliest, once the mark has left stage 2. Dispatches go
-meanwhile. Non-final LUN events (``ACCEPTED``, ``BUSY``, ``FREE``, ``SUSPENDED``,
+wait. Non-final LUN events (``ACCEPTED``, ``BUSY``, ``FREE``, ``SUSPENDED``,
 ``RESUMED``) need no table work. ``SUSPENDED`` and ``RESUMED`` go to the
 suspend module, and so does ``BUSY``, which starts the minimum suspend time.
 Only ``DONE``, ``FAIL``, ``TIMEOUT`` and ``ABORTED`` count as the final event
@@ -130,7 +127,7 @@ reset the LUN table is cleared in 128 cycles, during which no event is taken.
 Per-LUN state
 =============
 
-LUN table row (128 rows of 628 bits). The field names are the ``LS_``
+LUN table row (128 rows of 592 bits). The field names are the ``LS_``
 localparams of ``mnf_sched_pipe``, and the link fields are its ``LK_``
 localparams.
 
@@ -161,11 +158,6 @@ write head time     16    fetch time of the write at the head, in units of
 write head aged     1     the write at the head has waited past the limit
 write head move     1     the write at the head is a move
 head epochs x3      3     channel epoch at the fetch of each list head
-moves fetched       12    moves with this LUN as source, modulo 4,096
-moves read          12    of those, the moves whose source read has gone to
-                          seq or was cut
-write head moves    12    moves fetched when the write at the head was
-                          fetched
 =================== ===== =====================================================
 
 Hazard entry (48 bits):
@@ -182,11 +174,12 @@ programs        9     fetched, uncompleted programs of the block
 erases          9     fetched, uncompleted erases of the block
 =============== ===== =========================================================
 
-Link word (512 x 74 bits): next tag, and the next command's row, erase bit,
-no-entry bit, barrier bits, fetch time, overflow mark, move bit, epoch and
-moves fetched, so that popping a head also yields the new head's fields
-without a second RAM read. In the read lists the fetch time field holds the
-read's writes-fetched mark instead. Operation word (512 x 83 bits): the
+Link word (512 x 62 bits): next tag, and the next command's row, erase bit,
+no-entry bit, barrier bits, fetch time, overflow mark, move bit and epoch,
+so that popping a
+head also yields the new head's fields without a second RAM read. In the
+read lists the fetch time field holds the read's writes-fetched mark
+instead. Operation word (512 x 83 bits): the
 LUN operation code, row, codeword mask, feature address and data, staging
 source, ``XEN``, ``NOCRC``, ``NORCV``, XOR context, class and barrier bits.
 
@@ -194,9 +187,9 @@ Per-LUN flags in flops (128 each): operations outstanding in seq (0 to 4),
 group being formed and its class, group open at seq (last operation sent had
 ``LAST`` clear), staging outstanding, picked, ready per class, list not
 empty, write head is a program, write head aged, other head is a barrier and
-its scope, claim wanted, pair wait, write head waits for a move, last
-operation sent was a plain host read (chain), cache read sequence open, last
-operation sent was a cache page, and write list holds two or more. The suspend module keeps, per LUN, the suspend
+its scope, claim wanted, pair wait, last operation sent was a plain host read (chain),
+cache read sequence open, last operation sent was a cache page, and write list
+holds two or more. The suspend module keeps, per LUN, the suspend
 state, the suspend count of the running operation, its tag, a write running
 flag, a flag that the running write is a cache page, a flag that the final
 event of the page before it is still to come, the minimum-time state (waiting for the confirm, deadline armed, the
@@ -707,59 +700,15 @@ rebuild that reads the parity page of a stripe while that page's PROG_PARITY
 waits in the write list behind an erase of another block waits for the
 program's final event, although recovery is the first class of its LUN.
 
-The source read of a move is held the same way, with marks taken at the
-move's fetch. Before a move token enters the pipeline, it sends a mark event
-to its source LUN. That event copies the LUN's overflow-in and
-writes-fetched counts, which travel with the move through the slot queue into
-its recovery entry, and adds one to the LUN's moves fetched. The token
-follows once the mark event has left stage 2, so no later token of the
-source LUN reaches the counts first. The entry still needs one event of its
-LUN to look up its hold before it can go. For example, a PROGRAM of row 0x07c04 fetched before a MOVE of
+The source read of a move is held the same way. Its marks are taken when it
+enters the table, after its slot was granted and so after its fetch, which
+can only make it wait for more writes than it must. A later program of the
+source page is no concern, because the read and that program may go in
+either order. For example, a PROGRAM of row 0x07c04 fetched before a MOVE of
 that row waits in the write list, and the move's source read then stays in
 the table until the program's final event (test ``move_src_after_program``).
 A copy-back move is decided when its read enters the table. The LUN then
 takes nothing else, but that read is still picked.
-
-Writes after a move
--------------------
-
-A program or erase of the source LUN that was fetched after a move must not
-reach the die before the move's source read. Garbage collection posts the
-moves of a block's valid pages and then the erase of that block on one ring,
-and the erase would otherwise go at once from the write list while the moves
-wait for their slots. Every write takes its LUN's moves-fetched count at its
-fetch, and the LUN counts in moves read the source reads that have gone to
-seq or were cut. The write at the head waits while its count is ahead of
-moves read. A read that goes to seq is counted in its own dispatch event, and
-the LUN runs it before anything else, so the write reaches the die after the
-read. A read cut before it reached seq (a doomed move, or a loaded read
-dropped at a reset) is counted by the next event of its LUN, and
-mnf_sched_move asks for a claim event so that one comes. When a move stays
-within its LUN, its own program is fetched after its mark and waits for its
-read too, which it does anyway.
-
-The count is only right if the source reads of one LUN end in fetch order,
-and mnf_sched_move keeps them so. A read is loaded into the table only once
-the older move of the same source LUN has ended its read, and a cut read is
-counted only after that older read. No slot is granted while a cut read
-waits to be counted, so the age of the two slots stays as it was. A write
-joins a multi-plane group, or goes as a cache page (15h) ahead of the next
-write, only if no move of the LUN was fetched between the two, so a group
-never carries a write past a move. A write dropped at a channel reset does
-not wait.
-
-For example, take a MOVE of row 0x107c2 of LUN 7 (channel 0, target 3, LUN
-select 1) and an ERASE of block 0x107 of the same LUN posted right behind it
-on one ring. The erase is fetched with moves fetched at 1 while moves read is
-0, so it waits at the head of the write list while the move waits for its
-slot. When the source read goes to seq, moves read becomes 1, and the erase
-goes once the read's final event has freed the LUN.
-
-The counts are 12 bits wide and compared by the sign of their difference. At
-most 35 moves of a LUN wait for their reads (32 in the slot queue, two in
-slots and one being marked), so a waiting write is at most 35 ahead of moves
-read. The compare stays exact while fewer than 2,048 later moves of the LUN
-end their reads as a write waits in its list.
 
 Timing
 ======
@@ -876,19 +825,12 @@ the marks are proved on their own (see `Ordering`_). It leaves out staging,
 groups, barriers, claims competing with dispatches on other channels,
 recovery reads from rr and the round-robin order (the lowest ready LUN goes
 first). A fourth command kind is the source read of a move. It is fetched in
-order like the others, takes its marks and counts itself on its LUN in its
-token's stage 2, waits for a slot grant that can come in any later cycle
-(in fetch order), and then sits in a one-entry recovery table of its LUN. An
-event of the LUN looks up its hold, and it is picked ahead of the LUN's
-lists once looked up and not held, so the read-after-program check covers
-it. With the held flag of the table forced low the model finds a move read
-that passes an earlier program of its page. Writes carry the moves-fetched
-mark of `Writes after a move`_, a dropped move read is counted by the next
-event of its LUN, and the model checks at each write dispatch that no move
-of the LUN fetched before the write still waits for its read. The constant
-``MOVE_WAIT_RULE`` set to false drops the wait, and the model then finds
-counterexample S9. ``FETCH_MARK_RULE`` set to false takes the read's marks
-in the table again, and the model then deadlocks (S10).
+order like the others, waits for a slot grant that can come in any later
+cycle, and then sits in a one-entry recovery table of its LUN. A claim event
+gives it its marks, and it is picked ahead of the LUN's lists once marked
+and not held, so the read-after-program check covers it. With the held flag
+of the table forced low the model finds a move read that passes an earlier
+program of its page.
 The channel reset is in the model as the epoch bits of the RTL. It may start
 once per run in any cycle in which a command is queued, and from then on the
 lowest LUN with a list head of the old epoch is picked for a drop, a write
@@ -958,7 +900,6 @@ Model                                States    Time
 LUN protocol                         993,263   7 s
 pipeline, two LUNs, three commands   7,795,726 261 s
 pipeline, one LUN, four commands     3,647,378 77 s
-pipeline, one LUN, three commands    3,036,126 52 s
 units                                5,511     1 s
 ==================================== ========= ===========
 
@@ -968,11 +909,6 @@ rumur's default of eight threads.
 The pipeline model with two LUNs and four commands ran past five minutes and
 25 million states, so it is not used. The run with one LUN and four commands
 is from before the move read was added to the model and was not repeated.
-The one-LUN run with three commands is from the model with the write wait
-behind a move, on three threads. The two-LUN run of that model was stopped
-after 574 s (four threads) and 30.5 million states with no error found up
-to then. It may not finish within the 900 s of ``make model`` on a loaded
-machine, and the earlier two-LUN row no longer describes it.
 
 Counterexamples and rules
 -------------------------
@@ -1031,15 +967,6 @@ head goes ahead of a read     fetched after it
 fetched before it, so the
 read waits for a write
 fetched after it
-S9: a move, then a program    a write waits for the source read of every
-of the same LUN; the program  move of its LUN fetched before it
-goes while the move waits
-for its slot
-S10: a move, then a           a move source read takes its marks at the
-program of its source page,   move's fetch
-with the wait and the read's
-marks taken in the table;
-each holds the other
 ============================= ================================================
 
 S1's erase case (program, erase, program of one page), S5 and S7 only show
@@ -1049,9 +976,7 @@ the two-LUN run fail. S6 came from the two-LUN run with the pending-write
 condition taken out of the hold, S7 from the one-LUN run with the
 overflow hold counting every unclaimed write, as the RTL did before, and S8
 from the two-LUN run with an aged write going ahead of every read, as the
-RTL did before. S9 and S10 came from the one-LUN run with three commands.
-S9 is the case of a MOVE and an ERASE of its source block on one ring, which
-lost the page on the RTL before the wait.
+RTL did before.
 
 Directed tests
 --------------

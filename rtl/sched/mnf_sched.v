@@ -247,11 +247,6 @@ module mnf_sched (
   wire [MARK_W-1:0] rcv_mark_overflow;
   wire [MARK_W-1:0] rcv_mark_write;
   wire [NLUN-1:0] lun_rcv_held;
-  wire [NLUN-1:0] lun_move_wait;
-  wire lun_event;
-  wire [MARK_W-1:0] move_mark_overflow;
-  wire [MARK_W-1:0] move_mark_write;
-  wire move_cut_hit;
   wire pipe_tok_valid;
   wire pipe_tok_ready;
   wire [`MNF_STG_W-1:0] stg_pipe_data;
@@ -334,7 +329,6 @@ module mnf_sched (
       .lun_wmove        (lun_wmove),
       .lun_pair_wait    (lun_pair_wait),
       .lun_form_wait    (lun_form_wait),
-      .lun_move_wait    (lun_move_wait),
       .ch_reset_req     (reset_req_reg),
       .ch_epoch         (epoch_reg),
       .ch_room          (ch_room),
@@ -372,11 +366,7 @@ module mnf_sched (
       .rcv_mark_valid   (rcv_mark_valid),
       .rcv_mark_overflow(rcv_mark_overflow),
       .rcv_mark_write   (rcv_mark_write),
-      .lun_rcv_held     (lun_rcv_held),
-      .lun_event        (lun_event),
-      .move_mark_overflow(move_mark_overflow),
-      .move_mark_write  (move_mark_write),
-      .move_cut_hit     (move_cut_hit)
+      .lun_rcv_held     (lun_rcv_held)
   );
 
   // ---------------------------------------------------------------------
@@ -562,21 +552,17 @@ module mnf_sched (
   // ---------------------------------------------------------------------
   // Recovery reads and move source reads. rr keeps at most four in flight
   // and the moves have two slots, so six entries never turn a read away for
-  // long. An rr entry is marked with its LUN's write counts in the first
-  // event of that LUN after it arrives. A move source read brings the marks
-  // taken at the move's fetch, but it too waits for an event of its LUN to
-  // look them up. An entry goes only once marked and not held. Only the first entry of a LUN is marked, held and picked, because the
+  // long. An entry is marked with its LUN's write counts in the first event
+  // of that LUN after it arrives, and goes only once marked and not held.
+  // Only the first entry of a LUN is marked, held and picked, because the
   // pipe keeps one hold per LUN. A move's source read comes before rr's
   // reads of its LUN, because a copy-back move holds the LUN against them
   // from the moment its read is in the table.
 
   wire [NLUN-1:0] lun_move_read;
   wire [`MNF_RCV_W-1:0] move_read_word;
-  wire [MARK_W-1:0] move_read_overflow;
-  wire [MARK_W-1:0] move_read_write;
   reg [RCV_ENTRIES-1:0] rcv_busy_reg;
   reg [RCV_ENTRIES-1:0] rcv_marked_reg;
-  reg [RCV_ENTRIES-1:0] rcv_known_reg;
   reg [`MNF_RCV_W-1:0] rcv_entry_reg[0:RCV_ENTRIES-1];
   reg [MARK_W-1:0] rcv_overflow_reg[0:RCV_ENTRIES-1];
   reg [MARK_W-1:0] rcv_write_reg[0:RCV_ENTRIES-1];
@@ -677,7 +663,7 @@ module mnf_sched (
       if (rcv_hit[i]) rcv_out = rcv_out | rcv_entry_reg[i];
       if (rcv_query_hit[i]) begin
         rcv_found = 1'b1;
-        rcv_marked = rcv_known_reg[i];
+        rcv_marked = rcv_marked_reg[i];
         rcv_row = rcv_entry_reg[i][`MNF_RCV_ROW];
         rcv_overflow_mark = rcv_overflow_reg[i];
         rcv_write_mark = rcv_write_reg[i];
@@ -740,19 +726,12 @@ module mnf_sched (
     if (!rst_n) begin
       rcv_busy_reg   <= {RCV_ENTRIES{1'b0}};
       rcv_marked_reg <= {RCV_ENTRIES{1'b0}};
-      rcv_known_reg  <= {RCV_ENTRIES{1'b0}};
     end else begin
       rcv_busy_reg <= (rcv_busy_reg | (((rcv_valid && rcv_ready) || move_load) ? rcv_pick : {RCV_ENTRIES{1'b0}})) &
                       ~(rcv_take ? rcv_hit : {RCV_ENTRIES{1'b0}}) & ~(rcv_drop ? rcv_drop_pick : {RCV_ENTRIES{1'b0}});
       for (i = 0; i < RCV_ENTRIES; i = i + 1) begin
-        if (((rcv_valid && rcv_ready) || move_load) && rcv_pick[i]) begin
-          rcv_marked_reg[i] <= 1'b0;
-          rcv_known_reg[i]  <= move_load;
-        end
-        if (lun_event && rcv_query_hit[i]) begin
-          rcv_marked_reg[i] <= 1'b1;
-          rcv_known_reg[i]  <= 1'b1;
-        end
+        if (((rcv_valid && rcv_ready) || move_load) && rcv_pick[i]) rcv_marked_reg[i] <= 1'b0;
+        if (rcv_mark_valid && rcv_query_hit[i]) rcv_marked_reg[i] <= 1'b1;
       end
     end
   end
@@ -760,11 +739,7 @@ module mnf_sched (
   always @(posedge clk) begin
     for (i = 0; i < RCV_ENTRIES; i = i + 1) begin
       if (rcv_valid && rcv_ready && rcv_pick[i]) rcv_entry_reg[i] <= rcv_data;
-      if (move_load && rcv_pick[i]) begin
-        rcv_entry_reg[i] <= move_read_word;
-        rcv_overflow_reg[i] <= move_read_overflow;
-        rcv_write_reg[i] <= move_read_write;
-      end
+      if (move_load && rcv_pick[i]) rcv_entry_reg[i] <= move_read_word;
       if (rcv_mark_valid && rcv_query_hit[i]) begin
         rcv_overflow_reg[i] <= rcv_mark_overflow;
         rcv_write_reg[i] <= rcv_mark_write;
@@ -787,7 +762,6 @@ module mnf_sched (
   wire [`MNF_TAG_W-1:0] move_drop_tag;
   wire [7:0] move_drop_status;
   wire [NCH-1:0] move_left;
-  wire [NLUN-1:0] lun_move_cut;
 
   wire tok_regen = (tok_s_data[`MNF_TOK_OPCODE] == `MNF_OP_REGEN_PAR);
 
@@ -812,13 +786,9 @@ module mnf_sched (
         tok_s_data[`MNF_TOK_DCH], tok_s_data[`MNF_TOK_DTGT], tok_s_data[`MNF_TOK_DLUNSEL]
       }),
       .push_dst_row(tok_s_data[`MNF_TOK_DROW]),
-      .push_overflow_mark(move_mark_overflow),
-      .push_write_mark(move_mark_write),
       .lun_read(lun_move_read),
       .read_lun(move_load_lun_reg),
       .read_word(move_read_word),
-      .read_overflow_mark(move_read_overflow),
-      .read_write_mark(move_read_write),
       .read_take(move_load),
       .verdict_valid(mvd_valid),
       .verdict_slot(mvd_slot),
@@ -847,11 +817,7 @@ module mnf_sched (
       .ch_reset_start(reset_start),
       .read_abort(rcv_drop && rcv_drop_move),
       .read_abort_tag(rcv_drop_tag),
-      .ch_move_left(move_left),
-      .lun_cut(lun_move_cut),
-      .cut_event(lun_event),
-      .cut_query_lun(rcv_query_lun),
-      .cut_hit(move_cut_hit)
+      .ch_move_left(move_left)
   );
 
   // The drop reaches rr two cycles on, when stage 2 takes the program out of
@@ -1048,10 +1014,9 @@ module mnf_sched (
       // a move program waits at the head until its slot is decoded
       // A write without a hazard entry claims one before it is dropped, and
       // a move waits for its source read to end, because rr may still be
-      // filling its slot. A write fetched after a move of its LUN waits for
-      // that move's source read.
+      // filling its slot.
       assign elig_write[gl] = (drop && old_write[gl] && lun_rdy[gl*3+1] && (!lun_wmove[gl] || move_drop[gl])) ||
-                              (base && !lun_move_wait[gl] && (!lun_wprog[gl] || stg_room) &&
+                              (base && (!lun_wprog[gl] || stg_room) &&
                                (!lun_wmove[gl] || move_go[gl] || move_drop[gl]) &&
                                (grp_write ? lun_ne[gl*2+1] :
                                 ((start || cache_next) && lun_rdy[gl*3+1] &&
@@ -1060,7 +1025,7 @@ module mnf_sched (
       assign elig_other[gl] = (drop && old_other[gl]) ||
                               (base && !held && lun_free[gl] && lun_rdy[gl*3+2] && !other_wait[gl] &&
                                (lun_bar[gl] ? (owner && scope_idle[CH] && !bar_sent_reg[CH]) : !in_scope[gl]));
-      assign elig_claim[gl] = (lun_claim[gl] || lun_rcv_new[gl] || lun_move_cut[gl]) && !lun_sel[gl] && !init_busy;
+      assign elig_claim[gl] = (lun_claim[gl] || lun_rcv_new[gl]) && !lun_sel[gl] && !init_busy;
       assign elig_recovery[gl] = base && (!held || lun_rcv_move[gl]) && lun_rcv[gl] && start;
       assign elig_suspend[gl] = base && !held && suspend_ok[gl] && !other_wait[gl];
       assign elig_resume[gl] = base && resume_ok[gl];

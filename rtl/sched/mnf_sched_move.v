@@ -15,10 +15,7 @@
 // verdict once recovery is over. A move fetched before a reset of its source
 // or destination channel is doomed: its source read ends ABORTED unless it
 // has already left, and the program is dropped with ABORTED once the read
-// has ended. The source LUN's write counts at the move's fetch travel with
-// it as the marks of its source read. Each source read is counted on its LUN
-// when it goes to seq or is cut, in fetch order, because the writes fetched
-// after the move wait for that count.
+// has ended.
 module mnf_sched_move #(
     parameter DEPTH = 32,
     parameter CNT_W = 6
@@ -34,16 +31,11 @@ module mnf_sched_move #(
     input  wire [`MNF_ROW_W-1:0] push_src_row,
     input  wire [`MNF_LUN_W-1:0] push_dst_lun,
     input  wire [`MNF_ROW_W-1:0] push_dst_row,
-    // source LUN counts at the move's fetch
-    input  wire [`MNF_TAG_W+1:0] push_overflow_mark,
-    input  wire [`MNF_TAG_W+1:0] push_write_mark,
 
     // source reads
     output reg  [ `MNF_NLUN-1:0] lun_read,
     input  wire [`MNF_LUN_W-1:0] read_lun,
     output reg  [`MNF_RCV_W-1:0] read_word,
-    output reg  [`MNF_TAG_W+1:0] read_overflow_mark,
-    output reg  [`MNF_TAG_W+1:0] read_write_mark,
     input  wire                  read_take,
 
     // decode verdict of a slot from rr
@@ -87,14 +79,7 @@ module mnf_sched_move #(
     input wire [`MNF_TAG_W-1:0] read_abort_tag,
 
     // a doomed source read not yet ended, per source channel
-    output reg [`MNF_NCH-1:0] ch_move_left,
-
-    // source reads that ended without reaching seq, counted on their LUN by
-    // the next event there
-    output reg  [ `MNF_NLUN-1:0] lun_cut,
-    input  wire                  cut_event,
-    input  wire [`MNF_LUN_W-1:0] cut_query_lun,
-    output wire                  cut_hit
+    output reg [`MNF_NCH-1:0] ch_move_left
 );
 
   localparam TAG_W = `MNF_TAG_W;
@@ -103,9 +88,8 @@ module mnf_sched_move #(
   localparam NLUN = `MNF_NLUN;
   localparam CH_W = `MNF_CH_W;
   localparam SEQ_W = CNT_W;
-  localparam MARK_W = TAG_W + 2;
   localparam MOVE_W = TAG_W + LUN_W + ROW_W + LUN_W + ROW_W;
-  localparam WAIT_W = SEQ_W + 2 * MARK_W + MOVE_W;
+  localparam WAIT_W = SEQ_W + MOVE_W;
   localparam [`MNF_BADDR_W-1:0] SLOT_SIZE = 14'd576;
 
   integer              i;
@@ -131,8 +115,6 @@ module mnf_sched_move #(
       .s_ready(push_ready),
       .s_data ({
         push_seq_reg,
-        push_overflow_mark,
-        push_write_mark,
         push_tag,
         push_src_lun,
         push_src_row,
@@ -167,14 +149,8 @@ module mnf_sched_move #(
   reg  [      7:0] status_reg                              [0:1];
   reg  [LUN_W-1:0] dst_reg                                 [0:1];
   reg  [ROW_W-1:0] dst_row_reg                             [0:1];
-  reg  [MARK_W-1:0] overflow_mark_reg                      [0:1];
-  reg  [MARK_W-1:0] write_mark_reg                         [0:1];
-  reg  [      1:0] cut_pend_reg;
-  reg  [LUN_W-1:0] cut_lun_reg                             [0:1];
 
-  // No grant while a cut read is still to be counted, so that the age of
-  // the two entries stays as it was when the read was cut.
-  wire             grant_any = wait_valid && !(&valid_reg) && !(|cut_pend_reg);
+  wire             grant_any = wait_valid && !(&valid_reg);
   wire             grant_slot = valid_reg[0];
   assign wait_pop = grant_any;
 
@@ -241,20 +217,8 @@ module mnf_sched_move #(
   end
 
   // Source reads
-  //
-  // The reads of one source LUN go in fetch order, because the LUN counts
-  // them to let its later writes go. A read is loaded only once the older
-  // move of its LUN has ended its own read.
   reg  [1:0] read_hit;
   reg  [1:0] read_pick;
-  reg  [1:0] read_turn;
-
-  always @* begin
-    for (e = 0; e < 2; e = e + 1) begin
-      read_turn[e] = !(valid_reg[1-e] && older[1-e] && (src_reg[1-e] == src_reg[e]) &&
-                       (read_wait_reg[1-e] || read_run_reg[1-e]));
-    end
-  end
 
   // Kept apart from the lookups by read_lun and write_lun, which depend on
   // the pick that these per-LUN flags feed.
@@ -262,7 +226,7 @@ module mnf_sched_move #(
     lun_read = {NLUN{1'b0}};
     for (e = 0; e < 2; e = e + 1) begin
       if (valid_reg[e] && read_wait_reg[e] && (settle_reg[e] == 2'd0) && !src_reset[e] && !doom_src[e] &&
-          !doom_dst[e] && read_turn[e])
+          !doom_dst[e])
         lun_read[src_reg[e]] = 1'b1;
     end
   end
@@ -270,16 +234,12 @@ module mnf_sched_move #(
   always @* begin
     for (e = 0; e < 2; e = e + 1) begin
       read_hit[e] = valid_reg[e] && read_wait_reg[e] && (settle_reg[e] == 2'd0) && !src_reset[e] &&
-                    !doom_src[e] && !doom_dst[e] && read_turn[e] && (src_reg[e] == read_lun);
+                    !doom_src[e] && !doom_dst[e] && (src_reg[e] == read_lun);
     end
     read_pick = (&read_hit) ? older : read_hit;
     read_word = {`MNF_RCV_W{1'b0}};
-    read_overflow_mark = {MARK_W{1'b0}};
-    read_write_mark = {MARK_W{1'b0}};
     for (e = 0; e < 2; e = e + 1) begin
       if (read_pick[e]) begin
-        read_overflow_mark = overflow_mark_reg[e];
-        read_write_mark = write_mark_reg[e];
         read_word[`MNF_RCV_TAG]  = tag_reg[e];
         read_word[`MNF_RCV_LUN]  = src_reg[e];
         read_word[`MNF_RCV_ROW]  = row_reg[e];
@@ -287,40 +247,6 @@ module mnf_sched_move #(
       end
     end
   end
-
-  // Reads cut before they reached seq
-  //
-  // Such a read is counted on its LUN as if it had gone, but not before the
-  // older move of that LUN has ended its read, to keep the count in fetch
-  // order.
-  wire [1:0] read_end_cut;
-  reg  [1:0] cut_ready;
-  reg  [1:0] cut_match;
-  reg  [1:0] cut_take;
-
-  genvar gs;
-
-  generate
-    for (gs = 0; gs < 2; gs = gs + 1) begin : g_cut
-      assign read_end_cut[gs] = read_cut[gs] ||
-                                (read_abort && valid_reg[gs] && read_run_reg[gs] && (read_abort_tag == tag_reg[gs]));
-    end
-  endgenerate
-
-  always @* begin
-    lun_cut = {NLUN{1'b0}};
-    for (e = 0; e < 2; e = e + 1) begin
-      cut_ready[e] = cut_pend_reg[e] &&
-                     !(valid_reg[1-e] && older[1-e] && (src_reg[1-e] == cut_lun_reg[e]) &&
-                       (read_wait_reg[1-e] || read_run_reg[1-e]));
-      cut_match[e] = cut_ready[e] && (cut_lun_reg[e] == cut_query_lun);
-      if (cut_ready[e]) lun_cut[cut_lun_reg[e]] = 1'b1;
-    end
-    // one count per event
-    cut_take = cut_event ? (cut_match[0] ? 2'b01 : cut_match) : 2'b00;
-  end
-
-  assign cut_hit = |cut_match;
 
   // Destination programs. The oldest unstaged move of a LUN is the one at
   // the head of its write list whenever the head is a move.
@@ -408,7 +334,6 @@ module mnf_sched_move #(
       settle_reg[0]    <= 2'd0;
       settle_reg[1]    <= 2'd0;
       second_first_reg <= 1'b0;
-      cut_pend_reg     <= 2'b00;
     end else begin
       for (i = 0; i < 2; i = i + 1) begin
         if (settle_reg[i] != 2'd0) settle_reg[i] <= settle_reg[i] - 2'd1;
@@ -428,17 +353,14 @@ module mnf_sched_move #(
 
         // A doomed read that never left, or one dropped from the recovery
         // table, ends as if seq had aborted it
-        if (read_end_cut[i]) begin
+        if (read_cut[i] || (read_abort && valid_reg[i] && read_run_reg[i] && (read_abort_tag == tag_reg[i]))) begin
           read_wait_reg[i] <= 1'b0;
           read_run_reg[i]  <= 1'b0;
           read_done_reg[i] <= 1'b1;
           read_ok_reg[i]   <= 1'b0;
           verdict_reg[i]   <= 1'b1;
           status_reg[i]    <= `MNF_ST_ABORTED;
-          cut_pend_reg[i]  <= 1'b1;
-          cut_lun_reg[i]   <= src_reg[i];
         end
-        if (cut_take[i]) cut_pend_reg[i] <= 1'b0;
 
         if (final_valid && valid_reg[i] && (final_tag == tag_reg[i])) begin
           if (read_run_reg[i] && (final_lun == src_reg[i])) begin
@@ -499,7 +421,6 @@ module mnf_sched_move #(
     if (grant_any) begin
       {tag_reg[grant_slot], src_reg[grant_slot], row_reg[grant_slot], dst_reg[grant_slot],
        dst_row_reg[grant_slot]} <= wait_head[MOVE_W-1:0];
-      {overflow_mark_reg[grant_slot], write_mark_reg[grant_slot]} <= wait_head[MOVE_W+:2*MARK_W];
     end
   end
 

@@ -94,7 +94,6 @@ module mnf_sched_pipe (
     output wire [  `MNF_NLUN-1:0] lun_wmove,
     output wire [  `MNF_NLUN-1:0] lun_pair_wait,
     output wire [  `MNF_NLUN-1:0] lun_form_wait,
-    output wire [  `MNF_NLUN-1:0] lun_move_wait,
     output wire [   `MNF_NCH-1:0] ch_room,
     output wire                   stg_room,
     output wire [   `MNF_NCH-1:0] ch_quiet,
@@ -137,14 +136,7 @@ module mnf_sched_pipe (
     output wire rcv_mark_valid,
     output wire [`MNF_TAG_W+1:0] rcv_mark_overflow,
     output wire [`MNF_TAG_W+1:0] rcv_mark_write,
-    output wire [`MNF_NLUN-1:0] lun_rcv_held,
-    output wire lun_event,
-
-    // source LUN marks of the move token at the input
-    output reg [`MNF_TAG_W+1:0] move_mark_overflow,
-    output reg [`MNF_TAG_W+1:0] move_mark_write,
-    // a move source read of the stage 2 LUN ended without reaching seq
-    input wire move_cut_hit
+    output wire [`MNF_NLUN-1:0] lun_rcv_held
 );
 
   // Classes and events
@@ -181,7 +173,6 @@ module mnf_sched_pipe (
   localparam MARK_W = TAG_W + 2;
   localparam STAMP_W = 16;
   localparam FLIGHT_W = 3;
-  localparam MOVES_W = 12;
 
   // Hazard row
   localparam HZ_ENTRIES = 8;
@@ -226,10 +217,7 @@ module mnf_sched_pipe (
   localparam LS_REPOCH = LS_WMOVE + 1;
   localparam LS_WEPOCH = LS_REPOCH + 1;
   localparam LS_OEPOCH = LS_WEPOCH + 1;
-  localparam LS_MFETCH = LS_OEPOCH + 1;
-  localparam LS_MDONE = LS_MFETCH + MOVES_W;
-  localparam LS_WMOVES = LS_MDONE + MOVES_W;
-  localparam LS_W = LS_WMOVES + MOVES_W;
+  localparam LS_W = LS_OEPOCH + 1;
 
   // Link word: next tag and the fields of the next command
   localparam LK_NEXT = 0;
@@ -242,8 +230,7 @@ module mnf_sched_pipe (
   localparam LK_NMARK = LK_NSTAMP + STAMP_W;
   localparam LK_NMOVE = LK_NMARK + MARK_W;
   localparam LK_NEPOCH = LK_NMOVE + 1;
-  localparam LK_NMOVES = LK_NEPOCH + 1;
-  localparam LK_W = LK_NMOVES + MOVES_W;
+  localparam LK_W = LK_NEPOCH + 1;
   // read lists keep the write mark where write lists keep the fetch time
   localparam LK_NSEQ = LK_NSTAMP;
 
@@ -292,7 +279,6 @@ module mnf_sched_pipe (
   reg [NLUN-1:0] pair_wait_reg;
   reg [NLUN-1:0] form_wait_reg;
   reg [NLUN-1:0] rcv_held_reg;
-  reg [NLUN-1:0] move_wait_reg;
   reg [NLUN-1:0] cprog_last_reg;
   reg [2:0] head_epoch_reg[0:NLUN-1];
 
@@ -323,7 +309,6 @@ module mnf_sched_pipe (
   assign lun_pair_wait = pair_wait_reg;
   assign lun_form_wait = form_wait_reg;
   assign lun_rcv_held = rcv_held_reg;
-  assign lun_move_wait = move_wait_reg;
 
   // ---------------------------------------------------------------------
   // Stage registers
@@ -347,7 +332,6 @@ module mnf_sched_pipe (
   reg  [    4*CW_W-1:0] s1_std_cw_reg;
   reg                   s1_drop_reg;
   reg                   s1_abort_reg;
-  reg                   s1_mark_reg;
 
   reg                   s2_valid_reg;
   reg  [           2:0] s2_ev_reg;
@@ -371,7 +355,6 @@ module mnf_sched_pipe (
   reg  [    4*CW_W-1:0] s2_std_cw_reg;
   reg                   s2_drop_reg;
   reg                   s2_abort_reg;
-  reg                   s2_mark_reg;
   reg  [      LS_W-1:0] s2_row_reg;
 
   reg                   wb_valid_reg;
@@ -466,7 +449,6 @@ module mnf_sched_pipe (
   wire [LUN_W-1:0] tok_lun = tok_move ?
       {tok_data[`MNF_TOK_DCH], tok_data[`MNF_TOK_DTGT], tok_data[`MNF_TOK_DLUNSEL]} :
       {tok_data[`MNF_TOK_CH], tok_data[`MNF_TOK_TGT], tok_data[`MNF_TOK_LUNSEL]};
-  wire [LUN_W-1:0] tok_src_lun = {tok_data[`MNF_TOK_CH], tok_data[`MNF_TOK_TGT], tok_data[`MNF_TOK_LUNSEL]};
   wire tok_known;
   wire [1:0] map_cls;
   wire [3:0] map_lopc;
@@ -659,18 +641,6 @@ module mnf_sched_pipe (
   reg take_std;
   reg take_disp;
   reg take_tok;
-  reg take_mark;
-  reg mark0;
-
-  // Move marks
-  //
-  // A move token first sends a mark event to its source LUN and waits until
-  // it is through stage 2. The event counts the move on that LUN and takes
-  // the LUN's write counts for the source read, so both are as at the
-  // move's fetch, before any later token of the LUN.
-  reg mark_sent_reg;
-  reg mark_done_reg;
-  wire mark_due = tok_valid && tok_move && !mark_done_reg;
 
   always @* begin
     ev0 = EV_NONE;
@@ -685,8 +655,6 @@ module mnf_sched_pipe (
     take_std = 1'b0;
     take_disp = 1'b0;
     take_tok = 1'b0;
-    take_mark = 1'b0;
-    mark0 = 1'b0;
     if (init_reg || !rst_n) begin
       ev0 = EV_NONE;
     end else if (lev_any) begin
@@ -706,7 +674,7 @@ module mnf_sched_pipe (
       lun0 = flush_lun;
       tag0 = flush_tag;
       mk_lop0 = 1'b1;
-    end else if (disp_valid && (!tok_valid || turn_reg || mark_sent_reg)) begin
+    end else if (disp_valid && (!tok_valid || turn_reg)) begin
       take_disp = 1'b1;
       ev0 = disp_ctl ? EV_CTL : (disp_cls == CLS_CLAIM) ? EV_CLAIM : EV_DISP;
       lun0 = disp_lun;
@@ -718,11 +686,6 @@ module mnf_sched_pipe (
       drop0 = !disp_ctl && (disp_cls == CLS_WRITE) && (disp_drop || abort0);
       mk_stg0 = !disp_ctl && (disp_cls == CLS_WRITE) && wprog_reg[disp_lun] && !drop0;
       mk_lop0 = disp_ctl || ((disp_cls != CLS_CLAIM) && !mk_stg0 && !drop0 && !abort0);
-    end else if (mark_due) begin
-      take_mark = !mark_sent_reg;
-      mark0 = 1'b1;
-      ev0 = mark_sent_reg ? EV_NONE : EV_CLAIM;
-      lun0 = tok_src_lun;
     end else if (tok_valid) begin
       take_tok = 1'b1;
       ev0 = tok_known ? EV_TOK : EV_NONE;
@@ -798,16 +761,12 @@ module mnf_sched_pipe (
   wire [TAG_W-1:0] cur_tail_read = cur[LS_RTAIL+:TAG_W];
   wire [TAG_W-1:0] cur_tail_write = cur[LS_WTAIL+:TAG_W];
   wire [TAG_W-1:0] cur_tail_other = cur[LS_OTAIL+:TAG_W];
-  wire [MOVES_W-1:0] cur_mfetch = cur[LS_MFETCH+:MOVES_W];
-  wire [MOVES_W-1:0] cur_mdone = cur[LS_MDONE+:MOVES_W];
 
   wire ev_tok = s2_valid_reg && (s2_ev_reg == EV_TOK);
   wire ev_lev = s2_valid_reg && (s2_ev_reg == EV_LEV);
   wire ev_std = s2_valid_reg && (s2_ev_reg == EV_STD);
   wire ev_disp = s2_valid_reg && (s2_ev_reg == EV_DISP);
-  wire ev_claim = s2_valid_reg && (s2_ev_reg == EV_CLAIM) && !s2_mark_reg;
-  wire ev_mark = s2_valid_reg && (s2_ev_reg == EV_CLAIM) && s2_mark_reg;
-  wire ev_any = s2_valid_reg && (s2_ev_reg != EV_NONE);
+  wire ev_claim = s2_valid_reg && (s2_ev_reg == EV_CLAIM);
   wire ev_ctl = s2_valid_reg && (s2_ev_reg == EV_CTL);
   // a recovery read is pushed like a control operation but has a final event,
   // and so has the CACHE_END that closes a cache read sequence
@@ -934,7 +893,6 @@ module mnf_sched_pipe (
             mid[LS_WAGED] = 1'b0;
             mid[LS_WMOVE] = (s2_opf_reg[OP_SRC+:2] == `MNF_SRC_RELOC);
             mid[LS_WEPOCH] = s2_opf_reg[OP_EPOCH];
-            mid[LS_WMOVES+:MOVES_W] = cur_mfetch;
           end else begin
             link_we = 1'b1;
             link_waddr = cur_tail_write;
@@ -945,7 +903,6 @@ module mnf_sched_pipe (
             link_wdata[LK_NSTAMP+:STAMP_W] = now;
             link_wdata[LK_NMOVE] = (s2_opf_reg[OP_SRC+:2] == `MNF_SRC_RELOC);
             link_wdata[LK_NEPOCH] = s2_opf_reg[OP_EPOCH];
-            link_wdata[LK_NMOVES+:MOVES_W] = cur_mfetch;
           end
           mid[LS_WTAIL+:TAG_W] = s2_tag_reg;
           mid[LS_WNE] = 1'b1;
@@ -995,7 +952,6 @@ module mnf_sched_pipe (
           mid[LS_WAGED] = 1'b0;
           mid[LS_WMOVE] = link2[LK_NMOVE];
           mid[LS_WEPOCH] = link2[LK_NEPOCH];
-          mid[LS_WMOVES+:MOVES_W] = link2[LK_NMOVES+:MOVES_W];
           if (pop_last) begin
             mid[LS_WNE] = 1'b0;
             mid[LS_WNOENT] = 1'b0;
@@ -1022,27 +978,7 @@ module mnf_sched_pipe (
       mid[LS_WNOENT] = 1'b0;
       mid[LS_OVF_OUT+:MARK_W] = cur_ovf_out + 1'b1;
     end
-
-    // moves of this source LUN, fetched and with their read gone or cut
-    if (ev_mark) mid[LS_MFETCH+:MOVES_W] = cur_mfetch + 1'b1;
-    mid[LS_MDONE+:MOVES_W] = cur_mdone + {{(MOVES_W - 1) {1'b0}}, ev_move_read} +
-                             {{(MOVES_W - 1) {1'b0}}, ev_any && move_cut_hit};
   end
-
-  // A write waits while a move of its LUN fetched before it has not sent its
-  // source read. Moves end their reads in fetch order, so the count of ended
-  // reads tells when all of those moves are done. The three possible heads
-  // are compared in parallel, to keep the compare off the pop decision.
-  wire [MOVES_W-1:0] mdone_new = mid[LS_MDONE+:MOVES_W];
-  wire [MOVES_W-1:0] ahead_cur = cur[LS_WMOVES+:MOVES_W] - mdone_new;
-  wire [MOVES_W-1:0] ahead_next = link2[LK_NMOVES+:MOVES_W] - mdone_new;
-  wire [MOVES_W-1:0] ahead_tok = cur_mfetch - mdone_new;
-  wire wait_cur = (ahead_cur != {MOVES_W{1'b0}}) && !ahead_cur[MOVES_W-1];
-  wire wait_next = (ahead_next != {MOVES_W{1'b0}}) && !ahead_next[MOVES_W-1];
-  wire wait_tok = (ahead_tok != {MOVES_W{1'b0}}) && !ahead_tok[MOVES_W-1];
-  wire head_popped = ev_disp_go && (s2_cls_reg == CLS_WRITE);
-  wire head_new = tok_write && !cur_ne_write;
-  wire mid_move_wait = mid[LS_WNE] && (head_popped ? wait_next : head_new ? wait_tok : wait_cur);
 
   // Hold and room on the updated row
   //
@@ -1187,7 +1123,6 @@ module mnf_sched_pipe (
   );
 
   assign rcv_query_lun = s2_lun_reg;
-  assign lun_event = ev_any;
   assign rcv_mark_valid = rcv_take_marks;
   assign rcv_mark_overflow = mid[LS_OVF_IN+:MARK_W];
   assign rcv_mark_write = mid[LS_WFETCH+:MARK_W];
@@ -1204,11 +1139,8 @@ module mnf_sched_pipe (
   wire same_block_group = (op_row[ROW_W-1:HZ_GROUP_LO] == next_row[ROW_W-1:HZ_GROUP_LO]) &&
                           !mask_now[next_plane] && (cur[LS_GCNT+:2] != 2'd3);
   wire same_page = (op_row[HZ_PLANE_LO-1:0] == next_row[HZ_PLANE_LO-1:0]);
-  // The next write joins only if no move of the LUN was fetched between the
-  // two, since it might have to wait for that move's source read.
-  wire next_same_moves = (link2[LK_NMOVES+:MOVES_W] == cur[LS_WMOVES+:MOVES_W]);
   wire program_fits = !link2[LK_NERASE] && !link2[LK_NNOENT] && same_page && !link2[LK_NMOVE] &&
-                      (opd[OP_SRC+:2] != `MNF_SRC_RELOC) && next_same_moves;
+                      (opd[OP_SRC+:2] != `MNF_SRC_RELOC);
   wire program_joins = program_fits && !form_other;
 
   // A program that would open a group while another LUN of the channel
@@ -1244,7 +1176,7 @@ module mnf_sched_pipe (
       if (s2_cls_reg == CLS_READ)
         group_more = same_page && !next_read_held && (grp_reg[s2_lun_reg] || (ops_reg[s2_lun_reg] == 3'd0));
       else if (s2_cls_reg == CLS_WRITE && opd[OP_ERASE])
-        group_more = link2[LK_NERASE] && !link2[LK_NNOENT] && next_same_moves;
+        group_more = link2[LK_NERASE] && !link2[LK_NNOENT];
       // A program behind a cache page in seq goes alone, because seq and the
       // die take no multi-plane group behind a 15h.
       else if (s2_cls_reg == CLS_WRITE)
@@ -1270,21 +1202,20 @@ module mnf_sched_pipe (
   // A lone program goes as a cache page (15h) when the next write of its LUN
   // is a program and no read waits, so that page can follow at once. It goes
   // with 10h when that program is another plane of its page, which would
-  // rather wait and go with the other planes as a group, or when it waits for
-  // the source read of a move. A std event never changes the write head.
+  // rather wait and go with the other planes as a group.
   wire [ROW_W-1:0] head_write_row = mid[LS_WROW+:ROW_W];
   wire cprog_partner = cfg_mplane && (head_write_row[ROW_W-1:HZ_GROUP_LO] == op_row[ROW_W-1:HZ_GROUP_LO]) &&
                        (head_write_row[HZ_PLANE_LO-1:0] == op_row[HZ_PLANE_LO-1:0]) &&
                        (head_write_row[HZ_PLANE_LO+:2] != op_row[HZ_PLANE_LO+:2]);
   wire cprog_push = std_send_self && cfg_cache_prog && !open_reg[s2_lun_reg] && mid_ne_write &&
-                    !mid[LS_WERASE] && !mid_ne_read && !cprog_partner && !wait_cur;
+                    !mid[LS_WERASE] && !mid_ne_read && !cprog_partner;
 
   // LAST of a pushed program or erase for the suspend table. It leaves out
   // the read group term, whose path through the hazard row and the read
   // lookup is the longest in the unit, because only writes need it there.
   wire erase_group_more = ev_disp_go && cfg_mplane && !no_group[s2_lun_reg] && !pop_last &&
                           same_block_group && (s2_cls_reg == CLS_WRITE) && opd[OP_ERASE] &&
-                          link2[LK_NERASE] && !link2[LK_NNOENT] && next_same_moves;
+                          link2[LK_NERASE] && !link2[LK_NNOENT];
   assign lop_write_last = staged_push ? staged_last : !erase_group_more;
 
   assign rd_slot = std_send_held ? s2_held_slot_reg : s2_std_slot_reg;
@@ -1449,8 +1380,6 @@ module mnf_sched_pipe (
       init_reg <= 1'b1;
       init_addr_reg <= {LUN_W{1'b0}};
       turn_reg <= 1'b0;
-      mark_sent_reg <= 1'b0;
-      mark_done_reg <= 1'b0;
       time_reg <= 24'd0;
     end else begin
       time_reg <= time_reg + 1'b1;
@@ -1464,20 +1393,7 @@ module mnf_sched_pipe (
         init_addr_reg <= init_addr_reg + 1'b1;
         if (init_addr_reg == {LUN_W{1'b1}}) init_reg <= 1'b0;
       end
-      if (disp_valid && tok_valid) turn_reg <= take_tok || take_mark;
-      if (take_mark) mark_sent_reg <= 1'b1;
-      if (ev_mark) begin
-        mark_sent_reg <= 1'b0;
-        mark_done_reg <= 1'b1;
-      end
-      if (take_tok) mark_done_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (ev_mark) begin
-      move_mark_overflow <= cur_ovf_in;
-      move_mark_write <= cur_wfetch;
+      if (disp_valid && tok_valid) turn_reg <= take_tok;
     end
   end
 
@@ -1496,7 +1412,6 @@ module mnf_sched_pipe (
     s1_std_more_reg <= std_more;
     s1_drop_reg <= drop0;
     s1_abort_reg <= abort0;
-    s1_mark_reg <= mark0;
     s1_held_reg <= held_any;
     s1_held_slot_reg <= held_slot;
     s1_std_cw_reg <= {
@@ -1517,7 +1432,6 @@ module mnf_sched_pipe (
     s2_std_more_reg <= s1_std_more_reg;
     s2_drop_reg <= s1_drop_reg;
     s2_abort_reg <= s1_abort_reg;
-    s2_mark_reg <= s1_mark_reg;
     s2_held_reg <= s1_held_reg;
     s2_held_slot_reg <= s1_held_slot_reg;
     s2_std_cw_reg <= s1_std_cw_reg;
@@ -1556,7 +1470,6 @@ module mnf_sched_pipe (
       pair_wait_reg <= {NLUN{1'b0}};
       form_wait_reg <= {NLUN{1'b0}};
       rcv_held_reg <= {NLUN{1'b0}};
-      move_wait_reg <= {NLUN{1'b0}};
       rcv_run_reg <= {NLUN{1'b0}};
       chain_reg <= {NLUN{1'b0}};
       cache_reg <= {NLUN{1'b0}};
@@ -1580,7 +1493,6 @@ module mnf_sched_pipe (
         claim_reg[s2_lun_reg] <= mid_ne_write && mid[LS_WNOENT] && look_room;
         aged_reg[s2_lun_reg] <= write_first;
         rcv_held_reg[s2_lun_reg] <= rcv_held;
-        move_wait_reg[s2_lun_reg] <= mid_move_wait;
         head_epoch_reg[s2_lun_reg] <= {mid[LS_OEPOCH], mid[LS_WEPOCH], mid[LS_REPOCH]};
       end
       if (ev_disp || ev_claim || ev_ctl) sel_reg[s2_lun_reg] <= 1'b0;
