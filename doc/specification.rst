@@ -452,8 +452,14 @@ entries for earlier programs of its page, as a recovery read does, but
 ``move_src_after_program`` (seed 511) passed also on a revision without that
 hold, so it does not show the hazard at that seed (why is not traced). The
 hold takes the read's marks after its slot grant, so the read can wait for
-more writes than it must, and an erase fetched after a move can still go
-before the move's source read (reasoned, not tested). Copy-back (00h-35h,
+more writes than it must, and a program or erase of the source LUN fetched
+after a move can still go before the move's source read, so a MOVE and then
+an ERASE of its source block on one ring lose the page (``fix_move_erase``,
+seed 910, fails and is listed). A fix that takes the marks at the move's
+fetch and holds later writes of the LUN for the source read passed its
+directed test and the move tests, but made ``ver_reset_random`` seed 811
+hang in staging and seed 814 free a buffer unit twice, so it is not in this
+revision. Copy-back (00h-35h,
 85h-10h) is built for moves within one LUN and plane whose program heads the
 LUN's write list, and sched sends the copy-back program as a lone page with
 nothing staged behind it. The copy-back hold starts when the read is loaded
@@ -860,14 +866,10 @@ Murphi pipeline model time
 --------------------------
 
 The scheduler's units model now has suspend and the next cache-program page
-and passes alone with 64,220 states. The pipeline model now has the marks a
-move takes at its fetch and the wait of writes fetched after a move. With
-one LUN and three commands it passes in 52 s (3,036,126 states), and it finds
-the lost page without the wait and a deadlock with the marks taken in the
-recovery table. The two-LUN run that ``make model`` uses was stopped at 30.5
-million states after 574 s with no error found, so it is undecided, and an
-earlier run without the move wait had already reached the 900 s limit of
-``make model`` on a loaded machine.
+and passes alone with 64,220 states. In ``make model`` the pipeline model ran
+into its 900 s limit at 28 million states on a loaded machine, so the target
+failed before it reached the units model. The pipeline model itself was not
+changed.
 
 Layout of mnf_q
 ---------------
@@ -994,15 +996,13 @@ other two were not run far enough to tell. The fix in seq covers every
 phase that leaves bytes open on the other LUN, by reading of the code, not
 by a run of those three variants.
 
-Timing after the move wait and the copy change
-----------------------------------------------
+Timing after the copy change
+----------------------------
 
-mnf_sched and mnf_rr have not been synthesized since the writes fetched
-after a move got their wait and a move's copy into its relocation slot left
-the rebuild region. The move wait adds a 12-bit count compare in stage 2 of
-``mnf_sched_pipe``, beside its worst paths, and rr's accumulator start gains
-a condition and an address multiplexer. Both are reasoned to fit, not
-measured, and mnf_sched was already -39.26 ps short alone.
+mnf_rr has not been synthesized since a move's copy into its relocation slot
+left the rebuild region. The accumulator's start gains a condition and an
+address multiplexer, which is reasoned to fit in the +262.6 ps that mnf_rr
+had alone, not measured.
 
 Module size
 -----------

@@ -1232,17 +1232,18 @@ Ordering, descriptor, register and recovery-region tests
 ---------------------------------------------------------
 
 These tests in ``tests_fix.svh``, ``tests_fix2.svh`` and ``tests_chk.svh``
-each reach one fault that was found on the design or the checkers and then
-fixed. The third column says how each failed before its fix. They run in
-NV-DDR3 apart from ``fix_pready_reset``.
+each reach one fault that was found on the design or the checkers. The
+third column says how each failed before its fix. The fault of
+``fix_move_erase`` is not fixed in this revision, so that test fails and is
+listed. They run in NV-DDR3 apart from ``fix_pready_reset``.
 
 ======================= ================================================ ================================================
 Test                    Drives                                           Checks, and the failure before the fix
 ======================= ================================================ ================================================
 fix_move_erase          on four channels a MOVE and then an ERASE of     MOVE and ERASE OK, the source read on the die
                         the move's source block on ring 2, one           before the erase, the destination holds the
-                        doorbell, tBERS 4,000                            source page; before, the erase went first and
-                                                                         the MOVE ended UNCORR
+                        doorbell, tBERS 4,000                            source page; the erase goes first and the
+                                                                         MOVE ends UNCORR
 fix_move_xor_low        a MOVE with XOR over a stripe that includes      the MOVE OK with four rebuilt codewords and the
                         one of dies 0 to 4, one source page dead         destination read back; before, INVALID
 fix_cache_reselect      twelve rounds of a three-page cache read chain   every command OK with its data, and the feature

@@ -224,7 +224,7 @@ under the same title.
 | --- | --- |
 | global_reset runs in SDR | dies stay in NV-DDR3 across FFh, so `chan_global_reset_ddr` power cycles them for the NV-DDR3 variant |
 | REGEN_PARITY | a regeneration may be posted once its member programs are fetched, and new users of the context only after it completes |
-| MOVE gaps | the source read hold is not shown by `move_src_after_program`, and copy-back covers one LUN and plane only |
+| MOVE gaps | a program or erase of the source LUN fetched after a MOVE can reach the die before the move's source read, so a MOVE and an ERASE of its source block on one ring lose the page (`fix_move_erase` fails); copy-back covers one LUN and plane only |
 | PROG_PARITY wait | a parity page waiting for members holds its LUN and a stager slot |
 | Member count | a member cancelled by a channel reset leaves its context, and an empty context programs zeros |
 | Parity page aborted by a channel reset | firmware regenerates the parity, run by `rst_parity_regen` |
@@ -253,7 +253,7 @@ under the same title.
 | Suspend polling | no tSUS register, so a suspending die is polled at `LTIM_POLL` |
 | Use case 3 bus-time figure | counted on the pins per read, cache reads and some others left out |
 | Cache-program suspend rules | not in this revision, a seq fault in their build is traced and fixed but not yet run through the suite, and reads behind a held head wait for a chain |
-| Murphi pipeline model time | with the wait of writes behind a move, the one-LUN pipeline model passes in 52 s, and the two-LUN model of `make model` was stopped undecided at 30.5 million states after 574 s |
+| Murphi pipeline model time | `make model` stopped at its 900 s limit on a loaded machine |
 | Layout of mnf_q | a miss after two runs, best -313 ps setup at global route, the part-count path since registered |
 | Layout of mnf_xor and mnf_rr | mnf_xor routed at 20a63ef, unrouted nets not counted; mnf_rr a miss after two runs, +0.37 ps at global route and detailed route out of memory |
 | Blocks without a layout | six of nine blocks, nearly all of the cells, have no finished layout, and mnf_enc at `CIRC 32` stopped in detailed route for memory |
@@ -262,5 +262,5 @@ under the same title.
 | Channel reset in use case 6 | `make uc6` resets one channel in mid-traffic and passes, missed while the staging hang of `ver_reset_random` seed 815 stands |
 | Reference model pointer check | the model checks the alignment of READ and PROGRAM pointers only, while the design checks every pointer of every opcode, so the two disagree on a misaligned pointer of another opcode, which no test posts |
 | Cache read reselect variants | `fix_cache_reselect` covers a LUN Get Features of the other LUN; its READ_ID, GET_FEAT and PARAM_PAGE variants are written but left out of the list, because their commands never met an open chain |
-| Timing after the move wait and the copy change | mnf_sched and mnf_rr were not synthesized after the writes behind a move got their wait and a move's copy left the rebuild region |
+| Timing after the copy change | mnf_rr was not synthesized after a move's copy left the rebuild region |
 | Module size | five modules are past 600 lines, `mnf_top` only by its port lists |
