@@ -1259,9 +1259,7 @@ fix_pready_reset        ``rst_n`` low in the second access cycle of a    PREADY 
                                                                          high in the first reset cycle
 fix_rr_regions          RR_CTRL 7, a READ with XOR of a dead codeword    the READ rebuilt and OK, both MOVEs OK with their
                         whose stripe member needs the soft read, then    destinations read back, the model's step counts;
-                        two MOVEs whose sources need the soft read       a probe of the same input never completed
-                                                                         before the fix, and this test was not run
-                                                                         to its end on that design
+                        two MOVEs whose sources need the soft read       before, none of the three completed (seed 930)
 fix_rr_regions_one      the same with one MOVE                           as above (the control, which passed before)
 fix_rr_regions_many     the same with the codeword and the delays        as above
                         drawn from the seed (932 to 934)
