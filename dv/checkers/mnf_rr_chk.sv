@@ -216,6 +216,10 @@ module mnf_rr_chk (
                      prt_data[`MNF_PRT_STATUS] == `MNF_ST_LUN_FAILED)));
   a_reset_done_needs_request :
   assert property ($past(rst_n) |-> (ch_reset_done & ~$past(ch_reset_req)) == '0);
+  // The request seen in a short reset can be a value from before it, so the
+  // first cycle after a reset checks the reset value instead
+  a_reset_done_after_reset :
+  assert property (!$past(rst_n) |-> ch_reset_done == '0);
   // Rebuild accumulator and stripe lookup
   //
   // The latency check starts once the read latency has passed since reset,
