@@ -353,8 +353,8 @@ Command in sched               ``tok`` accepted         the first ``lop`` of   `
 Parity page in sched           its context's            as a command in sched  as a command in sched
 (PROG_PARITY)                  ``xor_ctx_pending`` bit
                                clear after ``tok``
-Recovery context               ``dmo`` with ``DROP``    ``dmo`` of the same    ``2,048 x (51 x (3 x LUN operation +
-                               and without ``UNC``      codeword without       BF bound + 400) + MS bound + D)``
+Recovery context               ``dmo`` with ``DROP``    ``dmo`` of the same    ``2,048 x (645 x (3 x LUN operation +
+                               and without ``UNC``      codeword without       BF bound + 400) + 34 x MS bound + D)``
                                                         ``DROP``, or the part
                                                         from rr that ends it
 ============================== ======================== ====================== ==========================================
@@ -388,10 +388,12 @@ accumulated until its parity page has been staged and taken by seq.
 A codeword that fails its first decode can find every other codeword of the
 512 tags in recovery ahead of it (2,048 in all), and the contexts take the
 soft and rebuild regions one at a time, so we allow each of them a whole
-recovery. One recovery is at most 51 recovery reads (15 ladder levels, since
-level 15 is the soft read, three soft reads, and 32 stripe members with the
-parity page), each with its BF decode and an accumulate pass, then one
-min-sum decode and its DMA-out.
+recovery. The codeword's own recovery is 18 reads (15 ladder levels, since
+level 15 is the soft read, and three soft reads). A rebuild then reads the 32
+stripe members with the parity page, and each of those 33 can take its
+default read, its own ladder and its soft read, 19 reads. One recovery is
+therefore at most 645 recovery reads, each with its BF decode and an
+accumulate pass, and 34 min-sum decodes, then its DMA-out.
 
 For example, with the testbench's NV-DDR3 channels and ``BF_MAX_ITER`` of 20,
 a BF job must produce its result within 5,260 cycles of the previous one, and
@@ -819,14 +821,11 @@ LUN operation whatever the registers, so a turn ``T`` in sched stays near 1.85
 million cycles, and a command's bound grows by one turn for every command
 counted ahead of it. At seed 1061, 31 of 782 commands had ten or more ahead
 (21 at most, a bound of 40.7 million cycles), past the budget, so a hang
-behind a long queue still meets the watchdog first. The recovery context bound is about
-1.2 x 10^11 cycles at these registers, because the table allows 2,048
-recoveries of 51 reads of three LUN operations each, so a recovery that never
-ends is still caught only by the watchdog. The checker allows every stripe
-member its own ladder and soft read, as the rr unit describes (645 reads and
-34 min-sum decodes per recovery, 1.5 x 10^12 cycles), where the table counts
-51 reads and one decode. The checker also times ``cwl`` and ``rcl`` against
-``U``, which the table does not list.
+behind a long queue still meets the watchdog first. The recovery context
+bound is about 1.5 x 10^12 cycles at these registers, because the table
+allows 2,048 recoveries of 645 reads of three LUN operations each, so a
+recovery that never ends is still caught only by the watchdog. The checker
+also times ``cwl`` and ``rcl`` against ``U``, which the table does not list.
 
 Suspend polling
 ---------------

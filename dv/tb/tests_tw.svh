@@ -106,8 +106,8 @@
   // tPROG, PARAM_PAGEs and READ_IDs go to LUN 1 of the four chain targets.
   // A chain's next page stages while its target-wide command waits for the
   // page in the array, and seq then holds it, so two held pages fill all
-  // eight channel units while each PARAM_PAGE still needs one after its
-  // poll. Every command must complete, with its data, in every round.
+  // eight channel units while each PARAM_PAGE also needs one for its data.
+  // Every command must complete, with its data, in every round.
   task automatic test_tw_param_staged();
     localparam int ROUNDS = 4;
     int program_targets[2] = '{1, 2};
