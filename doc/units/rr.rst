@@ -93,8 +93,28 @@ decoders' valid arrives late in the cycle, and this keeps it out of the
 result arbitration. A result waits there one cycle at least.
 
 Results from the two decoders and raw transfers at the head of the queue
-compete for one result stage, round-robin, and one is handled per cycle when
-both output FIFOs (four entries each) have room.
+compete for one result stage, round-robin, and one is granted per cycle. The
+granted result is registered in the stage and handled in the next cycle.
+There its decode ID reads the job context, and the outcome goes to the
+output FIFOs, the relocation slot counters and the recovery unit. We keep
+the grant and the context read in separate cycles because together with the
+output registers they made the slowest path of the unit. The decode ID is
+freed at the grant. A new job can take it in the next cycle, but writes the
+context only at the end of that cycle, after the stage has read it.
+
+A grant needs room for itself in both output FIFOs (four entries each) after
+whatever the stage and the dropped-move queue push in the same cycle. Only
+registers are looked at, not ``dmo_ready`` or ``prt_ready``. A FIFO with
+three entries therefore takes a grant only when the stage is empty, and for
+the part FIFO also no dropped move is waiting.
+
+A lost read and a rebuild outcome are not granted while the stage holds a
+decode or min-sum result. Their handshakes reach the recovery unit at the
+grant, but the stage's step or failure reaches it one cycle later, and the
+recovery unit must see at most one of them in a cycle. For example, a
+decode result granted in cycle 10 is handled in cycle 11, and a lost read
+waiting since cycle 10 is granted in cycle 12 at the earliest and handled in
+cycle 13.
 
 Results from the min-sum decoder join the same stage as a fourth requester.
 
@@ -140,7 +160,8 @@ Channel soft reset
 The unit drops nothing on a channel reset. A codeword that has landed has
 finished its NAND phase, so it is decoded and sent on as usual. The unit
 counts the jobs it holds for each channel, and ``ch_reset_done`` of a channel
-rises one cycle after its count is zero and both output FIFOs are empty. The
+rises one cycle after its count is zero, the result stage is empty and both
+output FIFOs are empty. The
 FIFOs do not record the channel, so a reset also waits for other channels'
 outputs to drain, which takes a few cycles.
 

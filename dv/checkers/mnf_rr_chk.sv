@@ -54,7 +54,14 @@ module mnf_rr_chk (
     input logic [         `MNF_TAG_W-1:0] rgn_tag,
     input logic                           xrg_take_valid,
     input logic [                    2:0] xrg_take_ctx,
-    input logic                           xrg_end_valid
+    input logic                           xrg_end_valid,
+    input logic                           stage_dmo_push,
+    input logic                           stage_dmo_room,
+    input logic                           stage_prt_push,
+    input logic                           stage_prt_room,
+    input logic                           rcv_result,
+    input logic                           drop_take,
+    input logic                           rbld_take
 );
 
   localparam int CWL_W = `MNF_CWL_W;
@@ -137,6 +144,16 @@ module mnf_rr_chk (
   assert property (dr0_valid && dr0_ready |=> !dr0_ready);
   a_dr1_edge_full :
   assert property (dr1_valid && dr1_ready |=> !dr1_ready);
+
+  // Result stage. A push into a full output FIFO would be lost, and the
+  // recovery unit takes a step or failure, a lost read and a rebuild outcome
+  // in separate cycles.
+  a_stage_dmo_room :
+  assert property (stage_dmo_push |-> stage_dmo_room);
+  a_stage_prt_room :
+  assert property (stage_prt_push |-> stage_prt_room);
+  a_one_recovery_event :
+  assert property ($onehot0({rcv_result, drop_take, rbld_take}));
 
   // Outputs
   a_unc_dropped :
@@ -327,7 +344,14 @@ bind mnf_rr mnf_rr_chk u_mnf_rr_chk (
     .ctx_busy     (ctx_busy_reg),
     .assigned0    (assigned0_reg),
     .assigned1    (assigned1_reg),
-    .orphan_take  (orphan_take)
+    .orphan_take  (orphan_take),
+    .stage_dmo_push(u_out.dmo_push),
+    .stage_dmo_room(u_out.dmo_in_ready),
+    .stage_prt_push(u_out.result_fire && u_out.unc_now),
+    .stage_prt_room(u_out.prt_in_ready),
+    .rcv_result   (step_valid || fail_enter),
+    .drop_take    (drop_take),
+    .rbld_take    (rbld_take)
 );
 
 // Bound assertions for the recovery contexts

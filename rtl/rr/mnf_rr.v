@@ -327,7 +327,7 @@ module mnf_rr (
   wire [`MNF_TAG_W-1:0] drop_tag;
   wire [           7:0] drop_status;
   wire [           6:0] drop_iter;
-  wire                  result_fire = |result_grant;
+  wire                  result_take = |result_grant;
 
   // Decode results are registered at the block edge, because the decoders'
   // valid arrives late in the cycle. A result waits one cycle at most, far
@@ -362,8 +362,14 @@ module mnf_rr (
     if (msr_valid && msr_ready) msr_held_data_reg <= msr_data;
   end
 
-  assign result_req = {rbld_valid, drop_valid, msr_held_reg, dr1_held_reg, dr0_held_reg, queue_valid && head_raw} &
-                      {6{out_space && rst_n}};
+  // A lost read or a rebuild outcome is not granted while a decode result is
+  // in the stage. Their handshakes reach mnf_rr_rcv at the grant and the
+  // stage's step or failure one cycle later, and the recovery unit expects
+  // at most one of them per cycle.
+  wire stage_rcv = stage_decoded_reg || stage_msr_reg;
+
+  assign result_req = {rbld_valid && !stage_rcv, drop_valid && !stage_rcv, msr_held_reg, dr1_held_reg, dr0_held_reg,
+                       queue_valid && head_raw} & {6{out_space && rst_n}};
 
   mnf_rr_arb #(
       .N(6)
@@ -371,7 +377,7 @@ module mnf_rr (
       .clk    (clk),
       .rst_n  (rst_n),
       .req    (result_req),
-      .advance(result_fire),
+      .advance(result_take),
       .grant  (result_grant)
   );
 
@@ -382,17 +388,83 @@ module mnf_rr (
   assign rq_pop = soft_take || orphan_take || (dispatch && pick_rcv);
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [`MNF_DR_W-1:0] result_dr = msr_take ? msr_held_data_reg : dr1_take ? dr1_held_data_reg : dr0_held_data_reg;
+  wire [`MNF_DR_W-1:0] take_dr = msr_take ? msr_held_data_reg : dr1_take ? dr1_held_data_reg : dr0_held_data_reg;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [ID_W-1:0] result_id = result_dr[`MNF_DR_ID];
+  wire [ID_W-1:0] take_id = take_dr[`MNF_DR_ID];
+  wire [7:0] take_iter = take_dr[`MNF_DR_ITER];
+  wire decoded_take = dr0_take || dr1_take;
+
+  // Result stage. The granted result is registered and handled in the next
+  // cycle, so no path runs from a requester through the arbiter into the
+  // context tables. The decoder's ID is freed at the grant, which is safe
+  // because a new job can write the context no earlier than the cycle in
+  // which the stage reads it.
+  reg                   stage_valid_reg;
+  reg                   stage_raw_reg;
+  reg                   stage_decoded_reg;
+  reg                   stage_msr_reg;
+  reg                   stage_drop_reg;
+  reg                   stage_rbld_reg;
+  reg  [      ID_W-1:0] stage_id_reg;
+  reg                   stage_pass_reg;
+  reg  [           6:0] stage_iter_reg;
+  reg  [     CWL_W-1:0] stage_cwl_reg;
+  reg  [`MNF_TAG_W-1:0] stage_drop_tag_reg;
+  reg  [           7:0] stage_drop_status_reg;
+  reg  [           6:0] stage_drop_iter_reg;
+  reg                   stage_drop_move_reg;
+  reg  [           1:0] stage_drop_cwidx_reg;
+  reg  [`MNF_BADDR_W-1:0] stage_drop_addr_reg;
+  reg                   stage_rbld_pass_reg;
+  reg  [`MNF_TAG_W-1:0] stage_rbld_tag_reg;
+  reg  [           1:0] stage_rbld_cwidx_reg;
+  reg  [           6:0] stage_rbld_iter_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid_reg   <= 1'b0;
+      stage_raw_reg     <= 1'b0;
+      stage_decoded_reg <= 1'b0;
+      stage_msr_reg     <= 1'b0;
+      stage_drop_reg    <= 1'b0;
+      stage_rbld_reg    <= 1'b0;
+    end else begin
+      stage_valid_reg   <= result_take;
+      stage_raw_reg     <= raw_take;
+      stage_decoded_reg <= decoded_take;
+      stage_msr_reg     <= msr_take;
+      stage_drop_reg    <= drop_take;
+      stage_rbld_reg    <= rbld_take;
+    end
+  end
+
+  // The fields are loaded every cycle and only read in the cycle after a grant
+  always @(posedge clk) begin
+    stage_id_reg          <= take_id;
+    stage_pass_reg        <= take_dr[`MNF_DR_PASS];
+    stage_iter_reg        <= (take_iter > {1'b0, ITER_MAX}) ? ITER_MAX : take_iter[6:0];
+    stage_cwl_reg         <= head_cwl;
+    stage_drop_tag_reg    <= drop_tag;
+    stage_drop_status_reg <= drop_status;
+    stage_drop_iter_reg   <= drop_iter;
+    stage_drop_move_reg   <= drop_move;
+    stage_drop_cwidx_reg  <= drop_cwidx;
+    stage_drop_addr_reg   <= drop_addr;
+    stage_rbld_pass_reg   <= rbld_pass;
+    stage_rbld_tag_reg    <= rbld_tag;
+    stage_rbld_cwidx_reg  <= rbld_cwidx;
+    stage_rbld_iter_reg   <= rbld_iter;
+  end
+
+  // Result in the stage
+  wire [ID_W-1:0] result_id = stage_id_reg;
   wire [CTX_W-1:0] result_ctx = ctx_reg[result_id];
-  wire result_pass = result_dr[`MNF_DR_PASS];
-  wire [7:0] result_iter = result_dr[`MNF_DR_ITER];
+  wire result_pass = stage_pass_reg;
   wire [`MNF_TAG_W-1:0] result_tag = result_ctx[CTX_W-1-:`MNF_TAG_W];
   wire [`MNF_BADDR_W-1:0] result_addr = result_ctx[CH_W+2+:`MNF_BADDR_W];
   wire [1:0] result_cwidx = result_ctx[CH_W+:2];
   wire [CH_W-1:0] result_channel = result_ctx[CH_W-1:0];
-  wire result_decoded = dr0_take || dr1_take;
+  wire result_decoded = stage_decoded_reg;
   wire [INFO_W-1:0] result_info = info_reg[result_id];
   wire result_nocrc = result_info[INFO_W-1];
   wire result_norcv = result_info[INFO_W-2];
@@ -400,7 +472,7 @@ module mnf_rr (
   wire [1:0] result_context = result_info[INFO_W-4-:2];
   wire [`MNF_ROW_W-1:0] result_row = result_info[`MNF_LUN_W+:`MNF_ROW_W];
   wire [`MNF_LUN_W-1:0] result_lun = result_info[`MNF_LUN_W-1:0];
-  wire [6:0] result_iter7 = (result_iter > {1'b0, ITER_MAX}) ? ITER_MAX : result_iter[6:0];
+  wire [6:0] result_iter7 = stage_iter_reg;
   wire                    recovery_on = (cfg_rr[`MNF_RRCFG_RETRY] && (cfg_rr[`MNF_RRCFG_LEVELS] != 4'd0)) ||
                                         cfg_rr[`MNF_RRCFG_SOFT] || cfg_rr[`MNF_RRCFG_REBUILD];
 
@@ -416,7 +488,7 @@ module mnf_rr (
   wire                  move_recover;
 
   // Outcome of this result
-  wire step_valid = (result_decoded && result_rcv) || msr_take;
+  wire step_valid = (result_decoded && result_rcv) || stage_msr_reg;
   wire step_final;
   wire step_hold;
   wire [`MNF_TAG_W-1:0] step_tag;
@@ -460,7 +532,7 @@ module mnf_rr (
       .find_nocrc     (find_nocrc),
       .soft_landed    (soft_take),
       .step_valid     (step_valid),
-      .step_soft      (msr_take),
+      .step_soft      (stage_msr_reg),
       .step_context   (result_context),
       .step_pass      (result_pass),
       .step_iter      (result_iter7),
@@ -517,11 +589,11 @@ module mnf_rr (
   mnf_rr_out u_out (
       .clk           (clk),
       .rst_n         (rst_n),
-      .result_fire   (result_fire),
-      .raw_take      (raw_take),
-      .drop_take     (drop_take),
-      .rbld_take     (rbld_take),
-      .head_cwl      (head_cwl),
+      .result_fire   (stage_valid_reg),
+      .raw_take      (stage_raw_reg),
+      .drop_take     (stage_drop_reg),
+      .rbld_take     (stage_rbld_reg),
+      .head_cwl      (stage_cwl_reg),
       .first_fail    (first_fail),
       .result_move   (result_move),
       .result_pass   (result_pass),
@@ -539,16 +611,16 @@ module mnf_rr (
       .step_cwidx    (step_cwidx),
       .step_iter_max (step_iter_max),
       .step_addr     (step_addr),
-      .rbld_pass     (rbld_pass),
-      .rbld_tag      (rbld_tag),
-      .rbld_cwidx    (rbld_cwidx),
-      .rbld_iter     (rbld_iter),
-      .drop_tag      (drop_tag),
-      .drop_status   (drop_status),
-      .drop_iter     (drop_iter),
-      .drop_move     (drop_move),
-      .drop_cwidx    (drop_cwidx),
-      .drop_addr     (drop_addr),
+      .rbld_pass     (stage_rbld_pass_reg),
+      .rbld_tag      (stage_rbld_tag_reg),
+      .rbld_cwidx    (stage_rbld_cwidx_reg),
+      .rbld_iter     (stage_rbld_iter_reg),
+      .drop_tag      (stage_drop_tag_reg),
+      .drop_status   (stage_drop_status_reg),
+      .drop_iter     (stage_drop_iter_reg),
+      .drop_move     (stage_drop_move_reg),
+      .drop_cwidx    (stage_drop_cwidx_reg),
+      .drop_addr     (stage_drop_addr_reg),
       .mvd_valid     (mvd_valid),
       .mvd_slot      (mvd_slot),
       .mvd_fail      (mvd_fail),
@@ -608,7 +680,7 @@ module mnf_rr (
 
       if (dispatch) ctx_move_reg[ctx_pick_id] <= job_move;
       ctx_busy_reg <= (ctx_busy_reg | (dispatch ? ctx_pick : {IDS{1'b0}}))
-                    & ~(result_decoded ? ({{(IDS - 1) {1'b0}}, 1'b1} << result_id) : {IDS{1'b0}});
+                    & ~(decoded_take ? ({{(IDS - 1) {1'b0}}, 1'b1} << take_id) : {IDS{1'b0}});
     end
   end
 

@@ -76,6 +76,7 @@ module mnf_rr_out (
 );
 
   localparam OUT_DEPTH = 4;
+  localparam [2:0] OUT_LAST = OUT_DEPTH - 1;
 
   // Raw transfers carry their length in words in the reserved top byte of cwl
   localparam CWL_LEN_HI = 63;
@@ -300,7 +301,10 @@ module mnf_rr_out (
     end
   end
 
+  // The bound checker reads dmo_in_ready
+  /* verilator lint_off UNUSEDSIGNAL */
   wire dmo_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire prt_in_ready;
   wire [2:0] dmo_count;
   wire [2:0] prt_count;
@@ -308,7 +312,11 @@ module mnf_rr_out (
   wire dmo_fifo_valid;
   wire prt_fifo_valid;
 
-  assign out_space = dmo_in_ready && prt_in_ready;
+  // A grant reaches the FIFOs one cycle later, behind whatever the stage and
+  // the dropped-move FIFO push now. Only registers are looked at, so the
+  // outputs' ready never reaches the arbiter.
+  assign out_space = ((dmo_count < OUT_LAST) || ((dmo_count == OUT_LAST) && !result_fire)) &&
+                     ((prt_count < OUT_LAST) || ((prt_count == OUT_LAST) && !result_fire && !mvx_fifo_valid));
   assign mvx_take = mvx_fifo_valid && prt_in_ready && !(result_fire && unc_now);
   assign dmo_valid = rst_n && dmo_fifo_valid;
   assign prt_valid = rst_n && prt_fifo_valid;
@@ -345,6 +353,6 @@ module mnf_rr_out (
       .count  (prt_count)
   );
 
-  assign outputs_empty = (dmo_count == 3'd0) && (prt_count == 3'd0);
+  assign outputs_empty = (dmo_count == 3'd0) && (prt_count == 3'd0) && !result_fire;
 
 endmodule

@@ -145,6 +145,8 @@ module mnf_rr_pend (
   reg  [  SPILL_W:0] spill_read_reg;
   reg                spill_fetch_reg;
   reg                spill_head_valid_reg;
+  reg                spill_store_reg;
+  reg  [RECORD_W-1:0] spill_store_data_reg;
   reg  [RECORD_W-1:0] spill_head_reg;
   wire [RECORD_W-1:0] spill_rdata;
   wire [RECORD_W-1:0] fail_record = {
@@ -152,7 +154,7 @@ module mnf_rr_pend (
   };
 
   wire spill_stored = spill_write_reg != spill_read_reg;
-  wire spill_empty = !spill_stored && !spill_fetch_reg && !spill_head_valid_reg;
+  wire spill_empty = !spill_stored && !spill_fetch_reg && !spill_head_valid_reg && !spill_store_reg;
   wire pend_full = &pend_valid_reg;
   wire fail_direct = fail_valid && spill_empty && !pend_full;
   wire spill_push = fail_valid && !fail_direct;
@@ -170,10 +172,18 @@ module mnf_rr_pend (
       .re   (spill_fetch),
       .raddr(spill_read_reg[SPILL_W-1:0]),
       .rdata(spill_rdata),
-      .we   (spill_push),
+      .we   (spill_store_reg),
       .waddr(spill_write_reg[SPILL_W-1:0]),
-      .wdata(fail_record)
+      .wdata(spill_store_data_reg)
   );
+
+  // A spilled record is written to the macros one cycle after the failure.
+  // Its data pins are a large load, and the failure comes straight from the
+  // context read of the result stage. The write pointer moves with the
+  // write, and the spill counts as busy meanwhile, so order is kept.
+  always @(posedge clk) begin
+    spill_store_data_reg <= fail_record;
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -181,8 +191,10 @@ module mnf_rr_pend (
       spill_read_reg       <= {(SPILL_W + 1) {1'b0}};
       spill_fetch_reg      <= 1'b0;
       spill_head_valid_reg <= 1'b0;
+      spill_store_reg      <= 1'b0;
     end else begin
-      if (spill_push) spill_write_reg <= spill_write_reg + 1'b1;
+      spill_store_reg <= spill_push;
+      if (spill_store_reg) spill_write_reg <= spill_write_reg + 1'b1;
       if (spill_fetch) spill_read_reg <= spill_read_reg + 1'b1;
       spill_fetch_reg <= spill_fetch;
       if (spill_fetch_reg) spill_head_valid_reg <= 1'b1;
