@@ -695,10 +695,15 @@ syn-mnf_sched``), with the worst paths from the LUN slots to the read enables
 of the LUN-table macro. mnf_sched has not been synthesized with that change,
 which adds a few flops per channel in ``mnf_sched_slots``.
 
-``make syn-mnf_rr`` gives +142.60 ps alone (TNS 0), from -149.24 ps. The
-rebuild result request is formed from a one-hot copy of the walk owner, and
-``formal/rr_onehot.sby`` proves it equal to the decoded request in every
-cycle.
+``make syn-mnf_rr`` gave +581.92 ps alone at 5c1f67c (TNS 0, 48,862 cells),
+and +975.26 ps from register to register. The worst path is the
+combinational one from ``cwl_valid`` to ``cwl_ready``. The worst register
+path runs from the decode ID of the result stage through the job context,
+the recovery step and the part FIFO, and no net on it has a fanout above 10.
+These figures are from before placement, and mnf_rr has not been laid out
+with the result stage. The rebuild result request is formed from a one-hot
+copy of the walk owner, and ``formal/rr_onehot.sby`` proves it equal to the
+decoded request in every cycle.
 
 Channel reset and queued commands
 ---------------------------------

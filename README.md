@@ -158,7 +158,7 @@ in `build/synth/<block>.timing.rpt`.
 | Block | In the top | Cells | Macros | Worst slack alone | Register to register | Revision | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | mnf_xor | 1 | 43,377 | none | +835 ps | +1,576 ps | 873b163 | `make syn-mnf_xor` |
-| mnf_rr | 1 | 47,319 | 16 fakeregfile_128x64 | +262.6 ps | +262.6 ps | 89ebf9d | `make syn-mnf_rr` |
+| mnf_rr | 1 | 48,862 | 16 fakeregfile_128x64 | +581.92 ps | +975.26 ps | 5c1f67c | `make syn-mnf_rr` |
 | mnf_q | 1 | 42,423 | 24 fakeregfile_128x64, 4 fakeram7_256x256 | +608.76 ps | not measured | 0122d59 | `make syn-mnf_q` |
 | mnf_sched | 1 | 170,341 | 22 fakeregfile_128x64 | -39.26 ps | -39.26 ps | 2d44890 | `make syn-mnf_sched` |
 | mnf_chan | 8 | 198,160 | none | +428.56 ps | +428.56 ps | f21ad99 | `make syn-mnf_chan` |
@@ -177,8 +177,8 @@ those timings, and rr holds the min-sum result in a register at its edge.
 Each channel also keeps its own copy of the SDR and NV-DDR3 timings, sched
 registers `ch_reset_req` at its edge, and q registers the read address of its
 part-count state at the macro columns. The linked top has not been timed
-since (see Timing of the whole top in the known issues). mnf_rr has been
-split into modules since its row was measured.
+since (see Timing of the whole top in the known issues). The worst path of
+mnf_rr alone is the combinational one from `cwl_valid` to `cwl_ready`.
 
 The circulant width of mnf_bf and mnf_enc (`CIRC`) and the lane count of
 mnf_ms (`LANES`) are parameters for reduced-size builds, which
@@ -246,7 +246,7 @@ under the same title.
 | Timing of the whole top at 400 MHz | -356.7 ps before placement at c4ebdbf, LUN timing paths now registered per channel, top not timed again |
 | Mutants | no row waived or survived, six proofs taken from the table |
 | CI time | 144 minutes at 29e7b55 beside other runs, set by the 203 top-level runs |
-| Timing of mnf_sched and mnf_rr at 400 MHz | mnf_sched +54.02 ps alone before the channel reset change, not synthesized with it; mnf_rr +142.60 ps |
+| Timing of mnf_sched and mnf_rr at 400 MHz | mnf_sched +54.02 ps alone before the channel reset change, not synthesized with it; mnf_rr +581.92 ps alone at 5c1f67c before placement, not laid out with its result stage |
 | Channel reset and queued commands | every queued command is dropped, the three move corner cases pass their tests |
 | Top-level tests reset_queued and ver_reset_random | both were test faults and pass |
 | Staged program and channel reset | a `std` of a channel in reset is taken at once and its member sent after the reset; `rst_staged_slice` and the `rst2_*` tests pass |
