@@ -701,7 +701,12 @@ combinational one from ``cwl_valid`` to ``cwl_ready``. The worst register
 path runs from the decode ID of the result stage through the job context,
 the recovery step and the part FIFO, and no net on it has a fanout above 10.
 These figures are from before placement, and mnf_rr has not been laid out
-with the result stage. The rebuild result request is formed from a one-hot
+with the result stage. At 5c1f67c these top-level runs pass: ``rec_*``
+seeds 401 to 404, ``rr_ladder``, ``rr_soft``, ``rr_soft_parallel``, the
+eleven ``move_*`` runs, the five ``rbld_*`` runs, the nine ``xor_*`` runs,
+``ord2_*`` seeds 980 to 985, 987 and 988, ``random_mix`` seed 201 and
+``ver_reset_random`` seed 815. The rest of the list (``rec_*`` 405 to 408
+among them), the unit testbenches and ``make test`` have not been run on it. The rebuild result request is formed from a one-hot
 copy of the walk owner, and ``formal/rr_onehot.sby`` proves it equal to the
 decoded request in every cycle.
 
