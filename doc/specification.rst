@@ -697,10 +697,20 @@ syn-mnf_sched``), with the worst paths from the LUN slots to the read enables
 of the LUN-table macro. mnf_sched has not been synthesized with that change,
 which adds a few flops per channel in ``mnf_sched_slots``.
 
-``make syn-mnf_rr`` gives +142.60 ps alone (TNS 0), from -149.24 ps. The
-rebuild result request is formed from a one-hot copy of the walk owner, and
-``formal/rr_onehot.sby`` proves it equal to the decoded request in every
-cycle.
+``make syn-mnf_rr`` gave +581.92 ps alone at 5c1f67c (TNS 0, 48,862 cells),
+and +975.26 ps from register to register. The worst path is the
+combinational one from ``cwl_valid`` to ``cwl_ready``. The worst register
+path runs from the decode ID of the result stage through the job context,
+the recovery step and the part FIFO, and no net on it has a fanout above 10.
+These figures are from before placement, and mnf_rr has not been laid out
+with the result stage. At 5c1f67c these top-level runs pass: ``rec_*``
+seeds 401 to 404, ``rr_ladder``, ``rr_soft``, ``rr_soft_parallel``, the
+eleven ``move_*`` runs, the five ``rbld_*`` runs, the nine ``xor_*`` runs,
+``ord2_*`` seeds 980 to 985, 987 and 988, ``random_mix`` seed 201 and
+``ver_reset_random`` seed 815. The rest of the list (``rec_*`` 405 to 408
+among them), the unit testbenches and ``make test`` have not been run on it. The rebuild result request is formed from a one-hot
+copy of the walk owner, and ``formal/rr_onehot.sby`` proves it equal to the
+decoded request in every cycle.
 
 Channel reset and queued commands
 ---------------------------------
