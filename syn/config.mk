@@ -39,3 +39,12 @@ export GDS_ALLOW_EMPTY = fake.*
 # The first layout of mnf_q at 40 % could not place its hold buffers
 export CORE_UTILIZATION ?= 30
 export PLACE_DENSITY ?= 0.50
+
+# mnf_rr: at a 2 um halo and the default legalizer displacement, 87 cells of
+# the spill FIFO's macro wrapper could not be placed (DPL-0036), and at 30 %
+# detailed route ran out of memory on its congestion
+ifeq ($(DESIGN_NAME),mnf_rr)
+export MACRO_PLACE_HALO = 5 5
+export DETAIL_PLACEMENT_ARGS = -max_displacement {1000 200}
+export CORE_UTILIZATION = 25
+endif

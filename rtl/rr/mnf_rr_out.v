@@ -315,8 +315,9 @@ module mnf_rr_out (
   // A grant reaches the FIFOs one cycle later, behind whatever the stage and
   // the dropped-move FIFO push now. Only registers are looked at, so the
   // outputs' ready never reaches the arbiter.
-  assign out_space = ((dmo_count < OUT_LAST) || ((dmo_count == OUT_LAST) && !result_fire)) &&
-                     ((prt_count < OUT_LAST) || ((prt_count == OUT_LAST) && !result_fire && !mvx_fifo_valid));
+  wire dmo_room = (dmo_count < OUT_LAST) || ((dmo_count == OUT_LAST) && !result_fire);
+  wire prt_room = (prt_count < OUT_LAST) || ((prt_count == OUT_LAST) && !result_fire && !mvx_fifo_valid);
+  assign out_space = dmo_room && prt_room;
   assign mvx_take = mvx_fifo_valid && prt_in_ready && !(result_fire && unc_now);
   assign dmo_valid = rst_n && dmo_fifo_valid;
   assign prt_valid = rst_n && prt_fifo_valid;
