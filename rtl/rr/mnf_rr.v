@@ -362,6 +362,35 @@ module mnf_rr (
     if (msr_valid && msr_ready) msr_held_data_reg <= msr_data;
   end
 
+  // Result stage. The granted result is registered and handled in the next
+  // cycle, so no path runs from a requester through the arbiter into the
+  // context tables. The decoder's ID is freed at the grant, which is safe
+  // because a new job can write the context no earlier than the cycle in
+  // which the stage reads it.
+  reg                   stage_valid_reg;
+  reg                   stage_raw_reg;
+  reg                   stage_decoded_reg;
+  reg                   stage_msr_reg;
+  reg                   stage_drop_reg;
+  reg                   stage_rbld_reg;
+  reg  [      ID_W-1:0] stage_id_reg;
+  reg                   stage_pass_reg;
+  reg  [           6:0] stage_iter_reg;
+  reg  [     CWL_W-1:0] stage_cwl_reg;
+  reg  [`MNF_TAG_W-1:0] stage_drop_tag_reg;
+  reg  [           7:0] stage_drop_status_reg;
+  reg  [           6:0] stage_drop_iter_reg;
+  reg                   stage_drop_move_reg;
+  reg  [           1:0] stage_drop_cwidx_reg;
+  reg  [`MNF_BADDR_W-1:0] stage_drop_addr_reg;
+  reg                   stage_rbld_pass_reg;
+  reg  [`MNF_TAG_W-1:0] stage_rbld_tag_reg;
+  reg  [           1:0] stage_rbld_cwidx_reg;
+  reg  [           6:0] stage_rbld_iter_reg;
+  wire                  drop_move;
+  wire [           1:0] drop_cwidx;
+  wire [`MNF_BADDR_W-1:0] drop_addr;
+
   // A lost read or a rebuild outcome is not granted while a decode result is
   // in the stage. Their handshakes reach mnf_rr_rcv at the grant and the
   // stage's step or failure one cycle later, and the recovery unit expects
@@ -393,32 +422,6 @@ module mnf_rr (
   wire [ID_W-1:0] take_id = take_dr[`MNF_DR_ID];
   wire [7:0] take_iter = take_dr[`MNF_DR_ITER];
   wire decoded_take = dr0_take || dr1_take;
-
-  // Result stage. The granted result is registered and handled in the next
-  // cycle, so no path runs from a requester through the arbiter into the
-  // context tables. The decoder's ID is freed at the grant, which is safe
-  // because a new job can write the context no earlier than the cycle in
-  // which the stage reads it.
-  reg                   stage_valid_reg;
-  reg                   stage_raw_reg;
-  reg                   stage_decoded_reg;
-  reg                   stage_msr_reg;
-  reg                   stage_drop_reg;
-  reg                   stage_rbld_reg;
-  reg  [      ID_W-1:0] stage_id_reg;
-  reg                   stage_pass_reg;
-  reg  [           6:0] stage_iter_reg;
-  reg  [     CWL_W-1:0] stage_cwl_reg;
-  reg  [`MNF_TAG_W-1:0] stage_drop_tag_reg;
-  reg  [           7:0] stage_drop_status_reg;
-  reg  [           6:0] stage_drop_iter_reg;
-  reg                   stage_drop_move_reg;
-  reg  [           1:0] stage_drop_cwidx_reg;
-  reg  [`MNF_BADDR_W-1:0] stage_drop_addr_reg;
-  reg                   stage_rbld_pass_reg;
-  reg  [`MNF_TAG_W-1:0] stage_rbld_tag_reg;
-  reg  [           1:0] stage_rbld_cwidx_reg;
-  reg  [           6:0] stage_rbld_iter_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -480,9 +483,6 @@ module mnf_rr (
   wire result_recover = recovery_on && !result_norcv;
 
   // Codewords of moves, and the drop of a lost recovery read
-  wire                  drop_move;
-  wire [           1:0] drop_cwidx;
-  wire [`MNF_BADDR_W-1:0] drop_addr;
   reg  [       IDS-1:0] ctx_move_reg;
   wire                  result_move = result_decoded && ctx_move_reg[result_id];
   wire                  move_recover;
