@@ -1508,6 +1508,152 @@ test the stripe's parity page was waited for only 1,000,000 cycles, so
 under M45 the traffic went on behind it, every later token of its channel
 raised its bound, and the watchdog ended the run.
 
+Garbage collection tests
+------------------------
+
+The tests in ``tests_gc.svh`` collect blocks as firmware does, in NV-DDR3
+after bring-up in SDR. The dies take tR 1,000, tPROG 3,000 and tBERS 2,000
+cycles, the RBER is 1e-3 and ``RR_CTRL`` is 7 with one ladder level at a
+read offset of +4 and the soft read at 0, -4 and +4.
+
+A victim is a block of one LUN. Its pages are programmed on ring 1, and
+about a third of them go with the same page of blocks in the other planes of
+the block's group, so that sched sends them as multi-plane programs. Those
+other pages stay valid and are read by the host later. A stripe of context 0
+runs through one more page of the first victim and the same row on three
+dies of other channels, and its parity page is programmed on a fifth die.
+
+Three quarters of the pages are valid, and each valid page gets a MOVE on
+ring 2: three in four to a LUN of another channel, the rest to the victim's
+own LUN, in its plane (a copy-back candidate) or in another one. Before the
+moves are posted a page is made weak. ``gc_weaken`` raises the page's error
+scale from a low value, with a drift of +4 for a ladder page, until a
+codeword fails its first decode, and keeps that scale only when the
+recovery model ends every failing codeword at the ladder level or at the
+soft read, as wanted. About 40 % of the pages stay clean, 30 % go to the
+ladder and 30 % to the soft read. A quarter of the moves carry the XOR flag
+with the stripe, which must change nothing, and on seeds whose two low bits
+are set the stripe's page is dead (error scale 16 and up), so its move
+needs the rebuild.
+
+The ERASE of a victim follows its moves on ring 2, or for about half of the
+victims on ring 1 or 3 once ``SQ_HEAD`` of ring 2 has passed the moves,
+because between rings only the fetch order makes the ordering rules apply.
+Host reads of the valid pages of other blocks and host programs of fresh
+blocks, half of them on the victims' LUNs, are posted before, between and
+after the victims.
+
+Every move is judged on its own, and the counts are checked at the end so
+that one lost page does not hide the rest:
+
+* a move must end OK with an empty uncorrectable mask, its destination must
+  hold the source page (information bytes through ``fix_die_holds``) and be
+  programmed exactly once, and the source read must reach the die before the
+  erase of its block,
+* a move that does not end OK counts as a lost page, and the log gives its
+  source read, the erase and the first read of the row after the erase,
+* every erase ends OK and the die erases its block once,
+* the destinations, the host programs and some valid pages are read back
+  through the model, which must predict every one of them exactly,
+* the read offset of every LUN is back at the default.
+
+``gc_reset_random`` runs the same collection with soft resets of one or two
+of its channels (the source channel of a move, and sometimes the other end
+of another move) at random points up to 30,000 cycles apart. Every pending
+command of a reset channel, and every move with the channel at either end,
+may then end ABORTED, and a move that names the stripe may end RBLD_ABORT
+when a stripe die is on the channel. The test requires in addition:
+
+* a move whose source read had not reached the die before the reset ends
+  ABORTED, because neither its program nor its staging can have started,
+* a move whose program had ended on the die before the reset ends OK,
+* a move with a clean source whose read went at least 12,000 cycles before
+  a reset of its source channel, and whose destination channel was not
+  reset, ends OK, because its source read had ended,
+* an aborted move leaves its destination erased, and an aborted erase
+  leaves every page of its block on the die,
+* each reset channel reads ``CH_CTRL`` 0 afterwards, goes back to NV-DDR3
+  and trains, and then returns a page of known data.
+
+On odd seeds a global reset follows up to 40,000 cycles later, with the
+dies power cycled as in ``chan_global_reset_ddr``. The commands in flight
+are dropped without a completion, and after a new bring-up every channel
+returns a page of known data. Every command completes exactly once, which
+the scoreboard checks by CID and the end of the test by ``TAGS_FREE``,
+``CMD_DONE_COUNT`` and the top checker's open tokens.
+
+A move caught by a reset may be aborted after the erase of its block was
+fetched behind it. The Ordering table lets that erase go once the move's
+source read was cut, so the page is gone although firmware did nothing
+wrong. The test counts such pages as lost to a reset and prints them, and
+does not fail on them. Firmware that collects blocks must read every MOVE
+completion before it trusts the erase of their block.
+
+The directed tests each take one rule of the specification:
+
+======================== =============================================== ===============================================
+Test                     Drives                                          Checks
+======================== =============================================== ===============================================
+gc_soft_erase            on three channels a clean page and a page that  every move OK with its destination, the erases
+                         needs the soft read, moved to other channels,   OK and after the source reads
+                         then the ERASE of their block on ring 2
+gc_copyback_behind       a MOVE of a ladder page to another channel,     both moves OK, the copy-back read on the die
+                         then a MOVE within the same LUN and plane, then before the first ladder step of the first move
+                         the ERASE of the second page's block, all on    (otherwise the case was not reached), the
+                         ring 2                                          second move programmed with 85h and nothing
+                                                                         else on the LUN between the 35h and the 85h
+gc_dest_source_lun       on three channels a MOVE to the source LUN:     every move OK with its destination, the
+                         a ladder page to another plane, a ladder page   programs OK and read back, the source reads
+                         to its own plane, a clean page to another       before the programs and the erase, no 85h for
+                         plane, each followed on ring 2 by a PROGRAM of  the recovered same-plane move
+                         a fresh block of the LUN, the clean one also
+                         by the ERASE of its block
+======================== =============================================== ===============================================
+
+Results on the build of ``tests_gc.svh`` (each seed run once, two at a
+time, wall time in the order of one to two minutes a run):
+
+=================== ===== ====== ========= ===================================================
+Test                Seed  Result Cycles    Notes
+=================== ===== ====== ========= ===================================================
+gc_random           1101  FAIL   314,034   2 of 9 ladder pages lost to the erase (known fault)
+gc_random           1102  PASS   199,630   8 moves, 3 ladder pages
+gc_random           1103  PASS   337,384   9 moves, one dead page rebuilt from the stripe
+gc_reset_random     1121  PASS   205,088   reset of channel 6, one clean page aborted at its
+                                           destination and then erased (lost to a reset),
+                                           global reset with nothing in flight
+gc_reset_random     1122  FAIL   249,388   one ladder page lost to the erase, and a LUN left
+                                           at a ladder read offset by the reset
+gc_reset_random     1123  not run        first form stopped on a testbench fault, see below
+gc_soft_erase       1140  FAIL   126,028   3 of 3 soft-read pages lost to the erase
+gc_copyback_behind  1141  PASS   63,631    35h at 28,921, first ladder step at 43,847
+gc_dest_source_lun  1142  PASS   75,228
+=================== ===== ====== ========= ===================================================
+
+Every lost page in these runs has the same trace. The source read is on
+the die, the ERASE of its block follows about 9,600 cycles later, and the
+first recovery read of the row comes 2,800 cycles after that and finds the
+page erased. This is the fault of ``ord2_recovery_erase``, and it reaches
+the soft read as well as the ladder.
+
+In ``gc_reset_random`` seed 1122 the soft reset of channel 0 (cycle 99,379)
+came between a ladder level's Set Features and the Set Features that puts
+the default back. The FFh of the reset does not restore the read-offset
+feature on the die, so LUN 2 (ch0 t1 l0) kept P1 of +4. Later host reads
+of that LUN decoded right, but with ITER 5 where the model, reading at the
+default offset, gives 3 and 2, and ``rec_check_restored`` reports the LUN
+at ``c0000004``. The specification does not say what a channel reset does
+to a LUN's read offset. A reset in the middle of a ladder or soft read
+should end with ``RR_DEFAULT`` on the LUN again.
+
+The first form of ``gc_reset_random`` power cycled the dies in the same
+cycle that ``rst_n`` fell. The PHY outputs of the block come from flops and
+still showed NV-DDR3 capture on channel 4 in that cycle, so the die model
+stopped on ``phy_mode`` at seed 1123. The dies are now power cycled two
+reset cycles in. ``chan_global_reset_ddr`` power cycles them in the first
+reset cycle as well and can meet the same check when a channel is in data
+output at that moment.
+
 Cover points
 ============
 

@@ -1,6 +1,6 @@
 // Garbage collection with weak sources, host traffic and resets, included into tb_top
 
-  localparam int GC_DRIFT = 6;
+  localparam int GC_DRIFT = 4;
   localparam int GC_FEAT_ADDR = 8'h89;
 
   // A clean source read that went this many cycles before a reset of its
@@ -120,11 +120,15 @@
   task automatic gc_setup();
     mnf_nand_pkg::mnf_nand_cfg cfg;
     cfg = mnf_nand_pkg::nand_cfg();
-    cfg.t_bers = 4000;
-    fw.ltim[2] = 32'd4000;
+    cfg.t_r = 1000;
+    cfg.t_prog = 3000;
+    cfg.t_bers = 2000;
+    fw.ltim[0] = 32'd1000;
+    fw.ltim[1] = 32'd3000;
+    fw.ltim[2] = 32'd2000;
     mnf_nand_pkg::set_rber(1.0e-3);
     bring_up();
-    rec_configure(32'h7, '{-GC_DRIFT, GC_DRIFT}, GC_FEAT_ADDR);
+    rec_configure(32'h7, '{GC_DRIFT}, GC_FEAT_ADDR);
     sb.check_trace();
     sb.keep_trace = 1;
     gc_used.delete();
@@ -211,9 +215,10 @@
   endtask
 
   // A stripe through one page of the first victim and three dies of other
-  // channels, with its parity page on a fifth die. The victim's page is the
-  // one that later needs the rebuild, so its row joins the victim as dead.
-  task automatic gc_write_stripe(gc_block victim, int page);
+  // channels, with its parity page on a fifth die. The victim's page joins
+  // the victim, dead when the rebuild is wanted. A dead page costs a ladder
+  // step, the soft read and four member reads for each codeword.
+  task automatic gc_write_stripe(gc_block victim, int page, bit dead);
     bit [7:0] channels;
     int dies[$];
     int parity_die;
@@ -245,30 +250,31 @@
       gc_known_lun.push_back(gc_die_lun(dies[i], victim.lun.lunsel));
       gc_known_row.push_back(row);
     end
-    gc_add_row(victim, page, GC_DEAD, GC_OTHER_CHANNEL);
+    gc_add_row(victim, page, dead ? GC_DEAD : GC_CLEAN, GC_OTHER_CHANNEL);
     victim.pages.push_back(model.lookup(gc_lun_number(victim.lun), row));
     $display("gc: stripe at row %05h on dies %p, parity on die %0d", row, dies, parity_die);
   endtask
 
   // Weak sources
 
-  // Raises the error scale of a written page until every codeword that fails
-  // its first decode ends at the step of its kind, as the move would recover
-  // it. A page that fits no scale goes back to clean and returns 0.
+  // Raises the error scale of a written page until a codeword fails its first
+  // decode, and keeps it where every failing codeword ends at the step of its
+  // kind. Few failing codewords keep the recovery reads, and the run, short.
+  // A page that fits no scale goes back to clean and returns 0.
   function automatic bit [3:0] gc_weaken(nfc_cmd move, gc_kind_e kind);
     int wanted;
     int drift;
     real first_scale;
     case (kind)
       GC_LADDER: begin
-        wanted = 2;
+        wanted = 1;
         drift = GC_DRIFT;
-        first_scale = 1.0;
+        first_scale = 0.5;
       end
       GC_SOFT: begin
         wanted = rec_model::STEP_SOFT;
         drift = 0;
-        first_scale = 4.0;
+        first_scale = 2.0;
       end
       default: begin
         wanted = rec_model::STEP_REBUILD;
@@ -646,7 +652,7 @@
   // Random collection
 
   // Victims on three or four channels, collected with host traffic beside
-  task automatic gc_random_victims(int victims, int pages_min, int pages_extra);
+  task automatic gc_random_victims(int victims, int pages_min, int pages_extra, bit dead);
     bit [7:0] channels;
     channels = 8'h0;
     for (int v = 0; v < victims; v++) begin
@@ -658,7 +664,7 @@
       gc_fill_victim(victim, pages_min + int'($urandom % (pages_extra + 1)), 75);
     end
     gc_write(35);
-    gc_write_stripe(gc_victims[0], gc_victims[0].rows.size());
+    gc_write_stripe(gc_victims[0], gc_victims[0].rows.size(), dead);
     gc_plan_moves();
   endtask
 
@@ -666,9 +672,9 @@
     int lost;
     int lost_to_reset;
     gc_setup();
-    gc_random_victims(3 + int'($urandom % 2), 4, 3);
-    gc_post_collection(50, 4, 3);
-    fw.wait_idle(1_200_000);
+    gc_random_victims(3, 2, 2, seed[1:0] == 2'd3);
+    gc_post_collection(50, 3, 2);
+    fw.wait_idle(1_000_000);
     gc_judge(lost, lost_to_reset);
     sb.check(lost_to_reset == 0, "a page was lost to a reset in a test without one");
     gc_read_back();
@@ -760,8 +766,13 @@
     rst_n = 1'b0;
     apb.psel = 1'b0;
     apb.penable = 1'b0;
+
+    // The PHY outputs come from flops and hold their NV-DDR3 state in the
+    // first reset cycle, so the dies are power cycled two cycles in. A die
+    // in SDR would otherwise see a capture in NV-DDR3 mode.
+    repeat (2) @(negedge clk);
     mnf_nand_die_pkg::power_cycle_dies();
-    repeat (6) @(negedge clk);
+    repeat (4) @(negedge clk);
     pending = sb.pending.num();
     $display("[%0d] gc: global reset with %0d commands in flight", cycle, pending);
     sb.drop_pending(model);
@@ -770,7 +781,7 @@
     sb.completed_at_reset = sb.completed;
     fw.setup();
     fw.service_on = 1;
-    rec_configure(32'h7, '{-GC_DRIFT, GC_DRIFT}, GC_FEAT_ADDR);
+    rec_configure(32'h7, '{GC_DRIFT}, GC_FEAT_ADDR);
     switch_to_ddr();
     gc_known_read(8'hff, "after the global reset");
   endtask
@@ -782,8 +793,8 @@
     int lost;
     int lost_to_reset;
     gc_setup();
-    gc_random_victims(3, 3, 3);
-    gc_post_collection(50, 3, 3);
+    gc_random_victims(3, 2, 2, 1'b0);
+    gc_post_collection(50, 3, 2);
 
     // Source or destination channels of the collection
     channels.push_back(gc_pages[$urandom % gc_pages.size()].move.ch);
