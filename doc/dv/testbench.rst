@@ -1624,7 +1624,8 @@ gc_reset_random     1121  PASS   205,088   reset of channel 6, one clean page ab
                                            global reset with nothing in flight
 gc_reset_random     1122  FAIL   249,388   one ladder page lost to the erase, and a LUN left
                                            at a ladder read offset by the reset
-gc_reset_random     1123  not run        first form stopped on a testbench fault, see below
+gc_reset_random     1123  FAIL           both earlier forms stopped on a testbench fault,
+                                           see below, the present form was not run
 gc_soft_erase       1140  FAIL   126,028   3 of 3 soft-read pages lost to the erase
 gc_copyback_behind  1141  PASS   63,631    35h at 28,921, first ladder step at 43,847
 gc_dest_source_lun  1142  PASS   75,228
@@ -1647,12 +1648,17 @@ to a LUN's read offset. A reset in the middle of a ladder or soft read
 should end with ``RR_DEFAULT`` on the LUN again.
 
 The first form of ``gc_reset_random`` power cycled the dies in the same
-cycle that ``rst_n`` fell. The PHY outputs of the block come from flops and
-still showed NV-DDR3 capture on channel 4 in that cycle, so the die model
-stopped on ``phy_mode`` at seed 1123. The dies are now power cycled two
-reset cycles in. ``chan_global_reset_ddr`` power cycles them in the first
-reset cycle as well and can meet the same check when a channel is in data
-output at that moment.
+cycle that ``rst_n`` fell, while channel 4 was in an NV-DDR3 data output.
+The dies see the pins ``PHY_PIPE`` + 2 cycles late and the block's outputs
+hold for the first reset cycle, so the die, back in SDR, met the tail of
+that output and the model stopped on ``phy_mode`` at seed 1123 (die cycle
+147,963). A second form power cycled two reset cycles in and stopped the
+same way at 147,965. The dies are now power cycled at the end of the six
+reset cycles, and that form has not been run. ``chan_global_reset_ddr``
+power cycles them in the first reset cycle and can meet the same check
+when a channel is in data output at that moment. Seed 1121 reached its
+global reset with nothing in flight, so a global reset in mid-collection
+has not yet been seen to pass.
 
 Cover points
 ============

@@ -767,12 +767,12 @@
     apb.psel = 1'b0;
     apb.penable = 1'b0;
 
-    // The PHY outputs come from flops and hold their NV-DDR3 state in the
-    // first reset cycle, so the dies are power cycled two cycles in. A die
-    // in SDR would otherwise see a capture in NV-DDR3 mode.
-    repeat (2) @(negedge clk);
+    // The dies see the pins PHY_PIPE + 2 cycles late, and the block's
+    // outputs hold their state for the first reset cycle. The dies are
+    // power cycled at the end of the reset, because a die already in SDR
+    // would meet the tail of an NV-DDR3 data output.
+    repeat (6) @(negedge clk);
     mnf_nand_die_pkg::power_cycle_dies();
-    repeat (4) @(negedge clk);
     pending = sb.pending.num();
     $display("[%0d] gc: global reset with %0d commands in flight", cycle, pending);
     sb.drop_pending(model);
