@@ -959,6 +959,19 @@ at each macro column, so ``s1_part_reg`` feeds only the next stage
 layout of mnf_q is a listed miss with its best figure, -313 ps of setup slack
 at global route.
 
+A third run at 7056d1f (``make pnr-mnf_q JOBS=3``) stopped in clock tree
+synthesis at the hold-buffer limit (RSZ-0060). Hold repair found 4,824
+endpoints below zero, inserted 10,937 buffers and left setup at -265.22 ps
+into ``u_parts/s1_part_reg``. The tree built for the 52 macro clock pins puts
+up to four macros on one leaf buffer, so a macro's clock arrives with a slew
+of 489 ps and about 300 ps after the flops' clock, and the flops' own tree
+is about 440 ps deep against the SDC's 250 ps minimum input delay. Both were
+read with OpenSTA from a rerun of that clock tree step without its repair,
+at the fast corner. Smaller macro clusters (``-macro_clustering_size 2``)
+shortened the macro leaves but still left a hold TNS of -383 ns, so the
+remedy lies in the clock tree settings or the block's input constraints, not
+in the RTL. mnf_q stays a listed miss.
+
 Layout of mnf_xor and mnf_rr
 ----------------------------
 

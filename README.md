@@ -212,6 +212,7 @@ mnf_chan and mnf_buf have no reduced-size parameters.
 | Block | Result | Revision | Make target |
 | --- | --- | --- | --- |
 | mnf_q | a first run stopped in clock tree synthesis: 2 of 129 hold buffers could not be placed (DPL-0036), setup at -364 ps and TNS -32.7 ns at that point; a second, at 30 % utilization, reached global route at -313 ps and did not finish | c4ebdbf | `make pnr-mnf_q` |
+| mnf_q | a third run stopped in clock tree synthesis at the hold-buffer limit (RSZ-0060): 4,824 endpoints below zero hold slack, 10,937 buffers inserted, setup -265.22 ps; the macro clock leaves carry up to four macros at 489 ps slew and the flops' tree is about 440 ps deep against a 250 ps minimum input delay | 7056d1f | `make pnr-mnf_q JOBS=3` |
 | mnf_xor | a first run stopped in clock tree synthesis at the hold-buffer limit (RSZ-0060), with 4,213 registered inputs below zero hold slack at a 50 ps minimum input delay; the second, at a 250 ps minimum input delay, stood at +582.73 ps setup and +45.21 ps hold after global route and had not finished detailed route | 3191c00 | `make pnr-mnf_xor` |
 | mnf_xor | routed to the end with 0 router DRC violations, setup +605.7 ps and hold +85.5 ps at WC, +796.8 ps and +49.6 ps at BC, 20,123.7 um2 at 31.3 % utilization, 12.0 mW; the report of that revision did not count unrouted nets or antenna violations, and the run's reports were not kept | 20a63ef | `make pnr-mnf_xor` |
 | mnf_rr | a first run stopped in detailed placement (DPL-0036) on 87 cells of the spill FIFO's macro wrapper | 90109c6 | `make pnr-mnf_rr` |
@@ -256,7 +257,7 @@ under the same title.
 | Use case 3 bus-time figure | counted on the pins per read, cache reads and some others left out |
 | Cache-program suspend rules | built for single pages, multi-plane groups are not chained |
 | Murphi pipeline model time | `make model` passed in 351 s, an earlier run on a loaded machine hit the 900 s limit |
-| Layout of mnf_q | a miss after two runs, best -313 ps setup at global route, the part-count path since registered |
+| Layout of mnf_q | a miss, best -313 ps setup at global route; a third run at 7056d1f stopped in clock tree synthesis on hold repair |
 | Layout of mnf_xor and mnf_rr | mnf_xor routed at 20a63ef, unrouted nets not counted; mnf_rr a miss after two runs, +0.37 ps at global route and detailed route out of memory |
 | Blocks without a layout | six of nine blocks, nearly all of the cells, have no finished layout; mnf_enc at `CIRC 32` and mnf_bf at `CIRC 32` stopped in detailed route for memory, mnf_bf a miss after two runs at +190.02 ps after global route |
 | Port budgets between blocks | every port gets 30 % of the period, so a path across two blocks may take 140 %, no port load or drive, and no hold check of the assembled top |
