@@ -244,16 +244,28 @@ uc6: $(TB_BIN)
 # run is left alone at the end. The others follow newest first, because a test
 # added since that run has no time yet and may be long. The order changes no
 # result.
-TOP_LONG := random_mix:202 random_mix:206 random_mix:201 random_mix:205 random_mix:204 \
-	ver_reset_random:812 ver_reset_random:813 ver_reset_random:811 reset_queued:531 random_mix:203 \
-	ver_group_random:821 channel_reset:223 ver_group_random:822 ver_group_random:823 global_reset:107 \
-	rec_unc:403 channel_reset:221 rec_ctrl:404 channel_reset:222 dr7_parity_erase:707 \
-	susp_dr6_cache_program:412 susp_dr14_cache_suspend:413 rec_soft:402 ver_pair_groups:805 \
-	read_latency:211 dr18_rebuild_units:718 erase_read:104 dr5_alloc_mixed:705 xor_regen:1 \
-	holes_susp_late:707 xor_parity_reset_regen:1 hang_recovery_units:532 mp_pair:401 \
-	sched_deadline_full:421 uc1_short:205 holes_susp_cache_cw:706 chan_global_reset_ddr:234 \
-	dr12_reset_staging:712 sdr_program_read:114 rec_fail_status:405 ver_parity_reset_regen:808 \
-	xor_reuse:1 rec_rebuild:407
+TOP_LONG := random_mix:206 random_mix:202 wait_tight:1062 bound_chain_reads:887 random_mix:204 \
+	ver_reset_random:816 ver_reset_random:811 tw_param_staged:992 tw_param_staged:991 random_mix:201 \
+	ver_reset_random:813 bound_chain_stream:891 ver_group_random:821 ver_reset_random:814 \
+	wait_tight:1063 wait_tight:1061 random_mix:203 ver_group_random:822 ver_reset_random:812 \
+	channel_reset:221 channel_reset:222 ver_group_random:823 ver_reset_random:815 channel_reset:223 \
+	dr28_suspended_aged:728 rst_staged_slice:855 global_reset:107 bound_chain_held:890 \
+	dr30_suspended_end:730 bound_cache_empty:883 bound_handed_failc:892 bound_chain_units:888 \
+	bound_chain_staged:884 bound_cache_handed:885 bound_group_partial:889 dr31_held_next_page:731 \
+	random_mix:205 dr33_long_min_time:733 susp_dr6_cache_program:412 susp_dr14_cache_suspend:413 \
+	ver_pair_groups:805 rec_unc:403 read_latency:211 bound_aged_erase:882 holes_susp_late:707 \
+	dr18_rebuild_units:718 mp_pair:401 sched_deadline_full:421 rec_ctrl:404 dr5_alloc_mixed:705 \
+	uc1_short:205 dr7_parity_erase:707 stage_overlap:1 holes_susp_cache_cw:706 rst2_std_done_full:961 \
+	rst2_std_fail_full:960 rec_soft:402 rbld_regen_early:873 chan_global_reset_ddr:234 xor_regen:1 \
+	ord2_reset_slot_wait:980 tw_chain_bound:994 tw_chain_bound:993 hang_recovery_units:532 \
+	chan_global_reset_ddr:235 xor_parity_reset_regen:1 chan_global_reset_ddr:236 ord2_uncorr_erase:981 \
+	rst2_queued_abort:963 bound_aged_program:881 erase_read:104 rr_soft_parallel:412 \
+	bound_max_count:886 rst_parity_regen:854 sdr_program_read:114 xor_reuse:1 rec_fail_status:405 \
+	dr12_reset_staging:712 susp_cache_last:418 ver_reset_busy:807 rec_rebuild:407 \
+	rbld_member_ladder:871 fix_cache_reselect_param:915 sched_rebuild_queued:422 ver_deadline_two:804 \
+	ord_move_program:975 susp_program_aging:406 susp_erase_aging:408 rbld_member_soft:872 \
+	rst_move_slot_twice:853 ddr_one_channel:112 reset_queued:531 chan_feat_reselect:232 \
+	fix_cache_reselect_feat:914
 reverse = $(if $(1),$(call reverse,$(wordlist 2,$(words $(1)),$(1))) $(firstword $(1)))
 TOP_ORDER := $(filter $(TOP_TESTS),$(TOP_LONG)) $(call reverse,$(filter-out $(TOP_LONG),$(TOP_TESTS)))
 
