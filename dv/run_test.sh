@@ -15,7 +15,7 @@ fi
 
 # Testbench build, when a source changed
 # The Makefile's build is used without coverage, which would slow every run
-# by about 40 %. It also compiles the huge test coroutine at -O0.
+# by about 30 %. It also compiles the huge test coroutine at -O0.
 if ! make -C "$root" --no-print-directory BUILD="$build" COVERAGE_FLAGS= JOBS="${JOBS:-2}" \
   "$binary" >"$build/make.log" 2>&1 || [ ! -x "$binary" ]; then
   tail -20 "$build/make.log"

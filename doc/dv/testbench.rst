@@ -1746,7 +1746,10 @@ back, since ONFI 4 keeps a die in NV-DDR3 across FFh. Its NV-DDR3 variant,
 and the per-target training result (run one by one on that build, not in a
 whole ``make test-top``). With four runs side by side the testbench
 simulates about 5,800 cycles a second, and the 2 ms ``uc1`` run takes about
-four minutes.
+four minutes. Those figures are from fdd5032. At 68fb4aa the CI build
+simulates about 1,800 cycles a second per run (``random_mix`` seed 202
+took 717 s of CPU time for 1,274,333 cycles), and ``uc1`` was not run
+again.
 
 The syndrome check was run on a copy of the design with one line of the
 decoder changed so that every decode that ends without converging reports

@@ -245,7 +245,7 @@ under the same title.
 | Allocator free in the free_all cycle | the allocator's proof assumes no free in a `free_all` cycle, which mnf_buf guarantees |
 | Timing of the whole top at 400 MHz | -356.7 ps before placement at c4ebdbf, LUN timing paths now registered per channel, top not timed again |
 | Mutants | no row waived or survived, six proofs taken from the table |
-| CI time | 144 minutes at 29e7b55 beside other runs, set by the 203 top-level runs |
+| CI time | 96 minutes at 68fb4aa on a quiet machine, set by the 34,300 s of CPU time of the 220 top-level runs, so no run order or flag tried comes near half an hour (`doc/dv/ci.rst`) |
 | Timing of mnf_sched and mnf_rr at 400 MHz | mnf_sched +54.02 ps alone before the channel reset change, not synthesized with it; mnf_rr +142.60 ps |
 | Channel reset and queued commands | every queued command is dropped, the three move corner cases pass their tests |
 | Top-level tests reset_queued and ver_reset_random | both were test faults and pass |
