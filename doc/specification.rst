@@ -671,18 +671,18 @@ them).
 CI time
 -------
 
-The ``.ci/run`` of 29e7b55 took 8,650 s. ``make test`` was the longest
-step (8,639 s: a 1,069 s top-level build, then 203 top-level runs at eight
-jobs), while lint (279 s), elab (383 s), formal (146 s) and mutants
-(1,782 s) ran beside it, and up to three other builds and simulations ran
-on the machine for the whole run. The top-level list has grown from 129 to
-203 runs since the 3,435 s run on a quiet machine, and the long chain and
-bound tests set the time. The target of about half an hour is missed by a
-factor of five. The runs start longest first (doc/dv/ci.rst).
-Even packed perfectly the runs need about 2,350 s of eight jobs, and the six
-``random_mix`` seeds hold 27 % of that, so the aim needs shorter or fewer
-top-level tests. The two Verilator lint passes check different things (a bound
-checker hides an unused RTL signal from the warning), so both stay.
+The ``.ci/run`` of 68fb4aa took 5,786 s on a quiet eight-core machine and
+used 707 minutes of CPU time. ``make test`` was the longest step (a 1,049 s
+top-level build, then 220 top-level runs in 4,722 s at eight jobs), while
+lint (343 s), elab (283 s), formal (123 s) and mutants (2,653 s) ran beside
+it. The runs need 34,300 s of CPU time, and eight of them ran at every
+moment of the run phase, so the CI time is set by CPU time and not by the
+run order. The target of about half an hour is missed by a factor of three.
+A profile puts over 80 % of a run in the design itself and under 3 % in the
+testbench, and coverage adds about 30 % to every run, so the aim needs
+shorter or fewer top-level runs, or coverage on fewer of them
+(doc/dv/ci.rst). The two Verilator lint passes check different things (a
+bound checker hides an unused RTL signal from the warning), so both stay.
 
 Timing of mnf_sched and mnf_rr at 400 MHz
 -----------------------------------------

@@ -81,18 +81,19 @@ The testbench is verilated and then compiled with the generated makefile,
 and the build log (``build/tb_top/build.log``) ends with the time of each
 step. Verilator inlines every task of ``tb_top`` into the coroutine of its
 initial block, which holds all the tests, and it cannot split a coroutine
-across files. That function alone is a 10.6 MB file of 132,000 lines
-(``Vtb_top_tb_top__1.cpp``), and gcc needs more than a quarter of an hour
-of one core for it at ``-O1``. The Makefile compiles every generated file
-over 4 MB (``TB_HUGE_BYTES``) at ``-O0``, which takes 199 s of CPU time and
-2.8 GB of memory for this file, and the build log names the files it
+across files. That function alone is a 23 MB file at 68fb4aa
+(``Vtb_top_tb_top__0.cpp``). At 10.6 MB, when the list was shorter, gcc
+needed more than a quarter of an hour of one core for it at ``-O1``. The Makefile compiles every generated file
+over 4 MB (``TB_HUGE_BYTES``) at ``-O0`` (199 s of CPU time and 2.8 GB of
+memory for the 10.6 MB file), and the build log names the files it
 picked. The file is compiled without the precompiled header, because a
 header built at ``-O1`` is refused at ``-O0``. The rest of the model keeps
 ``-O1``.
 
 This file is named first on the make line of the C++ step, so its compile
-starts at once and runs beside the other 243 compiles instead of after
-them. In the last CI run the C++ step took 371 s at eight jobs.
+starts at once and runs beside the other compiles instead of after them.
+In the last CI run the C++ step took 677 s at eight jobs, beside the
+mutant build.
 
 Run order
 =========
@@ -105,99 +106,133 @@ test added since that run has no time yet and may be long, and the oldest
 tests of the list are the short directed ones. The order changes no result,
 and ``test-top`` still fails unless every entry of the list left a result.
 Refresh ``TOP_LONG`` from the ``cpu`` line at the end of each run log when a
-CI run shows a long test outside it.
+CI run shows a long test outside it. A known failure stops before that line,
+so its time is taken from the log's creation and last change.
 
 Where the time goes
 ===================
 
-The last whole ``.ci/run`` (on a quiet machine, ``JOBS=8``) took 3,435 s.
-The three chains ended as follows:
+The last whole ``.ci/run`` (68fb4aa, quiet machine, ``JOBS=8``) took
+5,786 s and used 707 minutes of CPU time, so the eight cores were busy
+for 92 % of it. The chains ended as follows:
 
 =================== ========== =============================================
 Chain               Time       Largest part
 =================== ========== =============================================
-``lint``, ``elab``, 686 s      ``lint`` (315 s), ``elab`` (274 s)
+``lint``, ``elab``, 749 s      ``lint`` (343 s), ``elab`` (283 s)
 ``formal``
-``test``,           3,435 s    129 top-level runs, 2,714 s after a 711 s
+``test``,           5,786 s    220 top-level runs, 4,722 s after a 1,049 s
 ``coverage``                   top-level build
-``mutants``         972 s      top-level schemata build (705 s)
+``mutants``         2,653 s    top-level schemata build (1,061 s), then the
+                               clean run of ``wait_tight`` (463 s) and M45
+                               (1,127 s)
 =================== ========== =============================================
 
-Only the second chain sets the CI time. Its top-level build took 340 s in
-Verilator and 371 s in the C++ compile and link. The runs then needed
-18,800 s of CPU time in all, which is 2,350 s of eight jobs even if they
-were packed perfectly. With the build in front, that alone is about 3,060 s
-against the half-hour aim, so no order of the runs and no overlap of the
-chains can reach it. A few tests hold most of that time:
+The top-level runs needed 34,300 s of CPU time. From 1,200 s to 5,700 s
+eight of them ran at every moment, and the mutant runs added two more on
+average until 2,653 s, so the run phase is bound by CPU time and not by
+the order. We replayed the measured CPU times through eight job slots. The
+order of that run ends after 4,338 s, the refreshed ``TOP_LONG`` after
+4,342 s and a strict longest-first order after 4,300 s, against a floor of
+4,288 s. No order or overlap of the chains can therefore save more than a
+minute or two, and the half-hour aim needs about a third of the CPU time.
+
+A few tests hold much of the run time:
 
 =========================== ====== ============== ========================
 Test                        Seeds  CPU time       Share of all runs
 =========================== ====== ============== ========================
-``random_mix``              6      5,009 s        27 %
-``ver_reset_random``        3      1,929 s        10 %
-``ver_group_random``        3      1,281 s        7 %
-``channel_reset``           3      1,082 s        6 %
-``reset_queued``            1      538 s          3 %
-the other 113 runs          113    8,963 s        48 %
+``random_mix``              6      3,655 s        11 %
+``ver_reset_random``        6      3,207 s        9 %
+``wait_tight``              3      1,670 s        5 %
+``ver_group_random``        3      1,488 s        4 %
+``channel_reset``           3      1,380 s        4 %
+``tw_param_staged``         2      1,143 s        3 %
+the ``bound_*`` tests       12     4,416 s        13 %
+the other 185 runs          185    17,343 s       51 %
 =========================== ====== ============== ========================
 
-The CPU times are the ``cpu`` line of each run log. ``ver_reset_random``
-and ``reset_queued`` are known failures, which stop without that line, so
-their times are wall-clock times from the replay described below. The
-``random_mix`` runs simulate 1.0 to 2.0 million cycles each at about 2,000
-cycles per second.
-
-The old run order was the reason for part of the gap between 2,350 s and the
-2,714 s the runs took. The longest tests were not at the head of the list,
-and the three ``ver_reset_random`` runs, near the end of the list, started
-about 1,950 s into the runs and ended last. We replayed the CPU times of
-that run through eight job slots. Replayed in the old order, the end times
-of the runs also give the start and length of the known failures. The old
-order ends after 2,604 s, the new order after 2,386 s, so we expect the new
-order to save about 220 s of a CI run on a quiet machine. A whole
-``.ci/run`` with the new order has not been timed.
+Coverage is saturated. Of the 218 passing runs, 200 (31,069 s of CPU time)
+hit no line, branch or cover point of ``rtl/`` that another run or a unit
+testbench does not also hit. Every run still writes its data, because
+``make coverage`` reads every passing run.
 
 Where the simulation spends its time
 ------------------------------------
 
-A ``perf`` profile of ``program_read`` (seed 103, 39,241 cycles, 26 s of CPU time
-at a load of about 2) puts 71 % of the samples in the flop updates of the design
-(``_nba_sequent`` functions), 15 % in the combinational functions and 1 %
-in writing the coverage data. The NAND models and the reference model show
-up at under 1 % each. The run time is the design evaluated once per cycle,
-so only fewer cycles or fewer runs shorten it much.
+We profiled the CI binary with ``perf record`` on ``random_mix`` (seed 202,
+1,274,333 cycles, 717 s of CPU time), ``channel_reset`` (seed 221, 772,508
+cycles, 438 s) and ``xor_stripe`` (seed 1, 51,172 cycles, 30 s), each alone
+on the shared machine. The generated functions were attributed to the
+hierarchy by the signal names they touch. The three runs agree within one
+point:
+
+=================================================== =============
+Part                                                Share
+=================================================== =============
+Design                                              80 to 83 %
+of which the LUN contexts of seq (128 instances)    34 to 36 %
+of which the rest of mnf_chan                       10 %
+of which mnf_ms, the mnf_buf bank and mnf_sched     8, 6 and 4 %
+of which the two BF decoders                        4 %
+Bound checkers                                      8.2 to 8.7 %
+of which the arbiter, FIFO and allocator properties 3.8 to 4.1 %
+of which ``mnf_buf_alloc_chk``                      1.2 to 1.4 %
+of which ``mnf_wait_chk``                           1.2 %
+Assertion control calls of the Verilator runtime    0.9 to 1.4 %
+NAND die and channel models                         1.7 to 2.0 %
+``tb_top`` and the test coroutine                   0.5 %
+Reference model, firmware model and scoreboard      0.2 %
+AXI memory model                                    under 0.1 %
+=================================================== =============
+
+By region, 79 % of the samples fall in the flop updates, which run once a
+cycle, and 12 % in combinational functions that run on both clock edges,
+because they read inputs the testbench drives at the falling edge.
+The testbench proper is under 3 %, so the run time is the design evaluated
+once per cycle, at about 1,800 cycles a second with coverage. The test
+coroutine, compiled at ``-O0``, costs nothing measurable.
 
 Compiler and Verilator options
 ==============================
 
-The following were tried or looked at, and the Makefile keeps its options:
+The following were measured, and the Makefile keeps its options. Run times
+are CPU times on the shared machine at a load of 8 to 17, where the same
+run varies by up to 10 % from one hour to the next. The ``-Os`` build gave
+the same logs and byte-identical coverage files as the CI binary, and the
+``no_inline`` build the same logs.
 
-* ``-O2`` for the generated code instead of ``-O1`` (``OPT_FAST``). The
-  hot functions are single functions of 1 MB to 2 MB of source, one to a
-  file. At ``-O1`` gcc compiles such a file (``Vtb_top_tb_top__49.cpp``,
-  1.2 MB) in 5.4 s of CPU time. At ``-O2`` the same file had not finished
-  after 17.5 minutes at a load of 20 to 30 and was stopped. We linked a
-  testbench in which the 52 files that had finished at ``-O2`` replaced
-  their ``-O1`` objects. Those files hold 88 % of the profile samples of
-  ``program_read``. Run side by side with the CI binary, it needed 32.2 s
-  against 31.0 s of CPU time for ``program_read`` (seed 103) and 265 s
-  against 276 s for ``xor_regen`` (seed 1), with identical logs and
-  coverage data. That is within the noise of the loaded machine, and the
-  compile cost alone rules it out.
-* ``--x-assign`` and ``--x-initial`` stay at ``unique`` and were not
-  tried at ``fast``. The tests run with ``+verilator+rand+reset+2``, which
-  needs ``--x-initial unique``, and ``--x-assign fast`` can change the value
-  an X takes and so the results.
-* Output splitting was not tried. Verilator cannot split the coroutine
-  that holds the tests (see above), and the other large files hold one or
-  two functions each, which a smaller ``--output-split`` would not break
-  up. Grouping files (``--output-groups``) would lengthen the longest
-  compiles.
-* ccache. In the last CI run 52 of 757 compiles hit the cache, because
-  the builds of a clean run share little. It stays, since a second build
-  of the same tree (the usual case outside CI) gains from it.
-* Coverage costs about 40 % of each run, but ``make coverage`` needs the
-  data of every passing run.
+================================ ============================ =================================
+Variant                          Build                        Runs against the CI binary
+================================ ============================ =================================
+No coverage (the mutant build)   30 MB of code against 57 MB  ``xor_stripe`` 24.0 s against
+                                                              31.0 s, 29 % more with coverage
+``OPT_FAST=-Os``                 15.5 s against 8.4 s for     ``xor_stripe`` 28.0 and 29.0 s
+                                 ``Vtb_top_tb_top__47.cpp``,  against 28.3 and 28.6 s,
+                                 two files past 400 s         ``program_read`` 21.1 s against
+                                                              20.4 s, ``xor_regen`` 162.9 s
+                                                              against 182.1 s, within noise
+``OPT_FAST=-O2``                 15.1 s for the same file     not run, an earlier trial was
+                                                              within noise
+``no_inline`` of mnf_seq_lun     Verilator 238 s against      ``xor_stripe`` +11 %,
+                                 256 s, C++ 657 s against     ``program_read`` +12 %,
+                                 898 s at two jobs, 41 MB     ``xor_regen`` +6 %
+                                 of code against 57 MB
+================================ ============================ =================================
+
+Keeping the LUN context as its own module (16 copies, one per ``LUN``
+value, instead of 128 inlined ones) shortens the build by a quarter, but
+every run gets slower, so it was not taken. ``-Os`` and ``-O2`` double the
+compile time of the hot files for no gain we could measure. Tasks of the
+test coroutine cannot be kept out of line, because Verilator 5.052 refuses
+``no_inline`` for tasks in a control file and a task that reads module
+variables (``IMPURE``), so the coroutine stays one 23 MB file at ``-O0``.
+
+``--x-assign`` and ``--x-initial`` stay at ``unique``. The tests run with
+``+verilator+rand+reset+2``, which needs ``--x-initial unique``, and
+``--x-assign fast`` can change the value an X takes and so the results.
+Coverage stays on every run, since ``make coverage`` needs the data of
+every passing run.
 
 Lint, elaboration and the mutant build are off the critical path, and each
 checks something of its own (see above), so they were left as they are. We
@@ -210,31 +245,22 @@ Measured times
 
 Figures marked CI come from the log and run files of the last whole
 ``.ci/run``. The others were taken with ``JOBS=2`` on the shared machine,
-beside other builds and runs at load averages of 20 to 30, and are upper
-bounds.
+beside other builds and runs, and are upper bounds.
 
 ====================================== ==================== ================================
 Step                                   Time                 Make target
 ====================================== ==================== ================================
-``lint-rtl`` (CI)                      303 s, 202 s CPU     ``make lint``
-``lint-checkers`` (CI)                 315 s, 215 s CPU     ``make lint``
-``elab`` (CI)                          274 s                ``make elab``
-``formal`` (CI)                        97 s                 ``make formal``
-Top-level front end (CI)               340 s                ``make test``
-Top-level C++ compile and link (CI)    371 s                ``make test``
-Top-level runs, 129 at 8 jobs (CI)     2,714 s              ``make test``
-``mutants`` (CI)                       972 s                ``make mutants``
-``program_read`` (seed 103)            31.0 s CPU           ``make top-one-program_read:103``
-``xor_regen`` (seed 1)                 276 s CPU            ``make top-one-xor_regen:1``
-``Vtb_top_tb_top__49.cpp`` at ``-O1``  5.4 s CPU            ``make build/tb_top/Vtb_top``
-``Vtb_top_tb_top__1.cpp`` at ``-O0``   199 s CPU, 2.8 GB    ``make build/tb_top/Vtb_top``
+``lint`` (CI)                          343 s                ``make lint``
+``elab`` (CI)                          283 s                ``make elab``
+``formal`` (CI)                        123 s                ``make formal``
+Top-level front end (CI)               370 s                ``make test``
+Top-level C++ compile and link (CI)    677 s                ``make test``
+Top-level runs, 220 at 8 jobs (CI)     4,722 s              ``make test``
+``mutants`` (CI)                       2,653 s              ``make mutants``
+``random_mix`` (seed 202)              717 s CPU            ``make top-one-random_mix:202``
+``channel_reset`` (seed 221)           438 s CPU            ``make top-one-channel_reset:221``
+``xor_stripe`` (seed 1)                28 s to 31 s CPU     ``make top-one-xor_stripe:1``
 ====================================== ==================== ================================
-
-Two figures from an earlier revision still hold for the build choices, both
-from ``program_read`` (seed 103) with two runs side by side. With the test
-coroutine at ``-O0`` a run needed 30.3 s of CPU time against 28.9 s with
-the whole model at ``-O1``, about 5 % more. A run with coverage needed
-14.1 s against 10.0 s without it.
 
 A check that cannot run
 =======================

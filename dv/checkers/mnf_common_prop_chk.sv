@@ -106,20 +106,24 @@ module mnf_rr_arb_prop_chk #(
     input logic [N-1:0] grant
 );
 
-  // Grants taken by others while a request waits
-  int   passed[N];
-  logic over;
+  // Grants taken by others while a request waits, held at N once reached.
+  // One packed vector instead of an array, because Verilator keeps a
+  // delayed copy of every array element and this checker is on every arbiter.
+  localparam W = $clog2(N + 1);
+
+  logic [N*W-1:0] passed;
+  logic           over;
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < N; i++) begin
-      if (!rst_n || !req[i] || (grant[i] && advance)) passed[i] <= 0;
-      else if (advance) passed[i] <= passed[i] + 1;
+      if (!rst_n || !req[i] || (grant[i] && advance)) passed[i*W+:W] <= '0;
+      else if (advance && passed[i*W+:W] != W'(N)) passed[i*W+:W] <= passed[i*W+:W] + 1'b1;
     end
   end
 
   always_comb begin
     over = 1'b0;
-    for (int i = 0; i < N; i++) if (passed[i] > N - 1) over = 1'b1;
+    for (int i = 0; i < N; i++) if (passed[i*W+:W] == W'(N)) over = 1'b1;
   end
 
   a_onehot :
