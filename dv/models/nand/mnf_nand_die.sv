@@ -228,6 +228,8 @@ package mnf_nand_die_pkg;
           fail = failed;
           log_done(t, aop_cache ? 8'h15 : 8'h10);
           if (cp_pending) begin
+            // The suspend was meant for the page that has just ended, not for the one behind it
+            sus_at = -1;
             cp_pending = 0;
             start_program(t, cp_planes, cp_row, !cp_final);
             rdy = 0;
@@ -1308,6 +1310,10 @@ package mnf_nand_die_pkg;
         entry.text = "nothing to suspend";
         return;
       end
+      // The reads of the suspension go through the cache registers, so a
+      // cache program is suspended only once its cache registers are empty
+      if (target_lun.cache_holds_program())
+        fail("cache_hazard", "suspend while a cache register holds a program page not yet in the array");
       target_lun.suspend(t);
       t_wb_ref = t;
     endfunction
@@ -1503,6 +1509,9 @@ package mnf_nand_die_pkg;
         else if (target_lun.aop != A_IDLE && target_lun.aop != A_PROG) fail("busy_lun", "program while the array is busy");
       end
       if (plane >= cfg.planes) fail("plane", $sformatf("plane %0d on a LUN with %0d planes", plane, cfg.planes));
+      if (target_lun.cp_pending && target_lun.cp_planes[plane])
+        fail("cache_hazard", $sformatf("%02hh overwrites the cache register of plane %0d before its page is in the array",
+                                       cmd, plane));
       if (cmd == 8'h80) target_lun.cache_reg[plane].fill(8'hff);
       target_lun.cache_prog[plane] = 1;
       if (mp_lun < 0) mp_lun = lun;

@@ -653,6 +653,399 @@ module mnf_nand_selftest;
           $sformatf("trace holds %0d copy-back reads and %0d copy-back programs", copyback_reads, copyback_programs));
   endtask
 
+  // Status of both LUNs of target 0, one entry per change, to time RDY and ARDY exactly
+  longint      status_cycle[2][$];
+  bit [7:0]    status_value[2][$];
+
+  always @(negedge clk) begin
+    for (int l = 0; l < 2; l++) begin
+      bit [7:0] value;
+      value = mnf_nand_die_pkg::lun_status(CH, 0, l);
+      if (status_value[l].size() == 0 || status_value[l][$] != value) begin
+        status_cycle[l].push_back(dut.cycle_count - 1);
+        status_value[l].push_back(value);
+      end
+    end
+  end
+
+  // First cycle from `from` on whose status matches value under mask, or -1
+  function automatic longint status_match(bit lun, longint from, bit [7:0] mask, bit [7:0] value);
+    longint at;
+    bit [7:0] current;
+    at = -1;
+    foreach (status_cycle[lun][i]) begin
+      if (status_cycle[lun][i] <= from) begin
+        current = status_value[lun][i];
+        at = from;
+      end else begin
+        if (at >= 0 && (current & mask) == value) return at;
+        current = status_value[lun][i];
+        at = status_cycle[lun][i];
+      end
+    end
+    if (at >= 0 && (current & mask) == value) return at;
+    return -1;
+  endfunction
+
+  function automatic bit [7:0] status_at(bit lun, longint cycle);
+    bit [7:0] current;
+    current = 8'h00;
+    foreach (status_cycle[lun][i]) if (status_cycle[lun][i] <= cycle) current = status_value[lun][i];
+    return current;
+  endfunction
+
+  // Multi-plane groups: page `page` of blocks C0h to C3h, one block per plane
+  localparam int GROUP_BYTES = 1024;
+  byte unsigned group_data[int][];
+
+  function automatic bit [19:0] group_row(int plane, int page);
+    return 20'h0c000 | 20'(plane << 8) | 20'(page);
+  endfunction
+
+  task automatic group_program(bit lun, int page, bit [7:0] last_op);
+    bit [7:0] status;
+    wait_ready(0, lun, status);
+    for (int plane = 0; plane < 4; plane++) begin
+      byte unsigned data[];
+      byte unsigned full[];
+      data = new[GROUP_BYTES];
+      foreach (data[i]) data[i] = 8'($urandom);
+      full = new[PAGE_BYTES];
+      foreach (full[i]) full[i] = (i < GROUP_BYTES) ? data[i] : 8'hff;
+      group_data[page_key(CH, 0, lun, group_row(plane, page))] = full;
+      program_start(0, lun, group_row(plane, page), data, plane == 3 ? last_op : 8'h11);
+      if (plane < 3) wait_ready(0, lun, status);
+    end
+  endtask
+
+  task automatic wait_idle(int target, bit lun, output bit [7:0] status);
+    for (int i = 0; i < 4000; i++) begin
+      read_status(target, lun, 1, status);
+      if (status[6] && status[5]) return;
+      drv.wait_cycles(20);
+    end
+    check(0, $sformatf("target %0d LUN %0d never became idle", target, lun));
+  endtask
+
+  // Every plane of the group holds its data, or is still erased
+  function automatic void check_group(bit lun, int page, bit programmed);
+    for (int plane = 0; plane < 4; plane++) begin
+      byte unsigned stored[];
+      bit present;
+      present = peek_page(CH, 0, lun, group_row(plane, page), stored);
+      if (programmed)
+        check(present && stored == group_data[page_key(CH, 0, lun, group_row(plane, page))],
+              $sformatf("LUN %0d page %0d plane %0d holds its data", lun, page, plane));
+      else
+        check(!present, $sformatf("LUN %0d page %0d plane %0d left erased", lun, page, plane));
+    end
+  endfunction
+
+  // Confirm cycle of a group (its last plane) and the cycle its program ended
+  function automatic longint group_confirm(mnf_nand_trace entries[$], bit lun, int page);
+    foreach (entries[i])
+      if ((entries[i].kind == TR_CACHE_PROGRAM || entries[i].kind == TR_PROGRAM) && entries[i].lun == lun &&
+          entries[i].row == group_row(3, page))
+        return entries[i].cycle;
+    check(0, $sformatf("no confirm of LUN %0d page %0d in the trace", lun, page));
+    return -1;
+  endfunction
+
+  function automatic mnf_nand_trace group_done(mnf_nand_trace entries[$], bit lun, int page);
+    foreach (entries[i])
+      if (entries[i].kind == TR_DONE && entries[i].lun == lun && entries[i].row == group_row(0, page))
+        return entries[i];
+    check(0, $sformatf("no program end of LUN %0d page %0d in the trace", lun, page));
+    return null;
+  endfunction
+
+  // Each group enters the array at its confirm or at the end of the group
+  // before it, whichever is later, and a 15h gives RDY back t_cbsy after that.
+  function automatic void check_chain_times(mnf_nand_trace entries[$], bit lun, int first, int count,
+                                            output longint enter[$], output longint done[$]);
+    enter.delete();
+    done.delete();
+    for (int g = 0; g < count; g++) begin
+      longint confirm_cycle;
+      longint rdy;
+      mnf_nand_trace entry;
+      confirm_cycle = group_confirm(entries, lun, first + g);
+      entry = group_done(entries, lun, first + g);
+      enter.push_back((g == 0 || confirm_cycle > done[g - 1]) ? confirm_cycle : done[g - 1]);
+      done.push_back(enter[g] + cfg.t_prog);
+      if (entry == null) continue;
+      check(entry.cycle == done[g] && entry.plane_mask == 4'hf,
+            $sformatf("LUN %0d page %0d ended at %0d with planes %b, expected %0d", lun, first + g, entry.cycle,
+                      entry.plane_mask, done[g]));
+      rdy = status_match(lun, confirm_cycle, 8'h40, 8'h40);
+      if (g < count - 1)
+        check(rdy == enter[g] + cfg.t_cbsy && status_at(lun, rdy)[5] == 0,
+              $sformatf("LUN %0d page %0d: RDY after 15h at %0d, expected %0d with ARDY clear", lun, first + g,
+                        rdy, enter[g] + cfg.t_cbsy));
+      else
+        check(rdy == done[g] && status_at(lun, rdy)[5] == 1,
+              $sformatf("LUN %0d page %0d: RDY after 10h at %0d, expected %0d with ARDY set", lun, first + g,
+                        rdy, done[g]));
+    end
+  endfunction
+
+  task automatic test_group_chain();
+    mnf_nand_trace entries[$];
+    longint enter[$];
+    longint done[$];
+    longint rdy;
+    longint plane_confirm;
+    bit [7:0] status;
+    byte unsigned old[];
+    byte unsigned bytes[];
+
+    get_trace(entries);
+    entries.delete();
+    cfg.t_prog = 8000;
+
+    // 15h group on an idle LUN, 15h group behind it, final 10h group
+    group_program(0, 0, 8'h15);
+    group_program(0, 1, 8'h15);
+    wait_ready(0, 0, status);
+    check(status[6:5] == 2'b10 && status[1:0] == 2'b00, $sformatf("status %02h at RDY after the second 15h", status));
+    group_program(0, 2, 8'h10);
+    wait_ready(0, 0, status);
+    check(status[6:5] == 2'b11 && status[1:0] == 2'b00, $sformatf("status %02h after the 10h group", status));
+    get_trace(entries);
+    check_chain_times(entries, 0, 0, 3, enter, done);
+    check(group_confirm(entries, 0, 1) < done[0] && group_confirm(entries, 0, 2) < done[1],
+          "each later group was confirmed while the one before it programmed");
+    for (int page = 0; page < 3; page++) check_group(0, page, 1);
+
+    // An 11h behind a running group is busy for t_dbsy with ARDY clear
+    plane_confirm = -1;
+    foreach (entries[i])
+      if (entries[i].kind == TR_PROGRAM_MP && entries[i].lun == 0 && entries[i].row == group_row(0, 1))
+        plane_confirm = entries[i].cycle;
+    rdy = status_match(0, plane_confirm, 8'h40, 8'h40);
+    check(plane_confirm > enter[0] && rdy == plane_confirm + cfg.t_dbsy && status_at(0, rdy)[5] == 0,
+          $sformatf("11h behind a running group at %0d gave RDY at %0d", plane_confirm, rdy));
+
+    // A failing plane fails its whole group, reported in FAILC at the next group's RDY
+    for (int failing = 0; failing < 2; failing++) begin
+      int first;
+      bit [7:0] middle;
+      first = 3 + 3 * failing;
+      inject_program_fail(CH, 0, 1, group_row(failing ? 2 : 0, first + failing));
+      group_program(1, first, 8'h15);
+      group_program(1, first + 1, 8'h15);
+      wait_ready(0, 1, middle);
+      group_program(1, first + 2, 8'h10);
+      wait_ready(0, 1, status);
+      check(middle[6:5] == 2'b10 && middle[1:0] == (failing ? 2'b00 : 2'b10),
+            $sformatf("status %02h at RDY after the second 15h, group %0d failing", middle, failing));
+      check(status[6:5] == 2'b11 && status[1:0] == (failing ? 2'b10 : 2'b00),
+            $sformatf("status %02h after the 10h group, group %0d failing", status, failing));
+      get_trace(entries);
+      check_chain_times(entries, 1, first, 3, enter, done);
+      for (int g = 0; g < 3; g++) check_group(1, first + g, g != failing);
+    end
+
+    // Chains on both LUNs of the target, the groups alternating between them
+    cfg.t_prog = 16000;
+    for (int g = 0; g < 3; g++)
+      for (int lun = 0; lun < 2; lun++) group_program(lun, 9 + g, g == 2 ? 8'h10 : 8'h15);
+    wait_idle(0, 0, status);
+    check(status[1:0] == 2'b00, $sformatf("LUN 0 status %02h after its chain", status));
+    wait_idle(0, 1, status);
+    check(status[1:0] == 2'b00, $sformatf("LUN 1 status %02h after its chain", status));
+    get_trace(entries);
+    for (int lun = 0; lun < 2; lun++) begin
+      check_chain_times(entries, lun, 9, 3, enter, done);
+      check(enter[1] == done[0] && enter[2] == done[1], $sformatf("LUN %0d groups waited behind each other", lun));
+      for (int g = 0; g < 3; g++) check_group(lun, 9 + g, 1);
+    end
+
+    // Suspend of a chained group with empty cache registers, a read, resume
+    cfg.t_prog = 8000;
+    old = new[PAGE_BYTES];
+    foreach (old[i]) old[i] = 8'($urandom);
+    preload_page(CH, 0, 0, 20'h0c1f0, old);
+    inject_program_fail(CH, 0, 0, group_row(1, 12));
+    group_program(0, 12, 8'h15);
+    group_program(0, 13, 8'h15);
+    wait_ready(0, 0, status);
+    check(status[6:5] == 2'b10 && status[1:0] == 2'b10, $sformatf("status %02h with page 13 in the array", status));
+    drv.wait_cycles(500);
+    use_target(0);
+    drv.select(0);
+    drv.cmd(cfg.suspend_op);
+    drv.addr3(lun_row(0, 20'h0));
+    drv.gap(T_WB);
+    drv.deselect();
+    wait_ready(0, 0, status);
+    check(status[6:5] == 2'b11 && status[2] == 1 && status[1] == 1,
+          $sformatf("suspended chained group, status %02h", status));
+    page_read(0, 0, 20'h0c1f0, 16'h0, PAGE_BYTES, bytes);
+    check(bytes == old, "read while the chained group is suspended");
+    page_read(0, 0, group_row(2, 13), 16'h0, 64, bytes);
+    foreach (bytes[i]) check(bytes[i] == 8'hff, $sformatf("suspended group's plane 2 byte %0d reads %02h", i, bytes[i]));
+    read_status(0, 0, 1, status);
+    check(status[6:5] == 2'b11 && status[2] == 1, $sformatf("status %02h after the read", status));
+    use_target(0);
+    drv.select(0);
+    drv.cmd(cfg.resume_op);
+    drv.addr3(lun_row(0, 20'h0));
+    drv.gap(T_WB);
+    drv.deselect();
+    read_status(0, 0, 1, status);
+    check(status[6:5] == 2'b00 && status[2] == 0, $sformatf("resumed status %02h", status));
+    wait_idle(0, 0, status);
+    check(status[1:0] == 2'b10, $sformatf("status %02h at the end of the resumed group", status));
+    group_program(0, 14, 8'h10);
+    wait_idle(0, 0, status);
+    check(status[1:0] == 2'b00, $sformatf("status %02h after the last group", status));
+    get_trace(entries);
+    begin
+      longint suspended;
+      longint resumed;
+      longint read_confirm;
+      mnf_nand_trace entry;
+      suspended = -1;
+      resumed = -1;
+      read_confirm = -1;
+      foreach (entries[i]) begin
+        if (entries[i].kind == TR_SUSPEND && entries[i].lun == 0) suspended = entries[i].cycle;
+        if (entries[i].kind == TR_RESUME && entries[i].lun == 0) resumed = entries[i].cycle;
+        if (entries[i].kind == TR_READ && entries[i].lun == 0 && entries[i].row == 20'h0c1f0)
+          read_confirm = entries[i].cycle;
+      end
+      check(suspended >= 0 && status_match(0, suspended, 8'h64, 8'h64) == suspended + cfg.t_sus,
+            $sformatf("suspend at %0d: RDY, ARDY and SUSP at %0d", suspended, status_match(0, suspended, 8'h64, 8'h64)));
+      check(read_confirm >= 0 && status_match(0, read_confirm, 8'h40, 8'h40) == read_confirm + cfg.t_r,
+            "read while suspended took t_r");
+      entry = group_done(entries, 0, 12);
+      check(entry != null && entry.cycle == group_confirm(entries, 0, 12) + cfg.t_prog,
+            "page 12 ended t_prog after its confirm");
+      entry = group_done(entries, 0, 13);
+      // Cycles are whole, the die's beats are not, so the sum may be off by one
+      if (entry != null) begin
+        longint expected;
+        expected = group_done(entries, 0, 12).cycle + cfg.t_prog + resumed - (suspended + cfg.t_sus);
+        check(entry.cycle >= expected - 1 && entry.cycle <= expected + 1,
+              $sformatf("suspended group ended at %0d, expected %0d", entry.cycle, expected));
+      end
+    end
+    check_group(0, 12, 0);
+    check_group(0, 13, 1);
+    check_group(0, 14, 1);
+    cfg.t_prog = 400;
+  endtask
+
+  // Illegal group sequences, each raising its own check
+  task automatic test_group_violations();
+    bit [7:0] status;
+    byte unsigned data[];
+    int unsigned count_before;
+
+    cfg.t_prog = 8000;
+    data = new[GROUP_BYTES];
+    foreach (data[i]) data[i] = 8'($urandom);
+
+    // A group mixing pages, then a plane twice in one group
+    count_before = error_count("multi_plane");
+    program_start(0, 0, 20'h0e000, data, 8'h11);
+    wait_ready(0, 0, status);
+    program_start(0, 0, 20'h0e101, data, 8'h15);
+    wait_idle(0, 0, status);
+    expect_fire("multi_plane", count_before);
+    count_before = error_count("multi_plane");
+    program_start(0, 0, 20'h0e002, data, 8'h11);
+    wait_ready(0, 0, status);
+    program_start(0, 0, 20'h0e002, data, 8'h10);
+    wait_idle(0, 0, status);
+    expect_fire("multi_plane", count_before);
+
+    // 80h of the other LUN of the target inside a group
+    count_before = error_count("multi_lun");
+    program_start(0, 0, 20'h0e003, data, 8'h11);
+    wait_ready(0, 0, status);
+    program_start(0, 1, 20'h0e103, data, 8'h10);
+    wait_idle(0, 1, status);
+    program_start(0, 0, 20'h0e103, data, 8'h10);
+    wait_idle(0, 0, status);
+    expect_fire("multi_lun", count_before);
+
+    // Page read inside a group, after its first 11h
+    count_before = error_count("cache_hazard");
+    program_start(0, 0, 20'h0e004, data, 8'h11);
+    wait_ready(0, 0, status);
+    use_target(0);
+    drv.select(0);
+    drv.cmd(8'h00);
+    drv.addr5(16'h0, lun_row(0, 20'h0e1f0));
+    confirm(8'h30);
+    drv.deselect();
+    wait_ready(0, 0, status);
+    program_start(0, 0, 20'h0e104, data, 8'h10);
+    wait_idle(0, 0, status);
+    expect_fire("cache_hazard", count_before);
+
+    // 80h over a 15h group that waits for the array, then a read over it
+    group_program(0, 20, 8'h15);
+    group_program(0, 21, 8'h15);
+    count_before = error_count("cache_hazard");
+    program_start(0, 0, group_row(1, 22), data, 8'h11);
+    drv.drain();
+    expect_fire("cache_hazard", count_before);
+    count_before = error_count("cache_hazard");
+    use_target(0);
+    drv.select(0);
+    drv.cmd(8'h00);
+    drv.addr5(16'h0, lun_row(0, 20'h01000));
+    confirm(8'h30);
+    drv.deselect();
+    drv.drain();
+    expect_fire("cache_hazard", count_before);
+    use_target(0);
+    drv.select(0);
+    confirm(8'hff);
+    drv.deselect();
+    wait_idle(0, 0, status);
+
+    // Suspend while a 15h group waits for the array, and with a group partly loaded
+    count_before = error_count("cache_hazard");
+    group_program(0, 23, 8'h15);
+    group_program(0, 24, 8'h15);
+    use_target(0);
+    drv.select(0);
+    drv.cmd(cfg.suspend_op);
+    drv.addr3(lun_row(0, 20'h0));
+    drv.gap(T_WB);
+    drv.deselect();
+    drv.drain();
+    expect_fire("cache_hazard", count_before);
+    use_target(0);
+    drv.select(0);
+    confirm(8'hff);
+    drv.deselect();
+    wait_idle(0, 0, status);
+    count_before = error_count("cache_hazard");
+    group_program(0, 25, 8'h15);
+    wait_ready(0, 0, status);
+    program_start(0, 0, group_row(0, 26), data, 8'h11);
+    wait_ready(0, 0, status);
+    use_target(0);
+    drv.select(0);
+    drv.cmd(cfg.suspend_op);
+    drv.addr3(lun_row(0, 20'h0));
+    drv.gap(T_WB);
+    drv.deselect();
+    drv.drain();
+    expect_fire("cache_hazard", count_before);
+    use_target(0);
+    drv.select(0);
+    confirm(8'hff);
+    drv.deselect();
+    wait_idle(0, 0, status);
+    cfg.t_prog = 400;
+  endtask
+
   // Each violation must raise its own check
   task automatic expect_fire(string name, int unsigned count_before);
     check(error_count(name) > count_before, $sformatf("check %s did not fire", name));
@@ -1336,10 +1729,12 @@ module mnf_nand_selftest;
     test_interleave();
     test_cache_status();
     test_copyback();
+    test_group_chain();
     drv.drain();
     check(error_total() == 0, $sformatf("legal sequences raised %0d model checks", error_total()));
 
     test_violations();
+    test_group_violations();
 
     // Quiet again after the violations
     errors_before = error_total();
