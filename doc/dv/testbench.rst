@@ -719,6 +719,120 @@ run stopped on the missing completions after it ended, before it printed
 its figures. The test now prints the figures before it waits for the
 writes, but that version has not been run. At 1:64:64 the test was not run.
 
+Cache-program group chains
+==========================
+
+These tests are in ``tests_cp.svh``. They chain four-plane program groups
+with 15h and run in NV-DDR3 with ``CACHE_PROG`` and suspend on. The dies
+take tR 8,000 cycles and tPROG 40,000, with ``LTIM_TR`` and ``LTIM_TPROG``
+set to match, ``SUSP_MIN_TIME`` is 2,000 and ``CACHE_LEAD`` 28,000, the
+specification's figure for a four-plane group. tPROG is short so that a run
+stays within CI's time, yet it puts every lead point 12,000 cycles into the
+running group. Two tests need the next group confirmed well before the
+running one ends, and they set ``CACHE_LEAD`` to 36,000. Group g of a chain
+is page g of blocks E0h to E3h, one block per plane, and the 16 programs of
+four groups are posted plane by plane so that sched can group them.
+
+Every test checks the chain on the die trace. Every group but the last goes
+as one four-plane 15h group, and the last goes with 10h once the group ahead
+of it has ended. A group behind a running 15h group starts staging (the
+first AR of its first codeword) no earlier than the running group's lead
+point, its confirm plus tPROG less ``CACHE_LEAD``, and its load starts
+before the running group ends. A suspension only moves the lead point
+later, so the check holds in the tests with reads as well. The die must
+raise no ``cache_hazard`` and no ``multi_lun``, every program completes as
+the reference model says, the scoreboard compares every programmed page on
+the die with the model, and one codeword of every page is read back through
+the model.
+
+Read latency
+------------
+
+A read posted into a chain must complete within the bound of the
+specification (Cache program and suspend, Writes that cannot be suspended).
+We add the read's own service and use the suspend and read terms of the
+suspend bound tests, 4,600 and 15,612 cycles. Before the running group's
+lead point no page is staged, loaded or in the cache register, and the
+queued read keeps the next group from staging, so only a suspend is in the
+way, which gives 20,212 cycles. In the other phases the next group is
+completed and moved to the array first, so the read waits for at most
+``CACHE_LEAD``, one ``LTIM_POLL`` for the poll that sees the running group
+end, ``SUSP_MIN_TIME`` of the next group, a suspend and the read. That is
+50,412 cycles with a lead of 28,000 and 58,412 with 36,000.
+
+Tests
+-----
+
+=================== ==== ================================================ ================================================
+Test                Seed Drives                                           Checks
+=================== ==== ================================================ ================================================
+cp_chain_one_lun    1200 four groups on one LUN                           the chain rules, three 15h groups and a 10h,
+                                                                          every program OK
+cp_chain_two_luns   1201 three groups on each LUN of one target           the chain rules on each LUN, the two chains
+                                                                          overlap in time, every program OK
+cp_read_before_lead 1202 three groups, a read 4,000 cycles after group    the read came before the lead point, group 0
+                         0's 15h                                          was suspended and the read sensed inside its
+                                                                          array time, within 20,212 cycles
+cp_read_staging     1203 three groups, a read at the first AR of group 1  the read came before group 1's load, within
+                                                                          50,412 cycles
+cp_read_first_plane 1204 three groups, a read at the 11h of group 1's     the read came before group 1's 15h, within
+                         first plane                                      50,412 cycles
+cp_read_after_15h   1205 ``CACHE_LEAD`` 36,000, three groups, a read at   the read came before group 0 ended, no suspend
+                         group 1's 15h                                    while group 1 waited in the cache registers,
+                                                                          within 58,412 cycles
+cp_group_fail       1206 three groups on each LUN of one target. Plane 1  the die fails exactly the three groups, every
+                         of LUN 0's group 0 fails (FAILC at the next      plane of them completes PROG_FAIL and stays
+                         group's RDY) and plane 3 of its 10h group 2      erased, the other groups are OK
+                         (FAIL), plane 0 of LUN 1's group 1, the last
+                         15h group, fails (FAIL at ARDY)
+cp_chain_reset      1207 ``CACHE_LEAD`` 36,000, three groups, a channel   group 0 still in the array at the reset, all
+                         reset at group 1's 15h, then a retrain and one   twelve programs ABORTED and erased on the die,
+                         group of the same rows                           the new group OK
+=================== ==== ================================================ ================================================
+
+In each read test the read must also not reach the die inside an open
+group. The reset test expects group 2 ABORTED as well, because the last
+group of a chain waits in sched for the final event of the group ahead of
+it, and sched drops a queued command at a channel reset.
+
+Die model of chained groups
+---------------------------
+
+The die takes a group behind a 15h as ONFI describes multi-plane cache
+program. The planes of a group go 80h, address, data and 11h, each with
+tDBSY busy, and the last plane ends in 15h or 10h. A group confirmed while
+the array is busy waits in the cache registers with RDY low, and it moves to
+the array when the running group ends. RDY then returns after tCBSY with
+ARDY low. FAIL moves into FAILC as a group enters the array, and a failing
+plane fails its whole group, which stays erased. A 15h group with empty
+cache registers can be suspended, and after tSUS the die shows RDY, ARDY and
+SUSP. It then takes page reads, and the resume holds RDY low until the group
+has ended.
+
+The die raises ``cache_hazard`` for a read confirm or a suspend while a cache
+register holds a page that has not moved to the array (an open 80h, a group
+partly loaded, or a 15h group waiting), and for an 80h onto a plane whose
+confirmed page still waits. A suspend is flagged there because the
+reads of the suspension would pass through those registers into the
+program. The die also raises ``multi_plane`` for a group mixing pages
+or naming a plane twice, ``multi_lun`` for the other LUN of the target
+inside a group, and ``busy_lun`` for any command but status, reset or suspend
+while RDY is low.
+
+The self-test (``make test-models``) checks these on the beat level, with
+exact times taken from a record of every status change:
+
+* three groups on one LUN (15h, 15h behind it, 10h) with status reads
+  between the planes, on both LUNs of a target with the groups alternating,
+  and with a failing plane in the first or the second group, each time with
+  the array end of every group, RDY after each confirm, FAIL and FAILC, and
+  the data of all twelve pages,
+* the suspend of a chained group with empty cache registers, a read of
+  another page and of a plane of the suspended group while it is
+  suspended, and the resume, with the group's end moved by exactly the
+  suspended time and FAILC of the failed group before it kept throughout,
+* each illegal sequence above raising its own check.
+
 Test plan
 =========
 

@@ -133,6 +133,7 @@
   `include "tests_ord2.svh"
   `include "tests_tw.svh"
   `include "tests_wait.svh"
+  `include "tests_cp.svh"
 
   // Cycle budget and bus mode of each test, overridden by +max_cycles, +ddr and +scale
   function automatic void test_defaults();
@@ -179,6 +180,7 @@
     if (ord2_defaults(test_name)) return;
     if (tw_defaults(test_name)) return;
     if (wait_defaults(test_name)) return;
+    if (cp_defaults(test_name)) return;
   endfunction
 
   task automatic run_test();
@@ -260,6 +262,8 @@
     tw_run(test_name, found);
     if (found) return;
     wait_run(test_name, found);
+    if (found) return;
+    cp_run(test_name, found);
     if (found) return;
     $display("TEST %s FAIL: unknown test", test_name);
     $fatal(1, "unknown test %s", test_name);
