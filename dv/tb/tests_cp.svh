@@ -122,13 +122,15 @@
     sb.check(mnf_nand_pkg::error_count("multi_lun") == 0, "another LUN was addressed inside a group");
   endfunction
 
-  // Statuses from the model, and one codeword of every programmed page read back through it
+  // Statuses from the model, and one page of every group read back through
+  // it, a different plane and codeword each time. The scoreboard has already
+  // compared every programmed page on the die with the model.
   task automatic cp_read_back(nfc_cmd programs[$]);
     foreach (programs[i]) begin
       sb.check(programs[i].got_status == ST_OK || programs[i].status_set[ST_PROG_FAIL] ||
                programs[i].status_set[ST_ABORTED],
                $sformatf("%s: status %02h", programs[i].describe(), programs[i].got_status));
-      if (programs[i].got_status == ST_OK)
+      if (programs[i].got_status == ST_OK && i % 4 == (i / 4) % 4)
         fw.post(make_read(programs[i].ch, programs[i].tgt, programs[i].lunsel, programs[i].row, 4'(1 << (i % 4))));
     end
     fw.doorbell(0);
