@@ -859,8 +859,8 @@ After the die model changes, ``cache_program`` (417), ``bound_*`` (881 to
 ``bound_chain_staged`` (884) and ``bound_group_partial`` (889), which fail
 as listed because groups are not chained.
 
-On the present design a failing run takes 70 to 125 seconds, most of it in
-plain 10h groups that run one after another. A chained design overlaps
+On the present design a run takes 75 to 116 seconds of wall clock on a
+shared machine, most of it in plain 10h groups that run one after another. A chained design overlaps
 them and should be faster.
 
 Test plan
