@@ -308,8 +308,9 @@ busy_lun         a command other than status, reset or suspend to a LUN with RDY
                  busy LUN, a target-level command while a LUN is busy
 multi_lun        the other LUN of the target addressed between the first 80h of a
                  program group and its 10h or 15h
-cache_hazard     a read confirm while a cache register holds program data that has
-                 not moved to the array (loaded after 80h, or waiting behind 15h)
+cache_hazard     a read confirm, a suspend or an 80h to its plane while a cache
+                 register holds program data that has not moved to the array
+                 (loaded after 80h, or waiting behind 15h)
 suspended        a program, erase or cache read to a suspended LUN
 suspend          suspend of a LUN that is already suspended or suspending
 multi_plane      a plane twice in one group, or different pages in one group
@@ -566,6 +567,12 @@ result is an immediate assertion. It checks, in this order:
 * cache program status: two chains of 15h, 15h and 10h with the first or
   the second page failing, FAILC and FAIL at the RDY after the second 15h
   and after the 10h, and only the failed page left erased,
+* chained four-plane cache programs: groups of 15h, 15h and 10h on one LUN
+  and alternating on both LUNs of a target with status reads between the
+  planes, a failing plane failing its whole group with FAILC at the next
+  group's RDY, and suspend of a chained group with empty cache registers, a
+  read while suspended and the resume, with RDY, ARDY and the suspend timed
+  exactly,
 * copy-back of a page with four bytes changed at column 100, with one
   ``TR_COPYBACK_READ`` and one ``TR_COPYBACK_PROGRAM`` in the trace,
 * that all of the above raised no model check,
