@@ -143,6 +143,27 @@ and with the rule it finds none, with reads of the channel sharing the units
 are held by reads, which give them back after DMA out, or by staged
 programs, which give them back codeword by codeword as seq sends them.
 
+When no part set is open, the next unit of the channel goes to a job that
+waits for its first unit. A later plane of a multi-plane group goes first,
+so that a group is loaded without waiting for other programs of the
+channel, and the other jobs start in turn, each after at most 15 starts of
+the others. We do not get the plane number from sched. A job is a later plane
+when its LUN (target and LUN select of its descriptor) already has a staged
+program whose LUN operation seq has not taken. sched stages the next member
+of a group only after the member before it is staged, and that member stays
+in its sched slot until the next member's ``std``, so the test holds for
+every member after the first. Between groups, a program of a LUN is staged
+only once the LUN is free, so the program before it has gone to seq. The
+units of each staged program carry its LUN from the ``std`` push until seq
+takes the program or the units are freed (``staged_units`` from
+``mnf_buf_reset``). A move staged in its relocation slot holds no unit, so a
+program staged right behind it on the same LUN gets no priority.
+
+The priority changes only which job opens the next part set, so a forming
+group still holds at most two pages of units (the staged member in its slot
+and the member being staged), and sched's form wait and pair wait rest on the
+same bound as before.
+
 Units come back on ``ufree``, on ``udrop`` (all four units of a staged
 program that seq answered LUN_FAILED), on the last accepted ``W`` beat of a
 DMA-out codeword, on a ``dmo`` job with ``DROP``, after a staging error, and
@@ -172,8 +193,8 @@ follow the job.
 =============== =============================================================
 State           Work
 =============== =============================================================
-ALLOC           wait for the first unit of the channel
 LOOKUP          descriptor lookup through ``lkp``, result on ``lkr``
+ALLOC           wait for the first unit of the channel
 FETCH           issue the read bursts through the shared burst engine, each
                 once its unit is granted
 DRAIN           after a channel reset cut the job short, wait for the beats
@@ -185,8 +206,9 @@ PART            send the INPAR part (count 0) or the HOST_BUS part (count 1)
 DONE            send ``std`` with the four unit addresses
 =============== =============================================================
 
-The units are granted in ALLOC, LOOKUP and FETCH, and the ``k``-th unit
-granted becomes codeword ``k``. A host job (``SRC_HOST``) reads each scatter
+The units are granted in ALLOC and FETCH, and the ``k``-th unit granted
+becomes codeword ``k``. The lookup comes first, because the LUN of the
+descriptor decides the job's priority for units. A host job (``SRC_HOST``) reads each scatter
 entry into data words 0 to 127 of its unit, as soon as that unit is in. The
 next member of a group therefore fetches its first codewords while the
 member before it is still sending its last ones on the bus. An entry aligned to 4 KiB is one burst of 128 beats. An entry
@@ -201,8 +223,10 @@ still on its way.
 
 A relocation job (``SRC_RELOC``) skips allocation and fetching. Its four
 codewords are at ``9216 + 576 * RSLOT + 144 * k``, and it goes straight to
-ENC. An XOR-context job (``SRC_XOR``) takes four units in ALLOC, sends ``xj`` with mode
-COPY first and then ``ej``, and ends with ``std`` without a part. ``NOCRC``
+ENC. An XOR-context job (``SRC_XOR``) looks up its descriptor for the LUN, waits
+until its context has no member pending, takes four units in ALLOC, sends
+``xj`` with mode COPY first and then ``ej``, and ends with ``std`` without a
+part. ``NOCRC``
 of the staging job is passed to the encoder unchanged.
 
 All slots share one burst engine. It picks a slot in FETCH round-robin,
@@ -350,8 +374,9 @@ When the request of a channel rises, these steps follow:
 1. The gearboxes are flushed (beats in them are dropped and read data still
    in flight is discarded) and the allocator stops granting the channel's
    units.
-2. A staging job of the channel that is still waiting for units (or, for a
-   PROG_PARITY, for its members) ends. A job with a part set first waits in
+2. A staging job of the channel that is still waiting for its lookup or for
+   units (or, for a PROG_PARITY, for its members) ends. A lookup already
+   sent is answered first. A job with a part set first waits in
    DRAIN for the beats of its issued bursts and frees its units. The job
    then sends CANCEL to ``mnf_xor`` if it is a stripe member, the ABORTED
    part (count 1, no ``INPAR``) and ``std`` with ``ERR``. Staging jobs that

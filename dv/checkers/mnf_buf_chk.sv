@@ -460,6 +460,122 @@ module mnf_buf_lkp_chk (
 
 endmodule
 
+// Stager unit picks: one part set per channel, and a later plane of a group
+// is not passed by a new job. Later planes are worked out here from the
+// lookups, the std pushes and the staged units, apart from the stager's own
+// flag, and a plane counts as later once it has been for two cycles, because
+// the stager's flag is registered.
+module mnf_buf_stager_chk #(
+    parameter SLOTS  = 16,
+    parameter SLOT_W = 4
+) (
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              lkp_valid,
+    input logic                              lkp_ready,
+    input logic [            `MNF_TAG_W-1:0] lkp_tag,
+    input logic [                SLOT_W-1:0] lkp_slot,
+    input logic                              lkr_valid,
+    input logic [                SLOT_W-1:0] lkr_slot,
+    input logic [            `MNF_DSC_W-1:0] lkr_data,
+    input logic                              std_push,
+    input logic [            `MNF_STD_W-1:0] std_push_data,
+    input logic [`MNF_NCH*`MNF_UNITS_CH-1:0] staged_units,
+    input logic [                 SLOTS-1:0] alloc_hit,
+    input logic [                 SLOTS-1:0] partial,
+    input logic [                       3:0] state_reg    [0:SLOTS-1],
+    input logic [                       2:0] count_reg    [0:SLOTS-1],
+    input logic [                       2:0] chan_reg     [0:SLOTS-1]
+);
+
+  localparam NCH = `MNF_NCH;
+  localparam UNITS = `MNF_UNITS_CH;
+  localparam AW = `MNF_BADDR_W;
+  localparam TAGS = 1 << `MNF_TAG_W;
+  localparam [3:0] ALLOC = 4'd1;
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  logic [`MNF_TAG_W-1:0] slot_tag        [SLOTS];
+  logic [           3:0] tag_lun         [TAGS];
+  logic [           3:0] unit_lun        [NCH*UNITS];
+  int                    waited          [SLOTS];
+  logic [     SLOTS-1:0] later_now;
+  logic [     SLOTS-1:0] later_prev;
+  logic [AW-1:0]         push_cw         [4];
+  bit                    part_sets_ok;
+  bit                    passed;
+  bit                    priority_start;
+  int                    priority_starts;
+
+  always_comb begin
+    push_cw[0] = std_push_data[`MNF_STD_CW0];
+    push_cw[1] = std_push_data[`MNF_STD_CW1];
+    push_cw[2] = std_push_data[`MNF_STD_CW2];
+    push_cw[3] = std_push_data[`MNF_STD_CW3];
+  end
+
+  // LUN of each slot's job, and of each staged unit
+  always_ff @(posedge clk) begin
+    if (lkp_valid && lkp_ready) slot_tag[lkp_slot] <= lkp_tag;
+    if (lkr_valid) tag_lun[slot_tag[lkr_slot]] <= {lkr_data[`MNF_DSC_TGT], lkr_data[`MNF_DSC_LUNSEL]};
+    if (std_push && !std_push_data[`MNF_STD_ERR]) begin
+      for (int k = 0; k < 4; k++) begin
+        if (push_cw[k] < AW'(NCH * `MNF_REG_CHAN_SIZE) && (push_cw[k] % AW'(`MNF_CW_WORDS)) == 0)
+          unit_lun[push_cw[k]/AW'(`MNF_CW_WORDS)] <= tag_lun[std_push_data[`MNF_STD_TAG]];
+      end
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      if (!rst_n || state_reg[s] != ALLOC || count_reg[s] != 3'd0) waited[s] <= 0;
+      else waited[s] <= waited[s] + 1;
+    end
+    later_prev <= rst_n ? later_now : '0;
+  end
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      later_now[s] = 1'b0;
+      for (int u = 0; u < UNITS; u++) begin
+        if (staged_units[chan_reg[s]*UNITS+u] && unit_lun[chan_reg[s]*UNITS+u] == tag_lun[slot_tag[s]])
+          later_now[s] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    int parts[NCH];
+    part_sets_ok = 1'b1;
+    passed = 1'b0;
+    priority_start = 1'b0;
+    for (int c = 0; c < NCH; c++) parts[c] = 0;
+    for (int s = 0; s < SLOTS; s++) if (partial[s]) parts[chan_reg[s]]++;
+    for (int c = 0; c < NCH; c++) if (parts[c] > 1) part_sets_ok = 1'b0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (!alloc_hit[s] || count_reg[s] != 3'd0) continue;
+      for (int t = 0; t < SLOTS; t++) begin
+        if (t == s || chan_reg[t] != chan_reg[s] || waited[t] < 2) continue;
+        if (later_now[t] && later_prev[t] && !later_now[s] && !later_prev[s]) passed = 1'b1;
+        if (!later_now[t] && !later_prev[t] && later_now[s]) priority_start = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) priority_starts <= 0;
+    else if (priority_start) priority_starts <= priority_starts + 1;
+  end
+
+  a_one_part_set :
+  assert property (part_sets_ok);
+  a_later_first :
+  assert property (!passed);
+
+  final $display("mnf_buf_stager_chk: %0d later-plane starts ahead of a waiting new job", priority_starts);
+
+endmodule
+
 bind mnf_buf mnf_buf_chk u_buf_chk (.*);
 bind mnf_buf_lkp mnf_buf_lkp_chk u_lkp_chk (.*);
 bind mnf_buf_xbar mnf_buf_xbar_chk #(.NPORT(NPORT)) u_xbar_chk (.*);
@@ -467,3 +583,7 @@ bind mnf_buf_alloc mnf_buf_alloc_chk u_alloc_chk (.*);
 bind mnf_buf_axi_rd mnf_buf_axi_rd_chk u_axi_rd_chk (.*);
 bind mnf_buf_dmo mnf_buf_dmo_chk u_dmo_chk (.*);
 bind mnf_buf_gearbox mnf_buf_gearbox_chk u_gearbox_chk (.*);
+bind mnf_buf_stager mnf_buf_stager_chk #(
+    .SLOTS (SLOTS),
+    .SLOT_W(SLOT_W)
+) u_stager_chk (.*);

@@ -408,6 +408,7 @@ module mnf_buf (
   wire                      stage_prt_valid;
   wire                      stage_prt_ready;
   wire [    `MNF_PRT_W-1:0] stage_prt_data;
+  wire [NCH*`MNF_UNITS_CH-1:0] staged_units;
 
   mnf_buf_stager #(
       .SLOTS (SLOTS),
@@ -441,6 +442,7 @@ module mnf_buf (
       .xjd_ready       (stager_xjd_ready),
       .xjd_data        (xjd_data),
       .xor_ctx_pending (xor_ctx_pending),
+      .staged_units    (staged_units),
       .stage_req       (stage_req),
       .stage_grant     (stage_grant),
       .stage_unit      (stage_unit),
@@ -628,7 +630,8 @@ module mnf_buf (
       .stager_free_valid(stage_free_valid),
       .reset_free_valid (reset_free_valid),
       .reset_free_chan  (reset_free_chan),
-      .reset_free_mask  (reset_free_mask)
+      .reset_free_mask  (reset_free_mask),
+      .staged_units     (staged_units)
   );
 
 endmodule

@@ -52,7 +52,10 @@ module mnf_buf_reset (
     input  wire                     stager_free_valid,
     output wire                     reset_free_valid,
     output wire [    `MNF_CH_W-1:0] reset_free_chan,
-    output wire [`MNF_UNITS_CH-1:0] reset_free_mask
+    output wire [`MNF_UNITS_CH-1:0] reset_free_mask,
+
+    // Units of staged programs that seq has not taken
+    output wire [`MNF_NCH*`MNF_UNITS_CH-1:0] staged_units
 );
 
   localparam NCH = `MNF_NCH;
@@ -225,6 +228,8 @@ module mnf_buf_reset (
     end
     free_mask = owned_reg[free_chan*UNITS+:UNITS] & ~staged_reg[free_chan*UNITS+:UNITS];
   end
+
+  assign staged_units = staged_reg;
 
   assign reset_free_valid = (|free_grant) && (|free_mask);
   assign reset_free_chan  = free_chan;

@@ -1,14 +1,15 @@
 // Program stager
 //
-// Sixteen job slots run staging jobs side by side. A host job takes the four
-// units of its channel one at a time as they free, looks up its descriptor,
+// Sixteen job slots run staging jobs side by side. A host job looks up its
+// descriptor, takes the four units of its channel one at a time as they free,
 // reads each scatter entry as soon as its unit is in and the page's 512
 // metadata bytes once all four are, and when all 528 words are in the buffer
 // without error runs the encode job and then, with XEN, the XOR accumulation
-// before std goes to sched. A relocation job encodes its slot in
-// place, and an XOR-context job copies the context into four units and encodes
-// it. Every shared output (lookup, AR, ej, xj, part, std, unit free) is given
-// to one of the slots that want it at a time.
+// before std goes to sched. A relocation job encodes its slot in place, and
+// an XOR-context job copies the context into four units and encodes it. A job
+// for a LUN that already has a staged program waiting for seq is the next
+// plane of a group, and it starts on its units ahead of the other new jobs of
+// its channel.
 `include "mnf_defs.vh"
 
 module mnf_buf_stager #(
@@ -50,6 +51,8 @@ module mnf_buf_stager #(
     input  wire [             `MNF_JD_W-1:0] xjd_data,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [                       7:0] xor_ctx_pending,
+    // Units of staged programs that seq has not taken yet
+    input  wire [`MNF_NCH*`MNF_UNITS_CH-1:0] staged_units,
     // Unit allocator
     output wire [              `MNF_NCH-1:0] stage_req,
     input  wire [              `MNF_NCH-1:0] stage_grant,
@@ -115,6 +118,7 @@ module mnf_buf_stager #(
   reg [         3:0] state_reg [  0:SLOTS-1];
   reg [   TAG_W-1:0] tag_reg   [  0:SLOTS-1];
   reg [         2:0] chan_reg  [  0:SLOTS-1];
+  reg [         3:0] lun_reg   [  0:SLOTS-1];
   reg [         1:0] src_reg   [  0:SLOTS-1];
   reg [         2:0] ctx_reg   [  0:SLOTS-1];
   reg [   SLOTS-1:0] xen_reg;
@@ -173,9 +177,8 @@ module mnf_buf_stager #(
     busy_chan = {NCH{1'b0}};
     for (s = 0; s < SLOTS; s = s + 1) begin
       in_lookup[s] = state_reg[s] == ST_LOOKUP;
-      want_unit[s] = (count_reg[s] != 3'd4) && ((state_reg[s] == ST_ALLOC) ||
-          (state_reg[s] == ST_LOOKUP) || (state_reg[s] == ST_LOOKUP_WAIT) ||
-          (state_reg[s] == ST_FETCH));
+      want_unit[s] = (count_reg[s] != 3'd4) &&
+          ((state_reg[s] == ST_ALLOC) || (state_reg[s] == ST_FETCH));
       partial[s] = want_unit[s] && (count_reg[s] != 3'd0);
       cut_short[s] = partial[s] && ch_reset_req[chan_reg[s]];
       in_fetch[s] = (state_reg[s] == ST_FETCH) && !cut_short[s] &&
@@ -220,51 +223,80 @@ module mnf_buf_stager #(
   // A slot that holds part of its four units gets every unit of its channel
   // until it has all four, so at most one job per channel holds a part set.
   // Two part sets could otherwise hold every unit between them while each
-  // waits for the other. New jobs start in turn, above the slot that started
-  // last, because a fixed lowest-slot-first order let new jobs, which take
-  // the lowest idle slot, pass a job in a higher slot for good.
-  reg [SLOTS-1:0] alloc_hit;
-  reg [  NCH-1:0] alloc_req;
-  reg [SLOTS-1:0] chan_alloc [0:NCH-1];
-  reg [SLOTS-1:0] chan_pick  [0:NCH-1];
-  reg [SLOTS-1:0] alloc_above[0:NCH-1];
+  // waits for the other. Among the jobs that wait for their first unit, the
+  // next plane of a group goes first and the others start in turn.
+  reg  [    SLOTS-1:0] alloc_hit;
+  wire [      NCH-1:0] alloc_req;
+  reg  [NCH*SLOTS-1:0] chan_start;
+  reg  [NCH*SLOTS-1:0] chan_fill;
+  wire [NCH*SLOTS-1:0] chan_hit;
+  reg  [    SLOTS-1:0] later_reg;
 
-  // The request and the grant use separate blocks, because the allocator
-  // answers in the same cycle and one block for both looks like a loop.
-  always @(*) begin : unit_request
+  always @(*) begin : unit_want
     integer c;
     integer s;
-    reg [SLOTS-1:0] upper;
-    reg [SLOTS-1:0] pool;
-    reg [SLOTS-1:0] filling;
     for (c = 0; c < NCH; c = c + 1) begin
       for (s = 0; s < SLOTS; s = s + 1) begin
-        chan_alloc[c][s] = want_unit[s] && (count_reg[s] == 3'd0) && (chan_reg[s] == c[2:0]);
-        filling[s] = partial[s] && (chan_reg[s] == c[2:0]);
+        chan_start[c*SLOTS+s] = want_unit[s] && (count_reg[s] == 3'd0) && (chan_reg[s] == c[2:0]);
+        chan_fill[c*SLOTS+s]  = partial[s] && (chan_reg[s] == c[2:0]);
       end
-      upper = chan_alloc[c] & alloc_above[c];
-      pool = (|filling) ? filling : (|upper) ? upper : chan_alloc[c];
-      chan_pick[c] = pool & ~(pool - 1'b1);
-      alloc_req[c] = (|pool) && !ch_reset_req[c];
     end
   end
+
+  genvar pick_chan;
+  generate
+    for (pick_chan = 0; pick_chan < NCH; pick_chan = pick_chan + 1) begin : g_pick
+      mnf_buf_unit_pick #(
+          .SLOTS(SLOTS)
+      ) u_pick (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .start(chan_start[pick_chan*SLOTS+:SLOTS]),
+          .fill (chan_fill[pick_chan*SLOTS+:SLOTS]),
+          .later(later_reg),
+          .cut  (ch_reset_req[pick_chan]),
+          .grant(stage_grant[pick_chan]),
+          .req  (alloc_req[pick_chan]),
+          .hit  (chan_hit[pick_chan*SLOTS+:SLOTS])
+      );
+    end
+  endgenerate
 
   always @(*) begin : unit_grant
     integer c;
     alloc_hit = {SLOTS{1'b0}};
-    for (c = 0; c < NCH; c = c + 1) begin
-      if (stage_grant[c] && !ch_reset_req[c]) alloc_hit = alloc_hit | chan_pick[c];
+    for (c = 0; c < NCH; c = c + 1) alloc_hit = alloc_hit | chan_hit[c*SLOTS+:SLOTS];
+  end
+
+  // Next plane of a group
+  //
+  // The units of a staged program carry its LUN from the std push until seq
+  // takes it or they are freed. sched stages the next member of a group only
+  // once the member before it is staged, and that member waits for the next
+  // one's std before it goes to seq, so a job that finds a staged program of
+  // its own LUN is a later plane. The flag is registered, so it comes a cycle
+  // after the slot starts waiting for its first unit.
+  reg [      3:0] unit_lun  [0:NCH*UNITS-1];
+  reg [SLOTS-1:0] lun_staged;
+
+  always @(*) begin : later_match
+    integer s;
+    integer u;
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      lun_staged[s] = 1'b0;
+      for (u = 0; u < UNITS; u = u + 1) begin
+        if (staged_units[chan_reg[s]*UNITS+u] && (unit_lun[chan_reg[s]*UNITS+u] == lun_reg[s])) begin
+          lun_staged[s] = 1'b1;
+        end
+      end
     end
   end
 
-  always @(posedge clk) begin : unit_turn
-    integer c;
-    for (c = 0; c < NCH; c = c + 1) begin
-      if (!rst_n) begin
-        alloc_above[c] <= {SLOTS{1'b1}};
-      end else if (stage_grant[c] && !ch_reset_req[c] && (|(chan_pick[c] & chan_alloc[c]))) begin
-        alloc_above[c] <= ~(chan_pick[c] | (chan_pick[c] - 1'b1));
-      end
+  always @(posedge clk) begin : later_flag
+    integer s;
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      if (!rst_n) later_reg[s] <= 1'b0;
+      else later_reg[s] <= lun_staged[s] && (state_reg[s] == ST_ALLOC) && (count_reg[s] == 3'd0);
     end
   end
 
@@ -626,6 +658,16 @@ module mnf_buf_stager #(
   assign std_push = std_slice_ready && (|in_done);
   assign std_push_data = std_pick;
 
+  // LUN of the units of a staged program
+  always @(posedge clk) begin : unit_lun_write
+    integer u;
+    if (std_push) begin
+      for (u = 0; u < UNITS; u = u + 1) begin
+        if (units_reg[done_index][u]) unit_lun[chan_reg[done_index]*UNITS+u] <= lun_reg[done_index];
+      end
+    end
+  end
+
   assign stage_free_valid = |in_free;
   assign stage_free_chan  = chan_reg[free_index];
   assign stage_free_mask  = units_reg[free_index];
@@ -642,8 +684,7 @@ module mnf_buf_stager #(
         case (state_reg[s])
           ST_IDLE: begin
             if (stg_take && (new_slot == s[SLOT_W-1:0])) begin
-              state_reg[s] <= (stg_src == `MNF_SRC_RELOC) ? ST_ENC :
-                  (stg_src == `MNF_SRC_XOR) ? ST_XWAIT : ST_ALLOC;
+              state_reg[s] <= (stg_src == `MNF_SRC_RELOC) ? ST_ENC : ST_LOOKUP;
             end
           end
           ST_XWAIT: begin
@@ -657,16 +698,21 @@ module mnf_buf_stager #(
             if (ch_reset_req[chan_reg[s]]) begin
               state_reg[s] <= partial[s] ? ST_FREE : stripe_member[s] ? ST_XOR : ST_PART;
             end else if (alloc_hit[s]) begin
-              if (src_reg[s] != `MNF_SRC_XOR) state_reg[s] <= ST_LOOKUP;
+              if (src_reg[s] != `MNF_SRC_XOR) state_reg[s] <= ST_FETCH;
               else if (count_reg[s] == 3'd3) state_reg[s] <= ST_XOR;
             end
           end
           ST_LOOKUP: begin
-            if (lookup_take[s]) state_reg[s] <= ST_LOOKUP_WAIT;
-            else if (cut_short[s]) state_reg[s] <= ST_FREE;
+            if (lookup_take[s]) begin
+              state_reg[s] <= ST_LOOKUP_WAIT;
+            end else if (ch_reset_req[chan_reg[s]]) begin
+              state_reg[s] <= stripe_member[s] ? ST_XOR : ST_PART;
+            end
           end
           ST_LOOKUP_WAIT: begin
-            if (lkr_valid && (lkr_slot == s[SLOT_W-1:0])) state_reg[s] <= ST_FETCH;
+            if (lkr_valid && (lkr_slot == s[SLOT_W-1:0])) begin
+              state_reg[s] <= (src_reg[s] == `MNF_SRC_XOR) ? ST_XWAIT : ST_ALLOC;
+            end
           end
           ST_FETCH: begin
             if (fetch_take[s] && burst_final_reg) begin
@@ -744,6 +790,7 @@ module mnf_buf_stager #(
         sg_reg[s*4+2] <= lkr_data[`MNF_DSC_SG2];
         sg_reg[s*4+3] <= lkr_data[`MNF_DSC_SG3];
         meta_reg[s]   <= lkr_data[`MNF_DSC_META];
+        lun_reg[s]    <= {lkr_data[`MNF_DSC_TGT], lkr_data[`MNF_DSC_LUNSEL]};
         entry_reg[s]  <= 3'd0;
         half_reg[s]   <= 1'b0;
       end
@@ -775,7 +822,8 @@ module mnf_buf_stager #(
           abort_reg[s] <= 1'b1;
         end
         if (err_valid && (err_slot == s[SLOT_W-1:0])) err_reg[s] <= 1'b1;
-        if (((state_reg[s] == ST_ALLOC) || (state_reg[s] == ST_XWAIT)) && ch_reset_req[chan_reg[s]]) begin
+        if (((state_reg[s] == ST_ALLOC) || (state_reg[s] == ST_XWAIT) ||
+             ((state_reg[s] == ST_LOOKUP) && !lookup_take[s])) && ch_reset_req[chan_reg[s]]) begin
           err_reg[s]   <= 1'b1;
           abort_reg[s] <= 1'b1;
         end
@@ -784,3 +832,51 @@ module mnf_buf_stager #(
   end
 
 endmodule
+
+// Unit pick of one channel
+//
+// The channel's next unit goes to the part set if there is one, else to a
+// later plane waiting for its first unit, else to the next waiting job above
+// the one that started last. The grant answers the request in the same cycle.
+// We keep the turn because new jobs take the lowest idle slot, so a fixed
+// lowest-slot-first order let them pass a job in a higher slot for good.
+/* verilator lint_off DECLFILENAME */
+module mnf_buf_unit_pick #(
+    parameter SLOTS = 16
+) (
+    input  wire             clk,
+    input  wire             rst_n,
+    input  wire [SLOTS-1:0] start,
+    input  wire [SLOTS-1:0] fill,
+    input  wire [SLOTS-1:0] later,
+    input  wire             cut,
+    input  wire             grant,
+    output wire             req,
+    output wire [SLOTS-1:0] hit
+);
+
+  reg  [SLOTS-1:0] above_reg;
+
+  wire [SLOTS-1:0] urgent = start & later;
+  wire [SLOTS-1:0] upper = start & above_reg;
+  wire [SLOTS-1:0] pool = (|fill) ? fill : (|urgent) ? urgent : (|upper) ? upper : start;
+  wire [SLOTS-1:0] pick = pool & ~(pool - 1'b1);
+  wire             take = grant && !cut;
+
+  // Turn of the plain starts
+  //
+  // A later plane does not move the turn, so the jobs it passes keep their
+  // place.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      above_reg <= {SLOTS{1'b1}};
+    end else if (take && !(|fill) && !(|urgent) && (|start)) begin
+      above_reg <= ~(pick | (pick - 1'b1));
+    end
+  end
+
+  assign req = (|pool) && !cut;
+  assign hit = pick & {SLOTS{take}};
+
+endmodule
+/* verilator lint_on DECLFILENAME */
