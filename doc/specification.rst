@@ -563,7 +563,8 @@ never wait for units, a busy die, sched or the firmware model.
 Use case 2, listed miss
 -----------------------
 
-``make uc2`` reaches 7.13 GB/s at seed 301 on 90109c6 against 9.37 GB/s. On
+``make uc2`` reaches 7.21 GB/s at seed 301 on f95adb5 against 9.37 GB/s
+(7.13 GB/s on 90109c6 and on 7056d1f). The figures below are from 90109c6. On
 the PHY pins the channels carry program data for 64.1 % of the window and
 are idle for 33.5 %, and 24.5 % of the window (31.4 % on channel 7, which
 carries the parity pages) is a staged member waiting in its sched slot for
@@ -907,9 +908,12 @@ These limits remain:
   884) and ``bound_group_partial`` (seed 889) do not reach their case. Their
   rules (a group whose first plane is loaded is completed, and the read
   condition on the first plane only) are not built.
-* The later planes of a group have no priority for channel units, because
-  units are granted in ``mnf_buf``, so the load of a group can run past
-  ``CACHE_LEAD`` (design review row 37, reasoned).
+* A later plane of a group gets the next unit of its channel ahead of every
+  other new staging job. ``mnf_buf`` knows it as a job whose LUN already has
+  a staged program that seq has not taken. It still waits for a part set
+  that was opened before it and shares the units with seq's reads, so the
+  load of a group can still run past ``CACHE_LEAD`` (design review row 37,
+  reasoned, not measured).
 * An aged next page takes the fixed expected end, so a read fetched after it
   can also wait for the time the running page spent suspended.
 * The moved lead point counts from the SUSPEND push to the ``RESUMED``

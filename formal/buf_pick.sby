@@ -7,12 +7,12 @@ cover
 prove: mode prove
 prove_small: mode prove
 cover: mode cover
-prove: depth 3
-prove_small: depth 3
 cover: depth 16
 
 [engines]
-smtbmc yices
+prove: abc pdr
+prove_small: abc pdr
+cover: smtbmc yices
 
 [script]
 prove: read_slang --top mnf_buf_unit_pick_fv buf_pick.sv mnf_buf_stager.v

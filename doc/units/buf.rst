@@ -235,12 +235,17 @@ read side, one step per cycle, so a burst leaves at most every four cycles.
 A page needs five to ten bursts for its 528 beats, so the engine keeps far
 ahead of the R channel.
 
-With units granted codeword by codeword, ``make uc2`` at seed 301 gives
-7.22 GB/s, against 6.89 GB/s when a job took its four units at once. Program
-data fills 65.5 % of the bus window, up from 60.0 %. A member still waits
-10.7 us on average from its staging job to its fourth unit, and 5.8 us from
-there to its ``std``, because the metadata burst, the encode job and the XOR
-accumulation all wait for the fourth unit. Seed 302 was not run.
+Units granted codeword by codeword did not move ``make uc2`` by themselves.
+At seed 301 it gives 7.13 GB/s on 7056d1f, the figure of the revision before
+codeword staging, and 7.21 GB/s on f95adb5 with the priority of later planes.
+The checker counted seven later planes that started ahead of a waiting job in
+that run. We take the difference as within what a change of job order gives
+at one seed, and seed 302 was not run. A member waits 11.1 us on average from
+its staging job to its fourth unit and 5.6 us from there to its ``std``
+(10.7 and 5.8 us on 7056d1f). The fourth unit is the last codeword of the
+member two before it, which seq gets only at the ``std`` of the member before
+it, so the units wait stays near one page transfer while a staged member
+waits in sched for the next member's ``std``.
 
 Sixteen slots match the eight channels' sixteen page-sized shares of units,
 and they keep the AXI read side busy when each page waits several
@@ -404,4 +409,21 @@ stream, quiet AXI outputs in reset, one grant per group, read data exactly
 four cycles after every read grant and at no other time, queues that never
 refuse a push, B responses only for live write IDs, and a shadow model of
 unit ownership built from the allocator's ports that fails on a double grant
-or a double free.
+or a double free. ``mnf_buf_stager_chk`` checks that a channel never has two
+part sets and that a new job never starts while a later plane of its channel
+has waited two cycles for its first unit. It works the later planes out for
+itself from the lookups, the ``std`` pushes and ``staged_units``, and at the
+end of a run it prints how many later planes started ahead of a waiting job,
+so a run shows whether it reached the case.
+
+``formal/buf_alloc.sby`` proves the allocator's ownership rules for all
+eight channels. ``formal/buf_pick.sby`` proves the unit pick of one channel
+(``mnf_buf_unit_pick``, in ``mnf_buf_stager.v``) against a model of slots
+that wait for their first unit, hold part of their units or hold all four,
+and leave on a channel reset. The properties are that a channel has at most
+one part set, every unit the allocator grants lands in exactly one slot that
+wants it, the part set comes first and a later plane next, the request is
+high exactly when a slot wants a unit outside a reset, and a job without
+priority is passed by at most 15 plain starts (three with four slots). The
+later flag is left free in the proof, so the rules hold whatever the flag
+says.

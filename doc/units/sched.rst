@@ -1639,8 +1639,13 @@ Ranked by what the figures show, with the measured gain where there is one:
    gain is not measured.
 3. Use case 2: staging that takes units codeword by codeword, so that the
    next member's fetch overlaps the data output of the member before it.
-   The 10.6 us units wait of every member is the share it would remove. It
-   needs the allocator to grant one unit at a time and is not built.
+   It is built in ``mnf_buf``, with the allocator granting one unit at a
+   time, and ``make uc2`` at seed 301 still gives 7.13 GB/s on 7056d1f
+   (7.21 GB/s on f95adb5, where later planes also get units first). A
+   member now waits 10.7 us for its fourth unit and 5.8 us from there to its
+   ``std``. The fourth unit is the last codeword of the member two before
+   it, which goes to seq only at the ``std`` of the member before it, so the
+   units wait stays near one page transfer until change 2 is made.
 4. Use case 2: channels 0 and 2 program groups of two planes on average.
    Finding why would recover part of their 16 % to 22 % busy die share.
 5. Use case 1: cache read chains cost 0.58 us of bus time per read at seed

@@ -524,7 +524,7 @@ module mnf_buf_stager_chk #(
     if (std_push && !std_push_data[`MNF_STD_ERR]) begin
       for (int k = 0; k < 4; k++) begin
         if (push_cw[k] < AW'(NCH * `MNF_REG_CHAN_SIZE) && (push_cw[k] % AW'(`MNF_CW_WORDS)) == 0)
-          unit_lun[push_cw[k]/AW'(`MNF_CW_WORDS)] <= tag_lun[std_push_data[`MNF_STD_TAG]];
+          unit_lun[int'(push_cw[k]) / `MNF_CW_WORDS] <= tag_lun[std_push_data[`MNF_STD_TAG]];
       end
     end
     for (int s = 0; s < SLOTS; s++) begin

@@ -126,7 +126,7 @@ make target before it is quoted.
 | Bus time of a page read beside its data, NV-DDR3, idle channel | at most 0.9 us | 727.5 ns (291 cycles), not measured since 89ebf9d | 89ebf9d | `make test-top` (`ddr_read_bus_time`) |
 | Encoder cycles per page, jobs back to back | | 529 | a2b496a | `make test-units` (`tb_enc`) |
 | Min-sum decoder cycles for 20 iterations | at most 11,600 (29 us) | 11,534 (28.8 us) in the unit bench, not measured since f198ecc | f198ecc | `make test-units` (`tb_ms`) |
-| Use case 2 write throughput | at least 9.37 GB/s | 7.13 GB/s at seed 301, missed | 90109c6 | `make uc2` |
+| Use case 2 write throughput | at least 9.37 GB/s | 7.21 GB/s at seed 301, missed | f95adb5 | `make uc2` |
 | Use case 3 p99 read completion (1:64:64, 1:64:256, 1:64:512) | at most 150 us | 190.8, 227.8 and 393.4 us at seeds 331, 332 and 333, missed | 578d86a | `make uc3` (first seed of each mix) |
 | Use case 3 write throughput against use case 2 | at least 70 % | 112 %, 87 % and 66.8 % of 7.13 GB/s, so 1:64:512 misses | 578d86a | `make uc3` (first seed of each mix) |
 | Use case 3 read bus time, the read's own cycles on the pins | at most 0.9 us | 0.84, 0.72 and 0.64 us, cache reads and some others not counted | 578d86a | `make uc3` (first seed of each mix) |
@@ -237,7 +237,7 @@ under the same title.
 | Top-level test random_mix | passes at seeds 201 to 206 with a cycle budget raised to 3,000,000 |
 | Use case 3 runs | p99 read completion misses at every mix, one seed each, unchanged by the cache-program rules, which do not reach four-plane groups |
 | Use case 1 after cache read | 10.14 GB/s against 10.2 GB/s, 4.0 % of the pins idle, about 3 % of it engine waits |
-| Use case 2, listed miss | 7.13 GB/s against 9.37 GB/s, 24.5 % of the bus idle while a member waits for the next member's staging |
+| Use case 2, listed miss | 7.21 GB/s against 9.37 GB/s, 23.7 % of the bus idle while a member waits for the next member's staging |
 | Move tests | every move test passes, `make uc5` not rerun |
 | Rebuild limits | four members at once, 137.5 us for a 32-die stripe |
 | Soft read with reset registers | with no ladder levels a failing codeword costs a soft read with a zero LLR table |
