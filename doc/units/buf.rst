@@ -426,4 +426,22 @@ wants it, the part set comes first and a later plane next, the request is
 high exactly when a slot wants a unit outside a reset, and a job without
 priority is passed by at most 15 plain starts (three with four slots). The
 later flag is left free in the proof, so the rules hold whatever the flag
-says.
+says. The ``prove`` task (16 slots) and ``prove_small`` (four slots) run PDR
+and pass in seconds, where k-induction at depth 3 needed 27 minutes for 16
+slots. The ``cover`` task reaches a later plane that passes an older job and
+a part set that fills while new jobs wait. Each proof failed, as it should,
+on a copy with one of three planted faults: a later plane ahead of the part
+set (``p_fill_first``), no priority for later planes (``p_later_first``),
+and a turn moved by later planes (``p_fair``).
+
+With the later-plane priority these top-level runs pass, one seed each:
+``uc2`` (301), ``stage_overlap`` (1), ``xor_stripe``, ``xor_reuse``,
+``xor_member_failed``, ``xor_member_reset``, ``xor_parity_fail``,
+``xor_regen``, ``xor_parity_wait_reset``, ``xor_parity_reset_regen`` (1 each),
+``xor_ctx_release`` (602), ``rst_staged_slice`` (855),
+``rst2_std_fail_full`` (960), ``rst2_std_done_full`` (961),
+``channel_reset`` (221), ``ver_group_random`` (821), ``axi_write_stall``
+(601) and ``random_mix`` (201, 202). The stager checker saw later planes
+start ahead of a waiting job in ``uc2`` (7 times), ``ver_group_random`` (7)
+and ``random_mix`` 201 (4), and in none of the others. No test was written to
+aim at the case, and ``make syn-mnf_buf`` was not run with this change.
