@@ -143,6 +143,27 @@ and with the rule it finds none, with reads of the channel sharing the units
 are held by reads, which give them back after DMA out, or by staged
 programs, which give them back codeword by codeword as seq sends them.
 
+When no part set is open, the next unit of the channel goes to a job that
+waits for its first unit. A later plane of a multi-plane group goes first,
+so that a group is loaded without waiting for other programs of the
+channel, and the other jobs start in turn, each after at most 15 starts of
+the others. We do not get the plane number from sched. A job is a later plane
+when its LUN (target and LUN select of its descriptor) already has a staged
+program whose LUN operation seq has not taken. sched stages the next member
+of a group only after the member before it is staged, and that member stays
+in its sched slot until the next member's ``std``, so the test holds for
+every member after the first. Between groups, a program of a LUN is staged
+only once the LUN is free, so the program before it has gone to seq. The
+units of each staged program carry its LUN from the ``std`` push until seq
+takes the program or the units are freed (``staged_units`` from
+``mnf_buf_reset``). A move staged in its relocation slot holds no unit, so a
+program staged right behind it on the same LUN gets no priority.
+
+The priority changes only which job opens the next part set, so a forming
+group still holds at most two pages of units (the staged member in its slot
+and the member being staged), and sched's form wait and pair wait rest on the
+same bound as before.
+
 Units come back on ``ufree``, on ``udrop`` (all four units of a staged
 program that seq answered LUN_FAILED), on the last accepted ``W`` beat of a
 DMA-out codeword, on a ``dmo`` job with ``DROP``, after a staging error, and
@@ -172,8 +193,8 @@ follow the job.
 =============== =============================================================
 State           Work
 =============== =============================================================
-ALLOC           wait for the first unit of the channel
 LOOKUP          descriptor lookup through ``lkp``, result on ``lkr``
+ALLOC           wait for the first unit of the channel
 FETCH           issue the read bursts through the shared burst engine, each
                 once its unit is granted
 DRAIN           after a channel reset cut the job short, wait for the beats
@@ -185,8 +206,9 @@ PART            send the INPAR part (count 0) or the HOST_BUS part (count 1)
 DONE            send ``std`` with the four unit addresses
 =============== =============================================================
 
-The units are granted in ALLOC, LOOKUP and FETCH, and the ``k``-th unit
-granted becomes codeword ``k``. A host job (``SRC_HOST``) reads each scatter
+The units are granted in ALLOC and FETCH, and the ``k``-th unit granted
+becomes codeword ``k``. The lookup comes first, because the LUN of the
+descriptor decides the job's priority for units. A host job (``SRC_HOST``) reads each scatter
 entry into data words 0 to 127 of its unit, as soon as that unit is in. The
 next member of a group therefore fetches its first codewords while the
 member before it is still sending its last ones on the bus. An entry aligned to 4 KiB is one burst of 128 beats. An entry
@@ -201,8 +223,10 @@ still on its way.
 
 A relocation job (``SRC_RELOC``) skips allocation and fetching. Its four
 codewords are at ``9216 + 576 * RSLOT + 144 * k``, and it goes straight to
-ENC. An XOR-context job (``SRC_XOR``) takes four units in ALLOC, sends ``xj`` with mode
-COPY first and then ``ej``, and ends with ``std`` without a part. ``NOCRC``
+ENC. An XOR-context job (``SRC_XOR``) looks up its descriptor for the LUN, waits
+until its context has no member pending, takes four units in ALLOC, sends
+``xj`` with mode COPY first and then ``ej``, and ends with ``std`` without a
+part. ``NOCRC``
 of the staging job is passed to the encoder unchanged.
 
 All slots share one burst engine. It picks a slot in FETCH round-robin,
@@ -211,12 +235,17 @@ read side, one step per cycle, so a burst leaves at most every four cycles.
 A page needs five to ten bursts for its 528 beats, so the engine keeps far
 ahead of the R channel.
 
-With units granted codeword by codeword, ``make uc2`` at seed 301 gives
-7.22 GB/s, against 6.89 GB/s when a job took its four units at once. Program
-data fills 65.5 % of the bus window, up from 60.0 %. A member still waits
-10.7 us on average from its staging job to its fourth unit, and 5.8 us from
-there to its ``std``, because the metadata burst, the encode job and the XOR
-accumulation all wait for the fourth unit. Seed 302 was not run.
+Units granted codeword by codeword did not move ``make uc2`` by themselves.
+At seed 301 it gives 7.13 GB/s on 7056d1f, the figure of the revision before
+codeword staging, and 7.21 GB/s on f95adb5 with the priority of later planes.
+The checker counted seven later planes that started ahead of a waiting job in
+that run. We take the difference as within what a change of job order gives
+at one seed, and seed 302 was not run. A member waits 11.1 us on average from
+its staging job to its fourth unit and 5.6 us from there to its ``std``
+(10.7 and 5.8 us on 7056d1f). The fourth unit is the last codeword of the
+member two before it, which seq gets only at the ``std`` of the member before
+it, so the units wait stays near one page transfer while a staged member
+waits in sched for the next member's ``std``.
 
 Sixteen slots match the eight channels' sixteen page-sized shares of units,
 and they keep the AXI read side busy when each page waits several
@@ -350,8 +379,9 @@ When the request of a channel rises, these steps follow:
 1. The gearboxes are flushed (beats in them are dropped and read data still
    in flight is discarded) and the allocator stops granting the channel's
    units.
-2. A staging job of the channel that is still waiting for units (or, for a
-   PROG_PARITY, for its members) ends. A job with a part set first waits in
+2. A staging job of the channel that is still waiting for its lookup or for
+   units (or, for a PROG_PARITY, for its members) ends. A lookup already
+   sent is answered first. A job with a part set first waits in
    DRAIN for the beats of its issued bursts and frees its units. The job
    then sends CANCEL to ``mnf_xor`` if it is a stripe member, the ABORTED
    part (count 1, no ``INPAR``) and ``std`` with ``ERR``. Staging jobs that
@@ -379,4 +409,39 @@ stream, quiet AXI outputs in reset, one grant per group, read data exactly
 four cycles after every read grant and at no other time, queues that never
 refuse a push, B responses only for live write IDs, and a shadow model of
 unit ownership built from the allocator's ports that fails on a double grant
-or a double free.
+or a double free. ``mnf_buf_stager_chk`` checks that a channel never has two
+part sets and that a new job never starts while a later plane of its channel
+has waited two cycles for its first unit. It works the later planes out for
+itself from the lookups, the ``std`` pushes and ``staged_units``, and at the
+end of a run it prints how many later planes started ahead of a waiting job,
+so a run shows whether it reached the case.
+
+``formal/buf_alloc.sby`` proves the allocator's ownership rules for all
+eight channels. ``formal/buf_pick.sby`` proves the unit pick of one channel
+(``mnf_buf_unit_pick``, in ``mnf_buf_stager.v``) against a model of slots
+that wait for their first unit, hold part of their units or hold all four,
+and leave on a channel reset. The properties are that a channel has at most
+one part set, every unit the allocator grants lands in exactly one slot that
+wants it, the part set comes first and a later plane next, the request is
+high exactly when a slot wants a unit outside a reset, and a job without
+priority is passed by at most 15 plain starts (three with four slots). The
+later flag is left free in the proof, so the rules hold whatever the flag
+says. The ``prove`` task (16 slots) and ``prove_small`` (four slots) run PDR
+and pass in seconds, where k-induction at depth 3 needed 27 minutes for 16
+slots. The ``cover`` task reaches a later plane that passes an older job and
+a part set that fills while new jobs wait. Each proof failed, as it should,
+on a copy with one of three planted faults: a later plane ahead of the part
+set (``p_fill_first``), no priority for later planes (``p_later_first``),
+and a turn moved by later planes (``p_fair``).
+
+With the later-plane priority these top-level runs pass, one seed each:
+``uc2`` (301), ``stage_overlap`` (1), ``xor_stripe``, ``xor_reuse``,
+``xor_member_failed``, ``xor_member_reset``, ``xor_parity_fail``,
+``xor_regen``, ``xor_parity_wait_reset``, ``xor_parity_reset_regen`` (1 each),
+``xor_ctx_release`` (602), ``rst_staged_slice`` (855),
+``rst2_std_fail_full`` (960), ``rst2_std_done_full`` (961),
+``channel_reset`` (221), ``ver_group_random`` (821), ``axi_write_stall``
+(601) and ``random_mix`` (201, 202). The stager checker saw later planes
+start ahead of a waiting job in ``uc2`` (7 times), ``ver_group_random`` (7)
+and ``random_mix`` 201 (4), and in none of the others. No test was written to
+aim at the case, and ``make syn-mnf_buf`` was not run with this change.
