@@ -61,8 +61,12 @@ Proofs
 
 The results are from ``make formal``. All 14 runs passed, and the whole
 target took 2 min 4 s while other builds shared the machine. The runs
-``rr_onehot_prove`` and ``sched_run`` were added later and were run alone
-with ``sby`` on the revision that holds them, and both passed.
+``rr_onehot_prove``, ``sched_run`` and the three tasks of ``buf_pick`` were
+added later and were run alone with ``sby`` on the revision that holds them,
+and all passed. ``buf_pick`` checks that a part set is filled first, that a
+later plane of a group is picked before other waiting jobs, and that a job
+without priority is passed by fewer than 16 others, with its cover task
+reaching both of its cover points.
 
 ================ ================================ ========================== ====================== ======
 Run              Block                            Size                       Kind                   Result
@@ -76,6 +80,8 @@ rr_arb_ports12   ``mnf_rr_arb``                   12 requesters              k-i
 q_tags_prove     ``mnf_q_tags``, ``mnf_q_rfifo``  4 tags                     PDR                    PASS
 q_parts_prove    ``mnf_q_parts``                  4 tags, all 12 sources     k-induction, depth 3   PASS
 buf_alloc_prove  ``mnf_buf_alloc``                full, 8 channels x 8 units k-induction, depth 4   PASS
+buf_pick_prove   ``mnf_buf_unit_pick``            16 slots (4 slots in       PDR                    PASS
+                                                  ``prove_small``)
 sched_hz_prove   ``mnf_sched_hz``,                2 entries, 3 writes in     k-induction, depth 4   PASS
                  ``mnf_sched_look``               flight
 rr_onehot_prove  ``mnf_rr_rcv``                   4 contexts, spill macros   k-induction, depth 4   PASS
