@@ -1001,8 +1001,15 @@ again for the full check. The second run of mnf_rr at 20a63ef, with a macro
 halo of 5 um and a longer legalizer displacement given on the command line,
 placed the block and reached global route at +0.37 ps setup, a TNS of zero
 and no hold violation. Detailed route then ran out of memory at 17.5 GB with
-5,095 violations at 70 %. After two runs mnf_rr is a listed miss with those
-figures.
+5,095 violations at 70 %. A third run at 55c8b02, with the result stage of
+mnf_rr and the halo, legalizer displacement and a core utilization of 25 %
+now set for mnf_rr in ``syn/config.mk``, repaired hold with 4,420 buffers in
+clock tree synthesis and after global route stood at +5.39 ps setup at the
+slow corner on the output port ``rcv_data``, a TNS of zero, and no hold,
+slew, capacitance or fanout violation, on 12,168 um2 at 27 % utilization.
+Its detailed route grew to 21.7 GB in the first pass and stopped at 70 %
+with 5,285 violations, at the memory limit of the run. mnf_rr stays a listed
+miss, and a layout of its units one at a time is the way left open.
 
 Blocks without a layout
 -----------------------
