@@ -1007,8 +1007,10 @@ now set for mnf_rr in ``syn/config.mk``, repaired hold with 4,420 buffers in
 clock tree synthesis and after global route stood at +5.39 ps setup at the
 slow corner on the output port ``rcv_data``, a TNS of zero, and no hold,
 slew, capacitance or fanout violation, on 12,168 um2 at 27 % utilization.
-Its detailed route grew to 21.7 GB in the first pass and stopped at 70 %
-with 5,285 violations, at the memory limit of the run. mnf_rr stays a listed
+Its detailed route was first killed by the machine at 12.3 GB while
+testbenches were building beside it. Started again from the global route
+result with a 22 GB limit and the other builds held back, it grew to 21.7 GB
+in the first pass and stopped at 70 % with 5,285 violations. mnf_rr stays a listed
 miss, and a layout of its units one at a time is the way left open.
 
 Blocks without a layout

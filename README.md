@@ -217,7 +217,7 @@ mnf_chan and mnf_buf have no reduced-size parameters.
 | mnf_xor | routed to the end with 0 router DRC violations, setup +605.7 ps and hold +85.5 ps at WC, +796.8 ps and +49.6 ps at BC, 20,123.7 um2 at 31.3 % utilization, 12.0 mW; the report of that revision did not count unrouted nets or antenna violations, and the run's reports were not kept | 20a63ef | `make pnr-mnf_xor` |
 | mnf_rr | a first run stopped in detailed placement (DPL-0036) on 87 cells of the spill FIFO's macro wrapper | 90109c6 | `make pnr-mnf_rr` |
 | mnf_rr | a second run, with a 5 um macro halo and a longer legalizer displacement set on the command line, placed and reached global route at +0.37 ps setup, TNS 0 and no hold violation; detailed route ran out of memory at 17.5 GB with 5,095 violations at 70 % | 20a63ef | `make pnr-mnf_rr` |
-| mnf_rr | a third run, with the result stage, a 5 um macro halo, a longer legalizer displacement and 25 % utilization set in the flow configuration: after global route +5.39 ps setup at WC on an output port, TNS 0, no hold, slew, capacitance or fanout violation, 12,168 um2 at 27 % utilization (the flow's global route report); detailed route stopped at 21.7 GB in its first pass at 70 % with 5,285 violations, so the run has no final figures | 55c8b02 | `make pnr-mnf_rr JOBS=2` |
+| mnf_rr | a third run, with the result stage, a 5 um macro halo, a longer legalizer displacement and 25 % utilization set in the flow configuration: after global route +5.39 ps setup at WC on an output port, TNS 0, no hold, slew, capacitance or fanout violation, 12,168 um2 at 27 % utilization (the flow's global route report); detailed route, started again from the global route result with a 22 GB limit, stopped at 21.7 GB in its first pass at 70 % with 5,285 violations, so the run has no final figures | 55c8b02 | `make pnr-mnf_rr JOBS=2 PNR_MEMORY_KB=16000000` |
 | mnf_enc at `CIRC 32` | placed and through clock tree synthesis; after global route +640.06 ps setup at WC with no setup or hold violation and 132 maximum-slew violations, 5,123 um2 at 30 % utilization (the flow's global route report); detailed route was killed for memory at 12.2 GB in its first optimization pass, on a machine that was also building testbenches | 20a63ef | `make pnr-mnf_enc PNR_PARAMS="CIRC 32"` |
 | mnf_bf at `CIRC 32` | placed and through clock tree synthesis at +111.13 ps setup with no setup violation and 44 hold violations, 26,151 um2 at 30.5 % utilization (the flow's clock tree report); the target's four-hour limit stopped it in global route, with two threads on a machine that was also running testbenches | 44641c5 | `make pnr-mnf_bf PNR_PARAMS="CIRC 32" JOBS=2` |
 | mnf_bf at `CIRC 32` | a second run, with three threads, a five-hour limit and a 12 GB memory cap: after global route +190.02 ps setup at WC, TNS 0, no setup, hold, slew, capacitance or fanout violation, 26,160 um2 at 31 % utilization (the flow's global route report); detailed route ran out of memory at 11.7 GB after 27 minutes, so the run has no final figures | 8d5f5a7 | `make pnr-mnf_bf PNR_PARAMS="CIRC 32" JOBS=3 PNR_TIMEOUT=18000 PNR_MEMORY_KB=12000000` |
