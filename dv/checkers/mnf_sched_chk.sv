@@ -509,10 +509,11 @@ bind mnf_sched_pipe mnf_sched_pipe_chk #(
     .head_write    (mid[LS_WDISP+:MARK_W])
 );
 
-// Move wait counts, against the source reads of the moves followed by tag.
-// Every move takes one count of its source LUN at fetch and gives it back
-// once, when its source read goes to seq, is cut before it left, or is
-// dropped from the recovery table.
+// Move wait counts, against the moves followed by tag. Every move takes one
+// count of its source LUN at fetch and gives it back once, when its source
+// data is decided: the source read has ended and rr's final verdict is in,
+// or the read ended without data, was cut before it left or was dropped from
+// the recovery table. The counts go back in fetch order per source LUN.
 module mnf_sched_move_chk #(
     parameter MOVES_W = 12
 ) (
@@ -523,81 +524,161 @@ module mnf_sched_move_chk #(
     input logic [`MNF_LUN_W-1:0] push_lun,
     input logic                  sent,
     input logic [`MNF_TAG_W-1:0] sent_tag,
-    input logic [`MNF_LUN_W-1:0] sent_lun,
+    input logic                  final_valid,
+    input logic [`MNF_TAG_W-1:0] final_tag,
+    input logic [`MNF_LUN_W-1:0] final_lun,
+    input logic [`MNF_EVT_W-1:0] final_evt,
+    input logic                  verdict,
+    input logic                  verdict_slot,
+    input logic                  verdict_fail,
     input logic [           1:0] cut,
+    input logic                  dropped,
+    input logic [`MNF_TAG_W-1:0] dropped_tag,
+    input logic [           1:0] release_valid,
     input logic [`MNF_TAG_W-1:0] slot_tag0,
     input logic [`MNF_TAG_W-1:0] slot_tag1,
     input logic [`MNF_LUN_W-1:0] slot_lun0,
     input logic [`MNF_LUN_W-1:0] slot_lun1,
     input logic [           1:0] slot_valid,
-    input logic                  dropped,
-    input logic [`MNF_TAG_W-1:0] dropped_tag,
-    input logic [`MNF_LUN_W-1:0] dropped_lun,
     input logic                  row_valid,
     input logic [`MNF_LUN_W-1:0] row_lun,
     input logic [   MOVES_W-1:0] row_open
 );
 
   localparam int NTAG = 1 << `MNF_TAG_W;
+  // cycles from the decision to the release of the oldest move of a LUN
+  localparam int RELEASE_BOUND = 3;
 
   bit pending[NTAG];
   int pending_lun[NTAG];
+  bit read_sent[NTAG];
+  bit read_end[NTAG];
+  bit read_ok[NTAG];
+  bit recovering[NTAG];
+  bit final_verdict[NTAG];
+  bit given_up[NTAG];
+  int decided_wait[NTAG];
   int open[`MNF_NLUN];
+  int order[`MNF_NLUN][$];
   logic [1:0] slot_valid_prev;
   logic [`MNF_TAG_W-1:0] slot_tag_prev[2];
-  logic [3:0] back_valid;
-  logic [`MNF_TAG_W-1:0] back_tag[4];
-  logic [`MNF_LUN_W-1:0] back_lun[4];
+  logic [`MNF_TAG_W-1:0] slot_tag[2];
+  logic [`MNF_LUN_W-1:0] slot_lun[2];
 
-  // Up to four give-backs and a fetch land in one cycle, so the
-  // bookkeeping takes blocking assignments
+  assign slot_tag = '{slot_tag0, slot_tag1};
+  assign slot_lun = '{slot_lun0, slot_lun1};
+
+  function automatic bit decided(int t);
+    return given_up[t] || (read_end[t] && (!read_ok[t] || final_verdict[t]));
+  endfunction
+
+  // Two releases and a fetch can land in one cycle, so the bookkeeping
+  // takes blocking assignments
   /* verilator lint_off BLKSEQ */
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int t = 0; t < NTAG; t++) pending[t] = 1'b0;
-      for (int l = 0; l < `MNF_NLUN; l++) open[l] = 0;
+      for (int l = 0; l < `MNF_NLUN; l++) begin
+        open[l] = 0;
+        order[l].delete();
+      end
       slot_valid_prev <= 2'b00;
     end else begin
       // The design counts read at this edge come from the cycle before
       if (row_valid) begin
         a_move_count_open :
         assert (int'(row_open) == open[row_lun])
-        else $error("LUN %0d holds %0d move counts, %0d moves have their source read pending", row_lun,
-                    row_open, open[row_lun]);
+        else $error("LUN %0d holds %0d move counts, %0d moves are undecided", row_lun, row_open,
+                    open[row_lun]);
         // 32 moves waiting for a slot and two in the slots
         a_move_count_bound :
         assert (row_open <= MOVES_W'(34))
         else $error("LUN %0d holds %0d move counts", row_lun, row_open);
       end
 
-      // A slot is given up only after its source read has ended
+      // A slot is given up only after its count
       for (int e = 0; e < 2; e++) begin
         if (slot_valid_prev[e] && !slot_valid[e]) begin
           a_move_count_released :
           assert (!pending[slot_tag_prev[e]])
-          else $error("move tag %0d left its slot with its source read count still held", slot_tag_prev[e]);
+          else $error("move tag %0d left its slot with its count still held", slot_tag_prev[e]);
         end
       end
 
-      back_valid = {dropped, cut, sent};
-      back_tag = '{sent_tag, slot_tag0, slot_tag1, dropped_tag};
-      back_lun = '{sent_lun, slot_lun0, slot_lun1, dropped_lun};
-      for (int k = 0; k < 4; k++) begin
-        if (back_valid[k]) begin
+      // Releases of this cycle, judged on the events of the cycles before
+      for (int e = 0; e < 2; e++) begin
+        if (release_valid[e]) begin
+          int t;
+          int l;
+          t = int'(slot_tag[e]);
+          l = int'(slot_lun[e]);
           a_move_count_once :
-          assert (pending[back_tag[k]] && pending_lun[back_tag[k]] == int'(back_lun[k]))
-          else $error("move tag %0d gives back a count of LUN %0d that it does not hold", back_tag[k], back_lun[k]);
-          pending[back_tag[k]] = 1'b0;
-          open[back_lun[k]] = open[back_lun[k]] - 1;
+          assert (slot_valid[e] && pending[t] && pending_lun[t] == l)
+          else $error("move tag %0d gives back a count of LUN %0d that it does not hold", t, l);
+          a_move_release_decided :
+          assert (decided(t))
+          else $error("move tag %0d gives back its count before its source data is decided (read %0b/%0b, verdict %0b, recovering %0b)",
+                      t, read_sent[t], read_end[t], final_verdict[t], recovering[t]);
+          a_move_release_order :
+          assert (order[l].size() > 0 && order[l][0] == t)
+          else $error("move tag %0d gives back its count of LUN %0d ahead of an older move", t, l);
+          foreach (order[l][i])
+            if (order[l][i] == t) begin
+              order[l].delete(i);
+              break;
+            end
+          pending[t] = 1'b0;
+          open[l] = open[l] - 1;
         end
       end
+
+      // Progress of the moves in the slots
+      if (sent) read_sent[sent_tag] = 1'b1;
+      if (final_valid && pending[final_tag] && read_sent[final_tag] && !read_end[final_tag] &&
+          int'(final_lun) == pending_lun[final_tag]) begin
+        read_end[final_tag] = 1'b1;
+        read_ok[final_tag]  = (final_evt == `MNF_EVT_DONE);
+      end
+      if (verdict) begin
+        int t;
+        t = int'(slot_tag[verdict_slot]);
+        if (verdict_fail && !recovering[t]) recovering[t] = 1'b1;
+        else final_verdict[t] = 1'b1;
+      end
+      for (int e = 0; e < 2; e++) if (cut[e]) given_up[slot_tag[e]] = 1'b1;
+      if (dropped) given_up[dropped_tag] = 1'b1;
+
+      // The oldest undecided move of a LUN that is decided goes at once
+      for (int e = 0; e < 2; e++) begin
+        int t;
+        int l;
+        t = int'(slot_tag[e]);
+        l = int'(slot_lun[e]);
+        if (slot_valid[e] && pending[t] && decided(t) && order[l].size() > 0 && order[l][0] == t) begin
+          decided_wait[t]++;
+          a_move_release_prompt :
+          assert (decided_wait[t] <= RELEASE_BOUND)
+          else $error("move tag %0d of LUN %0d is decided and oldest, but has not given back its count", t, l);
+        end
+      end
+
       if (push) begin
+        int t;
+        t = int'(push_tag);
         a_move_count_new :
-        assert (!pending[push_tag])
-        else $error("move tag %0d fetched while its last source read count is held", push_tag);
-        pending[push_tag] = 1'b1;
-        pending_lun[push_tag] = int'(push_lun);
+        assert (!pending[t])
+        else $error("move tag %0d fetched while its last count is held", t);
+        pending[t] = 1'b1;
+        pending_lun[t] = int'(push_lun);
+        read_sent[t] = 1'b0;
+        read_end[t] = 1'b0;
+        read_ok[t] = 1'b0;
+        recovering[t] = 1'b0;
+        final_verdict[t] = 1'b0;
+        given_up[t] = 1'b0;
+        decided_wait[t] = 0;
         open[push_lun] = open[push_lun] + 1;
+        order[push_lun].push_back(t);
       end
 
       slot_valid_prev <= slot_valid;
@@ -610,24 +691,30 @@ module mnf_sched_move_chk #(
 endmodule
 
 bind mnf_sched mnf_sched_move_chk u_mnf_sched_move_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .push       (tok_s_valid && tok_s_ready && tok_move),
-    .push_tag   (tok_s_data[`MNF_TOK_TAG]),
-    .push_lun   ({tok_s_data[`MNF_TOK_CH], tok_s_data[`MNF_TOK_TGT], tok_s_data[`MNF_TOK_LUNSEL]}),
-    .sent       (u_pipe.ev_move_read),
-    .sent_tag   (u_pipe.s2_tag_reg),
-    .sent_lun   (u_pipe.s2_lun_reg),
-    .cut        (move_cut_valid),
-    .slot_tag0  (u_move.tag_reg[0]),
-    .slot_tag1  (u_move.tag_reg[1]),
-    .slot_lun0  (move_cut_lun0),
-    .slot_lun1  (move_cut_lun1),
-    .slot_valid (u_move.valid_reg),
-    .dropped    (rcv_drop && rcv_drop_move),
-    .dropped_tag(rcv_drop_tag),
-    .dropped_lun(rcv_drop_lun),
-    .row_valid  (u_pipe.s2_valid_reg),
-    .row_lun    (u_pipe.s2_lun_reg),
-    .row_open   (u_pipe.s2_moves_open)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .push         (tok_s_valid && tok_s_ready && tok_move),
+    .push_tag     (tok_s_data[`MNF_TOK_TAG]),
+    .push_lun     ({tok_s_data[`MNF_TOK_CH], tok_s_data[`MNF_TOK_TGT], tok_s_data[`MNF_TOK_LUNSEL]}),
+    .sent         (u_pipe.ev_move_read),
+    .sent_tag     (u_pipe.s2_tag_reg),
+    .final_valid  (fin_valid),
+    .final_tag    (fin_tag),
+    .final_lun    (fin_lun),
+    .final_evt    (fin_evt),
+    .verdict      (mvd_valid),
+    .verdict_slot (mvd_slot),
+    .verdict_fail (mvd_fail),
+    .cut          (u_move.read_cut),
+    .dropped      (rcv_drop && rcv_drop_move),
+    .dropped_tag  (rcv_drop_tag),
+    .release_valid(move_release_valid),
+    .slot_tag0    (u_move.tag_reg[0]),
+    .slot_tag1    (u_move.tag_reg[1]),
+    .slot_lun0    (move_release_lun0),
+    .slot_lun1    (move_release_lun1),
+    .slot_valid   (u_move.valid_reg),
+    .row_valid    (u_pipe.s2_valid_reg),
+    .row_lun      (u_pipe.s2_lun_reg),
+    .row_open     (u_pipe.s2_moves_open)
 );

@@ -253,7 +253,7 @@ module mnf_sched (
   wire [NLUN-1:0] lun_rcv_held;
   wire [MARK_W-1:0] move_mark_overflow;
   wire [MARK_W-1:0] move_mark_write;
-  reg [NLUN*2-1:0] move_read_cut;
+  reg [NLUN*2-1:0] move_release;
   wire [NLUN-1:0] lun_move_wait;
   wire pipe_tok_valid;
   wire pipe_tok_ready;
@@ -381,7 +381,7 @@ module mnf_sched (
       .lun_rcv_held     (lun_rcv_held),
       .move_mark_overflow(move_mark_overflow),
       .move_mark_write  (move_mark_write),
-      .move_read_cut    (move_read_cut),
+      .move_release     (move_release),
       .lun_move_wait    (lun_move_wait)
   );
 
@@ -621,8 +621,8 @@ module mnf_sched (
   // overwrite the page register.
   //
   // One move read per LUN is in the table at a time. The entries are not in
-  // fetch order, and the move wait counts source reads of a LUN as if they
-  // went in fetch order.
+  // fetch order, and the older move of a LUN should read first, because its
+  // younger one gives back its count on the LUN only after it.
   wire [NLUN-1:0] move_hold;
   reg move_load_valid_reg;
   reg [LUN_W-1:0] move_load_lun_reg;
@@ -824,18 +824,16 @@ module mnf_sched (
   wire [`MNF_TAG_W-1:0] move_drop_tag;
   wire [7:0] move_drop_status;
   wire [NCH-1:0] move_left;
-  wire [1:0] move_cut_valid;
-  wire [LUN_W-1:0] move_cut_lun0;
-  wire [LUN_W-1:0] move_cut_lun1;
+  wire [1:0] move_release_valid;
+  wire [LUN_W-1:0] move_release_lun0;
+  wire [LUN_W-1:0] move_release_lun1;
 
-  // Source reads that end without going to seq count as done for the move
-  // wait: a doomed read that never left, and one dropped from the table.
+  // Moves whose source data is decided, counted per source LUN
   always @* begin
-    move_read_cut = {NLUN * 2{1'b0}};
+    move_release = {NLUN * 2{1'b0}};
     for (i = 0; i < NLUN; i = i + 1) begin
-      move_read_cut[i*2+:2] = {1'b0, move_cut_valid[0] && (move_cut_lun0 == i[LUN_W-1:0])} +
-                              {1'b0, move_cut_valid[1] && (move_cut_lun1 == i[LUN_W-1:0])} +
-                              {1'b0, rcv_drop && rcv_drop_move && (rcv_drop_lun == i[LUN_W-1:0])};
+      move_release[i*2+:2] = {1'b0, move_release_valid[0] && (move_release_lun0 == i[LUN_W-1:0])} +
+                             {1'b0, move_release_valid[1] && (move_release_lun1 == i[LUN_W-1:0])};
     end
   end
 
@@ -872,9 +870,9 @@ module mnf_sched (
       .read_take(move_load),
       .lookup_tag(rcv_data[`MNF_RCV_TAG]),
       .lookup_hit(rcv_move_tag),
-      .cut_valid(move_cut_valid),
-      .cut_lun0(move_cut_lun0),
-      .cut_lun1(move_cut_lun1),
+      .release_valid(move_release_valid),
+      .release_lun0(move_release_lun0),
+      .release_lun1(move_release_lun1),
       .verdict_valid(mvd_valid),
       .verdict_slot(mvd_slot),
       .verdict_fail(mvd_fail),

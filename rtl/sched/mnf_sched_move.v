@@ -15,7 +15,9 @@
 // verdict once recovery is over. A move fetched before a reset of its source
 // or destination channel is doomed: its source read ends ABORTED unless it
 // has already left, and the program is dropped with ABORTED once the read
-// has ended.
+// has ended. Each move gives back its count on the source LUN once its
+// source data is decided, in fetch order per source LUN, so that later writes
+// of that LUN wait for the recovery reads of the source page too.
 module mnf_sched_move #(
     parameter DEPTH  = 32,
     parameter CNT_W  = 6,
@@ -47,10 +49,10 @@ module mnf_sched_move #(
     input  wire [`MNF_TAG_W-1:0] lookup_tag,
     output wire                  lookup_hit,
 
-    // source reads that end without going to seq
-    output wire [           1:0] cut_valid,
-    output wire [`MNF_LUN_W-1:0] cut_lun0,
-    output wire [`MNF_LUN_W-1:0] cut_lun1,
+    // a move's source data decided, per slot, with the source LUN
+    output wire [           1:0] release_valid,
+    output wire [`MNF_LUN_W-1:0] release_lun0,
+    output wire [`MNF_LUN_W-1:0] release_lun1,
 
     // decode verdict of a slot from rr
     input wire verdict_valid,
@@ -156,6 +158,7 @@ module mnf_sched_move #(
   reg  [      1:0] recover_reg;
   reg  [      1:0] doom_src_reg;
   reg  [      1:0] doom_dst_reg;
+  reg  [      1:0] released_reg;
   reg  [      1:0] settle_reg                              [0:1];
   // entry 1 was granted before entry 0
   reg              second_first_reg;
@@ -234,9 +237,28 @@ module mnf_sched_move #(
     end
   end
 
-  assign cut_valid = read_cut;
-  assign cut_lun0  = src_reg[0];
-  assign cut_lun1  = src_reg[1];
+  // Release of the source count
+  //
+  // A move is decided when its source read has ended and the final verdict
+  // is in, or when the read ended without data. The count goes back only
+  // after the older move of the other slot with the same source LUN has
+  // given back its own, because a write compares its mark against a count
+  // that must follow fetch order.
+  reg [1:0] decided;
+  reg [1:0] blocked;
+  reg [1:0] release_now;
+
+  always @* begin
+    for (e = 0; e < 2; e = e + 1) begin
+      decided[e] = valid_reg[e] && read_done_reg[e] && verdict_reg[e];
+      blocked[e] = valid_reg[1-e] && !released_reg[1-e] && (src_reg[1-e] == src_reg[e]) && older[1-e];
+      release_now[e] = decided[e] && !released_reg[e] && !blocked[e];
+    end
+  end
+
+  assign release_valid = release_now;
+  assign release_lun0  = src_reg[0];
+  assign release_lun1  = src_reg[1];
 
   // Source reads
   reg  [1:0] read_hit;
@@ -285,7 +307,7 @@ module mnf_sched_move #(
   always @* begin
     for (e = 0; e < 2; e = e + 1) begin
       pending[e] = valid_reg[e] && !staged_reg[e];
-      ready[e]   = read_done_reg[e] && verdict_reg[e];
+      ready[e]   = read_done_reg[e] && verdict_reg[e] && released_reg[e];
       good[e]    = read_ok_reg[e] && verdict_ok_reg[e];
     end
     lun_go   = {NLUN{1'b0}};
@@ -311,7 +333,9 @@ module mnf_sched_move #(
 
   // Copy-back
   // The program must already head the write list, or holding the LUN would
-  // keep the writes ahead of it from going.
+  // keep the writes ahead of it from going. An older move of the same
+  // source LUN that is still undecided rules it out too, because the program
+  // waits for that move and the hold would keep out its recovery reads.
   reg [1:0] write_head;
   reg [1:0] copyback_fit;
   reg [1:0] lop_hit;
@@ -320,7 +344,7 @@ module mnf_sched_move #(
     for (e = 0; e < 2; e = e + 1) begin
       write_head[e] = pending[e] && lun_wmove[dst_reg[e]] &&
                       !(pending[1-e] && (dst_reg[1-e] == dst_reg[e]) && older[1-e]);
-      copyback_fit[e] = write_head[e] && (src_reg[e] == dst_reg[e]) &&
+      copyback_fit[e] = write_head[e] && !blocked[e] && (src_reg[e] == dst_reg[e]) &&
                         (row_reg[e][`MNF_PLANE_R] == dst_row_reg[e][`MNF_PLANE_R]);
     end
     lun_hold = {NLUN{1'b0}};
@@ -358,6 +382,7 @@ module mnf_sched_move #(
       recover_reg      <= 2'b00;
       doom_src_reg     <= 2'b00;
       doom_dst_reg     <= 2'b00;
+      released_reg     <= 2'b00;
       settle_reg[0]    <= 2'd0;
       settle_reg[1]    <= 2'd0;
       second_first_reg <= 1'b0;
@@ -376,6 +401,7 @@ module mnf_sched_move #(
         if (src_reset[i]) copyback_reg[i] <= 1'b0;
 
         if (start_src[i]) doom_src_reg[i] <= 1'b1;
+        if (release_now[i]) released_reg[i] <= 1'b1;
         if (start_dst[i]) doom_dst_reg[i] <= 1'b1;
 
         // A doomed read that never left, or one dropped from the recovery
@@ -435,6 +461,7 @@ module mnf_sched_move #(
         recover_reg[grant_slot]    <= 1'b0;
         doom_src_reg[grant_slot]   <= grant_doom_src;
         doom_dst_reg[grant_slot]   <= grant_doom_dst;
+        released_reg[grant_slot]   <= 1'b0;
         // The token's program reaches the write list three cycles after the
         // token, and copy-back is decided at the source read, so a new entry
         // waits that long first.

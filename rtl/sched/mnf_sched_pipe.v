@@ -145,7 +145,7 @@ module mnf_sched_pipe (
     // move source reads: marks taken at fetch, and the wait of later writes
     output reg  [`MNF_TAG_W+1:0] move_mark_overflow,
     output reg  [`MNF_TAG_W+1:0] move_mark_write,
-    input  wire [`MNF_NLUN*2-1:0] move_read_cut,
+    input  wire [`MNF_NLUN*2-1:0] move_release,
     output wire [  `MNF_NLUN-1:0] lun_move_wait
 );
 
@@ -678,7 +678,7 @@ module mnf_sched_pipe (
   // been through stage 2, which copies that LUN's overflow-in and
   // writes-fetched counts. The source read is then held like a read fetched
   // with the MOVE. Marks taken any later would count the writes fetched after
-  // the move, and those wait for its source read.
+  // the move, and those wait for the move.
   wire [LUN_W-1:0] tok_src_lun = {tok_data[`MNF_TOK_CH], tok_data[`MNF_TOK_TGT], tok_data[`MNF_TOK_LUNSEL]};
   reg [1:0] mark_state_reg;
   wire mark_ready = (mark_state_reg == 2'd3);
@@ -1193,9 +1193,9 @@ module mnf_sched_pipe (
   wire rcv_head_unused;
 
   // A recovery read from rr is not held while the oldest pending write is a
-  // head that waits for a move source read. That source read may need a
-  // relocation slot, the slot may wait for a move verdict, and the verdict
-  // for an rr context that this read keeps busy.
+  // head that waits for a move. That move may need a relocation slot, the
+  // slot may wait for a move verdict, and the verdict for an rr context that
+  // this read keeps busy.
   wire [MOVES_W-1:0] s2_moves_open = moves_fetched_reg[s2_lun_reg] - moves_done_reg[s2_lun_reg];
   wire [MOVES_W-1:0] s2_moves_ahead = mid[LS_WMOVES+:MOVES_W] - moves_done_reg[s2_lun_reg];
   wire head_move_wait = mid_ne_write && (mid[LS_WFLIGHT+:FLIGHT_W] == {FLIGHT_W{1'b0}}) &&
@@ -1259,7 +1259,7 @@ module mnf_sched_pipe (
                       !grp_reg[s2_lun_reg] && (ops_reg[s2_lun_reg] == 3'd0) &&
                       !pair_wait_reg[{s2_lun_reg[LUN_W-1:1], !s2_lun_reg[0]}];
   // A write fetched after a MOVE of this LUN never joins a group started by
-  // a write fetched before it, because it must wait for the source read.
+  // a write fetched before it, because it must wait for the move.
   wire same_moves = (link2[LK_NMOVES+:MOVES_W] == cur[LS_WMOVES+:MOVES_W]);
   reg group_more;
   reg [LS_W-1:0] nxt;
@@ -1489,11 +1489,11 @@ module mnf_sched_pipe (
   // ---------------------------------------------------------------------
   // Move wait
   //
-  // Per LUN we count the MOVEs fetched with it as source and their source
-  // reads that have gone to seq or were cut. Source reads of a LUN end in
-  // fetch order, so a write that took the fetched count as its mark waits
-  // while the done count is behind it. The difference stays within the
-  // moves outstanding, so a mark is only compared inside that window.
+  // Per LUN we count the MOVEs fetched with it as source and those whose
+  // source data is decided. The move unit gives the counts back in fetch
+  // order, so a write that took the fetched count as its mark waits while
+  // the done count is behind it. The difference stays within the moves
+  // outstanding, so a mark is only compared inside that window.
 
   wire               move_fetch = take_tok && tok_move;
 
@@ -1520,8 +1520,7 @@ module mnf_sched_pipe (
       endcase
       if (move_fetch) moves_fetched_reg[tok_src_lun] <= moves_fetched_reg[tok_src_lun] + 1'b1;
       for (i = 0; i < NLUN; i = i + 1) begin
-        moves_done_reg[i] <= moves_done_reg[i] + {{(MOVES_W - 2) {1'b0}}, move_read_cut[i*2+:2]} +
-                             {{(MOVES_W - 1) {1'b0}}, ev_move_read && (s2_lun_reg == i[LUN_W-1:0])};
+        moves_done_reg[i] <= moves_done_reg[i] + {{(MOVES_W - 2) {1'b0}}, move_release[i*2+:2]};
       end
     end
   end
