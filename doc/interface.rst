@@ -697,9 +697,11 @@ program after erase, same block   the program waits for the erase
 erase after program, same block   the erase waits for the program
 programs of one block             issued to the die in fetch order, moves
                                   included; a move holds its place from fetch
-erase or program after a MOVE,    waits for the move's source read (or its
-  source LUN                      abort), but not for recovery reads of the
-                                  source page
+erase or program after a MOVE,    waits until the move's source data is
+  source LUN                      decided, that is until every codeword is
+                                  decoded after the source read and any
+                                  ladder, soft or rebuild step, or the move
+                                  has been given up
 two reads of one page             independent, any order
 completions                       any order; an entry is written only after
                                   every data write of its command has its

@@ -34,7 +34,8 @@ bit clear. A codeword that fails is recovered into the slot, as described
 in `Source recovery`_ below.
 
 The destination program waits at the head of its write list until both the
-source read has ended and the verdict is in. A good move is then sent to buf
+source read has ended and the verdict is in, and the move has given back its
+count on the source LUN (see `Ordering`_). A good move is then sent to buf
 as a staging job with source ``SRC_RELOC`` and ``RSLOT``, buf encodes the
 slot in place, and the program reaches seq with the slot addresses like any
 staged program. Its completion part is the ordinary program part from seq.
@@ -117,7 +118,10 @@ clears the copy-back mark, so the recovery reads can reach the LUN and the
 program goes as 80h-10h. The die forgets a 35h read at the next read, so an
 85h after a recovery read would be refused. A move whose program is behind
 another write of the LUN uses the ordinary read and program, because holding
-the LUN would keep that write from going. ``COPYBACK`` is set on both LUN
+the LUN would keep that write from going. So does a move while the other
+slot holds an older move of the same source LUN that is not yet decided.
+The program waits for that move, and the hold would keep out the older
+move's ladder and soft reads of the LUN. ``COPYBACK`` is set on both LUN
 operations in ``mnf_sched``, from a lookup of the move's tag in
 ``mnf_sched_move``.
 
@@ -161,24 +165,29 @@ behind any program. Move programs never join a multi-plane group, neither as
 the first member nor as a later one, because a group member is sent without
 the check for a decoded slot.
 
-A program or erase of the source LUN fetched after the MOVE waits for the
-move's source read. Garbage collection relies on this when it posts the
-moves of a block's valid pages and then the ERASE of the block on one ring.
-The erase waits at the head of its write list until every source read of
-the LUN fetched before it has gone to seq or was cut by a reset, and a
-source read takes its hazard marks at the fetch of its MOVE, so it never
-waits for that erase. The scheduler document gives the counts, the bound
-and the rules that keep this wait from closing a loop (Writes after a move).
-For example, a MOVE of row 0x02202 of LUN 84 to LUN 13, followed by an
-ERASE of block 0x022 of LUN 84, sends the erase only after the 00h-30h of
-the source read. The wait ends with the source read, so a ladder read that
-rr sends later for one of its codewords can find the block erased, and the
-move then completes UNCORR.
+A program or erase of the source LUN fetched after the MOVE waits until the
+move's source data is decided. Garbage collection relies on this when it
+posts the moves of a block's valid pages and then the ERASE of the block on
+one ring. The move is decided once its source read has ended and rr's final
+``mvd`` for the slot is in, so every ladder, soft and rebuild step of the
+source codewords is over. A move that is given up (source read ended
+without data, doomed or dropped at a channel reset) is decided as well.
+The erase waits at the head of its write list until every move of the LUN
+fetched before it is decided, and a source read takes its hazard marks at
+the fetch of its MOVE, so it never waits for that erase. The recovery reads
+of a move in a slot are never held by the hazard row. The scheduler
+document gives the counts, the bound and the rules that keep this wait from
+closing a loop (Writes after a move). For example, a MOVE of row 0x02202 of
+LUN 84 to LUN 13 whose codeword 1 needs ladder level 2, followed by an
+ERASE of block 0x022 of LUN 84, sends the erase only after the two offset
+reads of row 0x02202 and rr's final ``mvd``, and the move completes OK
+(``ord2_recovery_erase``).
 
 Crossed moves cannot deadlock. A slot is held only by a move whose source
 read can always go (its LUN is held only by operations in seq, which
-finish, and it waits only for writes fetched before its MOVE), and a
-waiting destination program does not reserve its LUN. Moves that wait for a
+finish, and it waits only for writes fetched before its MOVE), whose
+recovery reads are never held, and a waiting destination program does not
+reserve its LUN. Moves that wait for a
 slot are younger than every move holding one, so a write that waits for a
 move never waits for one behind the slot holders' own programs.
 
@@ -224,8 +233,11 @@ final event of a source recovery read     sched counts it as a write leaving
 source read aborted during its data      codewords that land after the drop,
 output                                    and recoveries still running for
                                           them, can leave a wrong count in rr
-                                          for the slot's next move; a source
-                                          read that times out is tested
+                                          for the slot's next move, whose
+                                          early verdict would also end the
+                                          wait of later writes of its source
+                                          LUN early. A source read that times
+                                          out is tested
 read-after-program hold of the source     sched holds the source read in its
                                           recovery entries behind earlier
                                           programs of its page; not yet run
@@ -234,10 +246,6 @@ read-after-program hold of the source     sched holds the source read in its
                                           ``move_src_after_program`` passes
                                           without the hold, so it does not
                                           show the hazard
-write after a move, source recovery       a later erase or program of the
-                                          source LUN waits for the source
-                                          read only, not for its ladder,
-                                          soft or rebuild reads
 copy-back program with a program behind   sched sends the copy-back program as
 it                                        a cache page, and the next page waits
                                           in seq for one tPROG with four

@@ -198,7 +198,7 @@ empty, write head is a program, write head aged, other head is a barrier and
 its scope, claim wanted, pair wait, last operation sent was a plain host read (chain),
 cache read sequence open, last operation sent was a cache page, write list
 holds two or more, and read head may rotate. Three 12-bit counts per LUN serve the move wait: MOVEs
-fetched with the LUN as source, their source reads done, and the moves mark
+fetched with the LUN as source, those of them decided, and the moves mark
 of the write head. The suspend module keeps, per LUN, the suspend
 state, the suspend count of the running operation, its tag, a write running
 flag, a flag that the running write is a cache page, a flag that the final
@@ -772,20 +772,29 @@ A MOVE reads its source page through the recovery table, not the read list,
 so the reads-first rule does not keep later writes of the source LUN behind
 it. Garbage collection posts the moves of a block's valid pages and then an
 ERASE of that block, and without a further rule the erase would reach the
-die before the source reads and the pages would be lost. So a program or
-erase fetched after a MOVE of its LUN waits until the move's source read has
-gone to seq, or has ended without going there because its move was aborted
-at a channel reset.
+die before the move has its data and the pages would be lost. So a program
+or erase fetched after a MOVE of its LUN waits until the move's source data
+is decided. That is the case once the source read has ended and rr's final
+verdict for the slot is in, which comes after every ladder, soft or rebuild
+step of the source codewords has ended. A move that is given up is decided
+too: its source read ended without ``DONE`` (so no verdict is awaited), it
+was cut before it left because the move was doomed at a channel reset, or
+it was dropped from the recovery table at a reset.
 
-We count per LUN the MOVEs fetched with it as source and the source reads
-that have gone or were cut. A write takes the fetched count as its moves
-mark, which travels with it in the link word and the write head fields like
-its other marks. The head waits while the done count is behind its mark
-(``lun_move_wait``). For this to name the right moves, the source reads of a
-LUN must end in fetch order. Slots are granted in fetch order, a slot whose
-two moves share a source LUN sends the older read first, and only one move
-source read of a LUN sits in the recovery table at a time, because the
-table keeps no order between entries. Drops at a channel reset do not wait.
+We count per LUN the MOVEs fetched with it as source and the moves whose
+source data is decided. A write takes the fetched count as its moves mark,
+which travels with it in the link word and the write head fields like its
+other marks. The head waits while the done count is behind its mark
+(``lun_move_wait``). For this to name the right moves, the counts of a LUN
+must come back in fetch order. ``mnf_sched_move`` decides per slot and
+gives a count back only when the other slot holds no older move of the same
+source LUN that still has its count, and slots are granted in fetch order,
+so every older move of the LUN has either given its count back or sits in
+the other slot. A move's own program goes only after its count is back. For
+example, with moves A and B of LUN 9 in the two slots, A fetched first, B
+decoding cleanly while A's codeword 1 goes through the ladder, B's count
+stays until A's final verdict and goes back in the cycle after A's. Drops at
+a channel reset do not wait.
 
 A write fetched after a move also never joins a multi-plane group started by
 a write fetched before it. sched compares the two moves marks and ends the
@@ -793,43 +802,50 @@ group where they differ.
 
 For example, MOVEs of rows 0x02200 and 0x02202 of LUN 84 are fetched, then an
 ERASE of block 0x022 of that LUN. The erase has mark 2. It waits at the head
-of the write list, holding its hazard entry, until both source reads have
-gone, and then goes once the second read's final event frees the LUN.
+of the write list, holding its hazard entry, until both moves are decided.
+If codeword 3 of row 0x02202 needs ladder level 2, the two offset reads of
+that row reach the die before the erase.
 
 The counts are 12 bits. A LUN has at most 34 moves outstanding, 32 waiting
 for a slot and two in the slots, so a mark is at most 34 ahead of the done
 count. A mark that the done count has passed counts as done. The compare
 only looks for marks up to the number of moves outstanding ahead, so it goes
-wrong only if more than 4,061 source reads of the LUN end while one write
+wrong only if more than 4,061 moves of the LUN are decided while one write
 stays listed.
 
 The bound checker ``mnf_sched_move_chk`` follows every move by tag from its
-fetch to the end of its source read. It asserts that a move gives its count
-back exactly once, when its read goes to seq, is cut before it left, or is
-dropped from the table at a reset (``a_move_count_once``), that no slot is
-freed while its move still holds a count (``a_move_count_released``), and
-that the open count of the LUN in stage 2 equals the number of its moves
-with the source read pending (``a_move_count_open``) and is at most 34
-(``a_move_count_bound``).
+fetch to its decision, with its own record of the source read, its final
+event, the verdicts on ``mvd``, the cut and the drop from the table. It
+asserts that a move gives its count back exactly once (``a_move_count_once``),
+only once decided (``a_move_release_decided``), after every older move of its
+source LUN (``a_move_release_order``) and at most three cycles after the
+oldest undecided move of the LUN is decided (``a_move_release_prompt``). It
+also asserts that no slot is freed while its move still holds a count
+(``a_move_count_released``), and that the open count of the LUN in stage 2
+equals the number of its undecided moves (``a_move_count_open``) and is at
+most 34 (``a_move_count_bound``).
 
 A write waits for the moves before it on top of the `Wait bound`_ of its
-list. The source read of a move M goes within
+list. A move M is decided within
 
-  T_move <= T_slot + T_wait(M) + T_disp
+  T_move <= T_slot + T_wait(M) + T_disp + T_src + T_rcv
 
-where T_slot is the time until M has a slot and T_wait(M) is the read bound
-above for a read fetched with M. T_slot covers the moves ahead of M in the
-slot queue, two at a time, each until its program has finished, and so
-includes their source reads, their decode and recovery, their staging and
-their tPROG.
+where T_slot is the time until M has a slot, T_wait(M) is the read bound
+above for a read fetched with M, T_src is the source read with its decode,
+and T_rcv is the recovery of its source codewords by rr (zero when all four
+pass the first decode). T_slot covers the moves ahead of M in the slot
+queue, two at a time, each until its program has finished, and so includes
+their source reads, their decode and recovery, their staging and their
+tPROG. T_rcv is bounded by rr's ladder, soft read and rebuild steps and by
+the reads of other rr contexts of the LUN, which rr picks ahead.
 
-The wait must not close a loop, and three rules keep it open:
+The wait must not close a loop, and four rules keep it open:
 
 * A source read takes its marks at the fetch of its MOVE. A MOVE token is
   taken only after a mark event on its source LUN has been through stage 2
   and copied that LUN's overflow-in and writes-fetched counts. Marks taken
   later, at the slot grant as before, count the writes fetched after the
-  move, which wait for the read, and the ERASE above would hold its own
+  move, which wait for the move, and the ERASE above would hold its own
   source read for good.
 * rr's reads of a LUN are picked ahead of a move source read of that LUN.
   A source read can be held by an earlier move program that waits for its
@@ -837,16 +853,30 @@ The wait must not close a loop, and three rules keep it open:
   A copy-back source read comes first all the same, because its program
   already heads the write list, so no write ahead of it is still queued.
 * A recovery read from rr is not held while the oldest pending write of its
-  LUN is a write head that waits for a move. Such a head waits for a source
-  read, the source read may wait for a slot, the slot for the verdict of an
-  older move, and that verdict for an rr context. rr runs one context per
-  LUN, and a context whose recovery read is held keeps it. A recovery read
-  of a move that holds a slot is not held at all, because its source read
-  went with no earlier write of its page pending.
+  LUN is a write head that waits for a move. Such a head waits for a move,
+  the move may wait for a slot, the slot for the verdict of an older move,
+  and that verdict for an rr context. rr runs one context per LUN, and a
+  context whose recovery read is held keeps it. A recovery read of a move
+  that holds a slot is not held at all, because its source read went with
+  no earlier write of its page pending.
+* A move does not use copy-back while the other slot holds an older move of
+  its source LUN that has not given its count back. Its program would wait
+  for that move, the copy-back hold would keep the LUN from everything but
+  the program, and the older move's ladder reads of that LUN would never
+  go. The move then reads with 00h-30h and programs with 80h-10h. Its own
+  count is no such wait, because the program needs its own verdict anyway,
+  and a first verdict with the fail bit set ends the hold.
 
-Note that a later write of the source LUN may still reach the die between
-the source read and a ladder or soft read that rr sends to recover one of
-its codewords. The wait ends at the source read.
+No write that waits for a move holds anything the move's decision needs.
+The decision needs the move's slot, its source read, an rr context, rr's
+regions and engines and, for the ladder and soft reads, a free source LUN.
+The waiting write is still listed, so it holds no slot, staging slot,
+channel unit or operation of the LUN in seq. Its hazard entry holds no rr
+read of the move, and the other rr reads of the LUN go as the third rule
+says. The copy-back hold is kept out by the fourth rule, and every other
+hold of the source LUN (an operation in seq, a group, a suspend, a cache
+read sequence, a barrier or the pair wait of the other LUN) ends without
+waiting for a move of that LUN.
 
 Recovery reads
 ==============
