@@ -2,8 +2,10 @@
 -- rows 0 and 1 in block 0 and row 2 in block 1, one hazard entry per LUN.
 -- A move is represented by its source read, which takes its marks at fetch,
 -- waits for a relocation slot in fetch order and then sits in the recovery
--- table of its LUN. A write fetched after a move of its LUN waits until that
--- many source reads of the LUN have gone to seq or been cut. One channel reset may
+-- table of its LUN. Once that read has ended, the move may need one recovery
+-- read of its source page from rr, which is never held. A write fetched after
+-- a move of its LUN waits until that many moves of the LUN are decided, and
+-- the moves of a LUN are decided in fetch order. One channel reset may
 -- come at any point of a run, and it drops every command queued before it,
 -- moves included. A read head held by a write is moved to the tail of its
 -- list when another read is queued behind it, so that an issuable read
@@ -17,6 +19,8 @@ const
   LEVQ: 2;
   -- false: the source read takes its marks when it enters the table
   MOVE_MARKS_AT_FETCH: true;
+  -- false: a move gives its count back when its source read is sent
+  RELEASE_AT_DECISION: true;
 
 type
   lun_t: 0..NLUN-1;
@@ -33,6 +37,9 @@ type
   kind_t: enum {K_READ, K_PROG, K_ERASE, K_MOVE};
   cst_t: enum {C_FREE, C_QUEUED, C_SEQ, C_DIE, C_DONE};
   ev_t: enum {EV_TOK, EV_LEV, EV_DISP, EV_CLAIM};
+  -- a move from its fetch to the return of its count: source read pending,
+  -- source decoding, recovery read pending, decided
+  mv_t: enum {MV_NONE, MV_SRC, MV_DECODE, MV_RCV, MV_DECIDED};
 
   hz_rec: record
     valid: boolean;
@@ -101,6 +108,7 @@ type
     row: row_t;
     wr: boolean;
     rc: boolean;
+    rr: boolean;
     ab: boolean;
     rot: boolean;
     ep: boolean;
@@ -128,6 +136,12 @@ type
     row: row_t;
   end;
 
+  -- recovery read of a move's source page from rr
+  rr_rec: record
+    v: boolean;
+    tag: tag_t;
+  end;
+
   -- recovery table entry of a LUN, holding a move source read
   rcv_rec: record
     v: boolean;
@@ -153,6 +167,8 @@ var
   rcv_held: array [lun_t] of boolean;
   claim_sel: array [lun_t] of boolean;
   slot_wait: array [tag_t] of boolean;
+  mv: array [tag_t] of mv_t;
+  rr: array [lun_t] of rr_rec;
   -- marks of a move taken at its fetch
   move_mark: array [tag_t] of cnt_t;
   move_seq: array [tag_t] of cnt_t;
@@ -326,8 +342,8 @@ begin
   assert inseq[l] = NCMD "second operation on a busy LUN";
   if is_write(cmd[t].kind) then
     for u: tag_t do
-      assert !(u < t & cmd[u].lun = l & cmd[u].kind = K_MOVE & cmd[u].st = C_QUEUED)
-        "write passed the source read of an earlier move";
+      assert !(mv[u] != MV_NONE & u < t & cmd[u].lun = l)
+        "write passed an earlier move that is not decided";
     end;
   end;
   for u: tag_t do
@@ -439,6 +455,7 @@ var aged_old: array [lun_t] of boolean;
 var rot_ok_old: array [lun_t] of boolean;
 var wb_old: wb_rec;
 var rcv_old: array [lun_t] of rcv_rec;
+var rr_old: array [lun_t] of rr_rec;
 var rcv_held_old: array [lun_t] of boolean;
 var claim_sel_old: array [lun_t] of boolean;
 var dsel: lunx_t;
@@ -465,6 +482,7 @@ begin
   rot_ok_old := rot_ok;
   wb_old := wb;
   rcv_old := rcv;
+  rr_old := rr;
   rcv_held_old := rcv_held;
   claim_sel_old := claim_sel;
   for l: lun_t do
@@ -547,6 +565,11 @@ begin
     case EV_LEV:
       busy[s2.lun] := false;
       cmd[s2.tag].st := C_DONE;
+      if mv[s2.tag] = MV_SRC then
+        mv[s2.tag] := MV_DECODE;
+      elsif mv[s2.tag] = MV_RCV then
+        mv[s2.tag] := MV_DECIDED;
+      end;
       if is_write(s2.op.kind) then
         hz_leave(st, s2.op.kind, s2.op.row);
         st.wflight := st.wflight - 1;
@@ -590,6 +613,11 @@ begin
         check_drop(s2.lun, s2.tag);
         cmd[s2.tag].st := C_DONE;
         drop_sel[s2.lun] := false;
+      elsif s2.rr then
+        assert mv[s2.tag] = MV_RCV & cmd[s2.tag].lun = s2.lun "recovery read of no recovering move";
+        assert inseq[s2.lun] = NCMD "second operation on a busy LUN";
+        cmd[s2.tag].st := C_SEQ;
+        inseq[s2.lun] := s2.tag;
       else
         check_dispatch(s2.lun, s2.tag);
         cmd[s2.tag].st := C_SEQ;
@@ -599,7 +627,11 @@ begin
         -- done above
       elsif s2.rc then
         -- taken from the recovery table at the pick
-        mdone[s2.lun] := mdone[s2.lun] + 1;
+        if !RELEASE_AT_DECISION then
+          mdone[s2.lun] := mdone[s2.lun] + 1;
+        end;
+      elsif s2.rr then
+        -- touches no list
       elsif s2.wr then
         assert st.wh = s2.tag "write head moved under a dispatch";
         if s2.ab then
@@ -723,7 +755,7 @@ begin
     else
       ns1.st := ram_rd;
     end;
-    if s1.ev = EV_DISP & !s1.rc then
+    if s1.ev = EV_DISP & !s1.rc & !s1.rr then
       if s1.wr then
         ns1.tag := ns1.st.wh;
       else
@@ -744,7 +776,8 @@ begin
   sel := NLUN;
   for l: lun_t do
     if sel = NLUN & !rst_on & !in_flight(l)
-       & ((!busy_old[l] & (rdy_rd_old[l] | wgo_old[l] | rcv_ready(rcv_old[l], rcv_held_old[l])))
+       & ((!busy_old[l] & (rdy_rd_old[l] | wgo_old[l] | rcv_ready(rcv_old[l], rcv_held_old[l])
+                             | rr_old[l].v))
           | rot_ok_old[l]) then
       sel := l;
     end;
@@ -779,6 +812,7 @@ begin
     n0.ev := EV_DISP;
     n0.lun := dsel;
     n0.rc := false;
+    n0.rr := false;
     n0.rot := false;
     n0.ab := true;
     n0.wr := !dread;
@@ -789,15 +823,21 @@ begin
     n0.v := true;
     n0.ev := EV_DISP;
     n0.lun := dl;
-    n0.rot := rot_ok_old[dl] & !(!busy_old[dl] & (rcv_ready(rcv_old[dl], rcv_held_old[dl])
+    n0.rot := rot_ok_old[dl] & !(!busy_old[dl] & (rcv_ready(rcv_old[dl], rcv_held_old[dl]) | rr_old[dl].v
                                                 | (wgo_old[dl] & aged_old[dl])));
-    n0.rc := !n0.rot & rcv_ready(rcv_old[dl], rcv_held_old[dl]);
-    n0.wr := !n0.rot & !n0.rc & (!rdy_rd_old[dl] | (wgo_old[dl] & aged_old[dl]));
+    -- rr's reads of a LUN go ahead of its move source read
+    n0.rr := !n0.rot & rr_old[dl].v;
+    n0.rc := !n0.rot & !n0.rr & rcv_ready(rcv_old[dl], rcv_held_old[dl]);
+    n0.wr := !n0.rot & !n0.rr & !n0.rc & (!rdy_rd_old[dl] | (wgo_old[dl] & aged_old[dl]));
     if !n0.rot then
       busy[dl] := true;
     end;
     if n0.rot then
       -- the list moves in stage 2
+    elsif n0.rr then
+      n0.tag := rr_old[dl].tag;
+      undefine rr[dl];
+      rr[dl].v := false;
     elsif n0.rc then
       n0.tag := rcv_old[dl].tag;
       undefine rcv[dl];
@@ -821,6 +861,9 @@ begin
     cmd[nfetched].kind := tk;
     cmd[nfetched].lun := tl;
     cmd[nfetched].row := tr;
+    if tk = K_MOVE then
+      mv[nfetched] := MV_SRC;
+    end;
     nfetched := nfetched + 1;
   end;
   if n0.v then
@@ -866,7 +909,7 @@ ruleset age: boolean do
   rule "cycle"
     s1.v | s2.v | levn > 0
     | exists l: lun_t do (!rst_on & !busy[l] & (rdy_rd[l] | (rdy_wr[l] & !move_wait(l))
-                                                | rcv_ready(rcv[l], rcv_held[l])))
+                                                | rcv_ready(rcv[l], rcv_held[l]) | rr[l].v))
                          | (!rst_on & rot_ok[l]) | claim_wanted(rcv[l], claim_sel[l]) | drop_ready(l) end
   ==>
   begin
@@ -902,6 +945,40 @@ ruleset t: tag_t do
   end;
 end;
 
+-- rr decodes the source page once its read has ended. A failing codeword
+-- takes one recovery read of the page, and the move is decided when that
+-- read ends. rr runs one context per LUN.
+
+ruleset t: tag_t; fail: boolean do
+  rule "move source decoded"
+    mv[t] = MV_DECODE & (!fail | !rr[cmd[t].lun].v)
+  ==>
+  begin
+    if fail then
+      rr[cmd[t].lun].v := true;
+      rr[cmd[t].lun].tag := t;
+      mv[t] := MV_RCV;
+    else
+      mv[t] := MV_DECIDED;
+    end;
+  end;
+end;
+
+-- mnf_sched_move gives the counts of a LUN back in fetch order
+
+ruleset t: tag_t do
+  rule "move count given back"
+    mv[t] = MV_DECIDED
+    & forall u: tag_t do !(mv[u] != MV_NONE & u < t & cmd[u].lun = cmd[t].lun) end
+  ==>
+  begin
+    mv[t] := MV_NONE;
+    if RELEASE_AT_DECISION then
+      mdone[cmd[t].lun] := mdone[cmd[t].lun] + 1;
+    end;
+  end;
+end;
+
 -- Channel reset. seq goes on answering the operations it holds, as
 -- ABORTED in the design, which makes no difference here. The reset ends
 -- once no list head of the older epoch is left, no dispatch, drop or such
@@ -930,7 +1007,10 @@ ruleset l: lun_t do
   begin
     check_drop(l, rcv[l].tag);
     cmd[rcv[l].tag].st := C_DONE;
-    mdone[l] := mdone[l] + 1;
+    mv[rcv[l].tag] := MV_DECIDED;
+    if !RELEASE_AT_DECISION then
+      mdone[l] := mdone[l] + 1;
+    end;
     undefine rcv[l];
     rcv[l].v := false;
     rcv_held[l] := false;
@@ -946,8 +1026,24 @@ ruleset t: tag_t do
     slot_wait[t] := false;
     undefine move_mark[t];
     undefine move_seq[t];
-    mdone[cmd[t].lun] := mdone[cmd[t].lun] + 1;
+    mv[t] := MV_DECIDED;
+    if !RELEASE_AT_DECISION then
+      mdone[cmd[t].lun] := mdone[cmd[t].lun] + 1;
+    end;
     cmd[t].st := C_DONE;
+  end;
+end;
+
+-- A recovery read not yet sent is dropped, and rr gives the move up
+
+ruleset l: lun_t do
+  rule "move recovery read dropped"
+    rst_on & rr[l].v
+  ==>
+  begin
+    mv[rr[l].tag] := MV_DECIDED;
+    undefine rr[l];
+    rr[l].v := false;
   end;
 end;
 
@@ -955,7 +1051,8 @@ rule "channel reset ends"
   rst_on
   & !(s1.v & (s1.ev = EV_DISP | (s1.ev = EV_TOK & s1.ep != epoch)))
   & !(s2.v & (s2.ev = EV_DISP | (s2.ev = EV_TOK & s2.ep != epoch)))
-  & forall l: lun_t do !(rd_ne[l] & rd_ep[l] != epoch) & !(wr_ne[l] & wr_ep[l] != epoch) & !rcv[l].v end
+  & forall l: lun_t do !(rd_ne[l] & rd_ep[l] != epoch) & !(wr_ne[l] & wr_ep[l] != epoch) & !rcv[l].v
+                       & !rr[l].v end
   & forall t: tag_t do !(slot_wait[t] & op[t].ep != epoch) end
 ==>
 begin
@@ -1011,6 +1108,8 @@ begin
     undefine rcv[l];
     rcv[l].v := false;
     rcv_held[l] := false;
+    undefine rr[l];
+    rr[l].v := false;
     claim_sel[l] := false;
     rd_ne[l] := false;
     rd_ep[l] := false;
@@ -1032,6 +1131,7 @@ begin
     undefine cmd[t];
     cmd[t].st := C_FREE;
     slot_wait[t] := false;
+    mv[t] := MV_NONE;
     undefine move_mark[t];
     undefine move_seq[t];
   end;
@@ -1049,7 +1149,7 @@ end;
 
 rule "finished"
   nfetched = NCMD & levn = 0 & !s1.v & !s2.v & !rst_on
-  & forall t: tag_t do cmd[t].st = C_DONE end
+  & forall t: tag_t do cmd[t].st = C_DONE & mv[t] = MV_NONE end
 ==>
 begin
   init();

@@ -1053,7 +1053,7 @@ ahead of the reads fetched after it. Its write counts do not wrap, because it
 restarts from reset after every three or four commands, so the compares of
 the marks are proved on their own (see `Ordering`_). It leaves out staging,
 groups, barriers, claims competing with dispatches on other channels,
-recovery reads from rr and the round-robin order (the lowest ready LUN goes
+recovery reads from rr other than those of a move and the round-robin order (the lowest ready LUN goes
 first). A fourth command kind is the source read of a move. It is fetched in
 order like the others and takes its LUN's counts as marks in its stage 2.
 Slots are granted in fetch order in any later cycle, and the read then sits
@@ -1061,12 +1061,19 @@ in a one-entry recovery table of its LUN. A claim event looks up its hold,
 and it is picked ahead of the LUN's lists once looked up and not held, so
 the read-after-program check covers it. With the held flag of the table
 forced low the model finds a move read that passes an earlier program of
-its page. The model counts moves fetched and source reads sent or cut per
-LUN, and a write head waits while the count at its fetch is ahead of the
-reads. Every write dispatch checks that no move of its LUN fetched before it
-still has its source read queued. The constant ``MOVE_MARKS_AT_FETCH`` set
-to false makes the source read take its marks at the grant, as the design
-did before the move wait.
+its page. Once the source read has ended, rr may ask for one recovery read
+of the source page, which waits in a one-entry table of its LUN, goes ahead
+of the move source reads and is never held. The move is decided when that
+read ends, or at once when no recovery is needed, and a recovery read still
+waiting at a channel reset gives the move up. The model counts moves
+fetched and moves decided per LUN, the latter given back in fetch order,
+and a write head waits while the count at its fetch is ahead of the decided
+ones. Every write dispatch checks that no move of its LUN fetched before it
+is still undecided. The constant ``MOVE_MARKS_AT_FETCH`` set to false makes
+the source read take its marks at the grant, as the design did before the
+move wait, and ``RELEASE_AT_DECISION`` set to false gives the count back
+when the source read is sent, as the design did before the recovery reads
+were waited for.
 The channel reset is in the model as the epoch bits of the RTL. It may start
 once per run in any cycle in which a command is queued, and from then on the
 lowest LUN with a list head of the old epoch is picked for a drop, a write
@@ -1075,9 +1082,9 @@ in stage 0, runs through the same stages, and leaves its hazard entry in
 stage 2. The reset ends once no list head, drop or token of the old epoch is
 left, and the model checks then that no command fetched before the reset is
 still queued, and at each drop that the command was queued and fetched
-before the reset. With the move wait in it, ``make model`` explored
-30,806,803 states in 280 s with eight threads and found no error (see
-`Runs`_). Its limit is 900 s a model, which a loaded machine may exceed.
+before the reset. With the wait for the decided move in it, ``make model``
+explored 55,069,639 states in 401 s with eight threads and found no error
+(see `Runs`_). Its limit is 900 s a model, which a loaded machine may exceed.
 The staging slots, program groups and the suspend rules (minimum time,
 counts) were added to the RTL after the model was run and are not in it.
 The rotation of a held read head is in it. Each row counts its reads and
@@ -1142,15 +1149,18 @@ shared machine whose load changed the time between runs:
 Model                                States     Time
 ==================================== ========== ===========
 LUN protocol                         4,546,691  19 s
-pipeline, two LUNs, three commands   30,817,123 238 s
+pipeline, two LUNs, three commands   55,069,639 401 s
 pipeline, one LUN, four commands     3,647,378  77 s
 units                                64,220     2 s
 ==================================== ========== ===========
 
 The LUN protocol, two-LUN pipeline and units rows are one run of ``make
-model`` (4 min 49 s in all, no error in any model), with the copy-back hold
-in the LUN protocol model, and the move wait, the marks at fetch and the
-rotation of a held read head in the pipeline model. ``make model`` runs
+model`` (7 min 33 s in all, no error in any model), with the copy-back hold
+in the LUN protocol model, and the move wait up to the decision, the
+recovery read of a move, the marks at fetch and the rotation of a held read
+head in the pipeline model. The LUN protocol model has no move wait, so the
+copy-back rule of `Writes after a move`_ is argued there and not model
+checked. ``make model`` runs
 rumur's default of eight threads. The pipeline model with two LUNs and four
 commands ran past five minutes and 25 million states, so it is not used. The
 run with one LUN and four commands is from before the move read was added to

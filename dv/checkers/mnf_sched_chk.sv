@@ -540,6 +540,10 @@ module mnf_sched_move_chk #(
     input logic [`MNF_LUN_W-1:0] slot_lun0,
     input logic [`MNF_LUN_W-1:0] slot_lun1,
     input logic [           1:0] slot_valid,
+    // slot flags, shown at the end of a run
+    input logic [          19:0] slot_flags,
+    input logic [ `MNF_NLUN-1:0] lun_wait,
+    input logic [ `MNF_NLUN-1:0] lun_hold,
     input logic                  row_valid,
     input logic [`MNF_LUN_W-1:0] row_lun,
     input logic [   MOVES_W-1:0] row_open
@@ -688,6 +692,44 @@ module mnf_sched_move_chk #(
   end
   /* verilator lint_on BLKSEQ */
 
+  // Moves left holding a count, for a run that ends in a hang, and at the
+  // cycle given by +move_dump_at
+  longint cycles = 0;
+  longint dump_at = -1;
+
+  initial void'($value$plusargs("move_dump_at=%d", dump_at));
+
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles == dump_at) show_moves();
+  end
+
+  final show_moves();
+
+  function automatic void show_moves();
+    $display("%m: moves at cycle %0d", cycles);
+    for (int l = 0; l < `MNF_NLUN; l++)
+      if (lun_wait[l] || lun_hold[l] || open[l] != 0)
+        $display("%m: LUN %0d write head waits for a move %0b, copy-back hold %0b, %0d moves undecided", l,
+                 lun_wait[l], lun_hold[l], open[l]);
+    for (int e = 0; e < 2; e++)
+      if (slot_valid[e])
+        $display("%m: slot %0d tag %0d source LUN %0d, read wait %0b run %0b done %0b, verdict %0b, released %0b, copy-back %0b, recovering %0b, doomed %0b%0b, staged %0b",
+                 e, slot_tag[e], slot_lun[e], slot_flags[e], slot_flags[2+e], slot_flags[4+e], slot_flags[6+e],
+                 slot_flags[8+e], slot_flags[10+e], slot_flags[12+e], slot_flags[14+e], slot_flags[16+e],
+                 slot_flags[18+e]);
+    for (int t = 0; t < NTAG; t++)
+      if (pending[t])
+        $display("%m: move tag %0d of LUN %0d still holds its count (source read sent %0b ended %0b ok %0b, first verdict %0b, final verdict %0b, given up %0b, %0d older moves of the LUN)",
+                 t, pending_lun[t], read_sent[t], read_end[t], read_ok[t], recovering[t], final_verdict[t],
+                 given_up[t], order_position(t));
+  endfunction
+
+  function automatic int order_position(int t);
+    foreach (order[pending_lun[t]][i]) if (order[pending_lun[t]][i] == t) return i;
+    return -1;
+  endfunction
+
 endmodule
 
 bind mnf_sched mnf_sched_move_chk u_mnf_sched_move_chk (
@@ -714,6 +756,20 @@ bind mnf_sched mnf_sched_move_chk u_mnf_sched_move_chk (
     .slot_lun0    (move_release_lun0),
     .slot_lun1    (move_release_lun1),
     .slot_valid   (u_move.valid_reg),
+    .slot_flags   ({
+      u_move.staged_reg,
+      u_move.doom_dst_reg,
+      u_move.doom_src_reg,
+      u_move.recover_reg,
+      u_move.copyback_reg,
+      u_move.released_reg,
+      u_move.verdict_reg,
+      u_move.read_done_reg,
+      u_move.read_run_reg,
+      u_move.read_wait_reg
+    }),
+    .lun_wait     (lun_move_wait),
+    .lun_hold     (move_hold),
     .row_valid    (u_pipe.s2_valid_reg),
     .row_lun      (u_pipe.s2_lun_reg),
     .row_open     (u_pipe.s2_moves_open)
