@@ -707,7 +707,6 @@ module mnf_sched_move_chk #(
   final show_moves();
 
   function automatic void show_moves();
-    $display("%m: moves at cycle %0d", cycles);
     for (int l = 0; l < `MNF_NLUN; l++)
       if (lun_wait[l] || lun_hold[l] || open[l] != 0)
         $display("%m: LUN %0d write head waits for a move %0b, copy-back hold %0b, %0d moves undecided", l,
@@ -773,4 +772,70 @@ bind mnf_sched mnf_sched_move_chk u_mnf_sched_move_chk (
     .row_valid    (u_pipe.s2_valid_reg),
     .row_lun      (u_pipe.s2_lun_reg),
     .row_open     (u_pipe.s2_moves_open)
+);
+
+// Open groups of reads and erases. seq holds a member that goes with LAST
+// clear until the next member of its LUN arrives, so when seq takes one,
+// that member must already be queued behind it or the LUN's group must still
+// be open in sched, which then sends it. Programs are left out, because a
+// staged member waits in sched for the next one's job instead.
+module mnf_sched_group_chk (
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           lop_push,
+    input logic [          `MNF_CH_W-1:0] lop_push_ch,
+    input logic [         `MNF_LOP_W-1:0] lop_push_data,
+    input logic [           `MNF_NCH-1:0] lop_valid,
+    input logic [           `MNF_NCH-1:0] lop_ready,
+    input logic [`MNF_NCH*`MNF_LOP_W-1:0] lop_data,
+    input logic [          `MNF_NLUN-1:0] lun_grp
+);
+
+  localparam int LUN_CH_W = `MNF_LUN_W - `MNF_CH_W;
+
+  // LUN within the channel of every operation queued for seq
+  int queued[`MNF_NCH][$];
+
+  function automatic int local_lun(logic [`MNF_LOP_W-1:0] op);
+    return int'(op[`MNF_LOP_TGT]) * 2 + int'(op[`MNF_LOP_LUNSEL]);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < `MNF_NCH; c++) queued[c].delete();
+    end else begin
+      for (int c = 0; c < `MNF_NCH; c++) begin
+        if (lop_valid[c] && lop_ready[c]) begin
+          logic [`MNF_LOP_W-1:0] op;
+          int lun;
+          bit behind;
+          op = lop_data[c*`MNF_LOP_W+:`MNF_LOP_W];
+          lun = local_lun(op);
+          if (queued[c].size() > 0) void'(queued[c].pop_front());
+          behind = lop_push && (int'(lop_push_ch) == c) && (local_lun(lop_push_data) == lun);
+          foreach (queued[c][i]) if (queued[c][i] == lun) behind = 1'b1;
+          if (!op[`MNF_LOP_LAST] && ((op[`MNF_LOP_OP] == `MNF_LOPC_READ) || (op[`MNF_LOP_OP] == `MNF_LOPC_ERASE))) begin
+            a_group_member_follows :
+            assert (behind || lun_grp[c*(1<<LUN_CH_W)+lun])
+            else $error("channel %0d LUN %0d: seq takes tag %0d (op %0d) with LAST clear, but no later member is queued or due",
+                        c, lun, op[`MNF_LOP_TAG], op[`MNF_LOP_OP]);
+          end
+        end
+      end
+      if (lop_push) queued[lop_push_ch].push_back(local_lun(lop_push_data));
+    end
+  end
+
+endmodule
+
+bind mnf_sched mnf_sched_group_chk u_mnf_sched_group_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .lop_push     (lop_push),
+    .lop_push_ch  (lop_push_ch),
+    .lop_push_data(lop_push_data),
+    .lop_valid    (lop_valid),
+    .lop_ready    (lop_ready),
+    .lop_data     (lop_data),
+    .lun_grp      (lun_grp)
 );

@@ -390,6 +390,7 @@ module mnf_sched (
 
   wire [`MNF_LOP_W-1:0] lop_head[0:NCH-1];
   wire [`MNF_LOP_W-1:0] copyback_mask = {{(`MNF_LOP_W - 1) {1'b0}}, 1'b1} << `MNF_LOP_COPYBACK;
+  wire [`MNF_LOP_W-1:0] last_mask = {{(`MNF_LOP_W - 1) {1'b0}}, 1'b1} << `MNF_LOP_LAST;
 
   generate
     for (gc = 0; gc < NCH; gc = gc + 1) begin : g_lop
@@ -422,8 +423,15 @@ module mnf_sched (
         else if (lop_valid[gc] && lop_ready[gc] && (strip_reg != 3'd0)) strip_reg <= strip_reg - 3'd1;
       end
 
-      assign lop_data[gc*`MNF_LOP_W+:`MNF_LOP_W] = lop_head[gc] &
-                                                  ~((strip_reg != 3'd0) ? copyback_mask : {`MNF_LOP_W{1'b0}});
+      // Queued reads and erases also go with LAST set. The reset drops the
+      // next member of their group from its list, and seq would wait for it
+      // with the LUN open for good.
+      wire strip = (strip_reg != 3'd0);
+      wire [3:0] head_op = lop_head[gc][`MNF_LOP_OP];
+      wire alone = strip && ((head_op == `MNF_LOPC_READ) || (head_op == `MNF_LOPC_ERASE));
+
+      assign lop_data[gc*`MNF_LOP_W+:`MNF_LOP_W] = (lop_head[gc] & ~(strip ? copyback_mask : {`MNF_LOP_W{1'b0}})) |
+                                                  (alone ? last_mask : {`MNF_LOP_W{1'b0}});
     end
   endgenerate
 
