@@ -909,7 +909,10 @@ Relocation section of the units describes.
 
 A move whose destination is the same LUN and plane as its source (row bits
 9:8 equal) uses copy-back, provided its destination program is at the head
-of the LUN's write list when the source read is dispatched. Both LUN
+of the LUN's write list when the source read is dispatched and the other
+relocation slot holds no older move of the same source LUN that is still
+undecided. Such a move's program would wait for the older move, and the
+copy-back hold would keep that move's ladder and soft reads off the LUN. Both LUN
 operations then carry ``COPYBACK`` (bit 105, which is bit 0 of ``FADDR``,
 a field that neither a move's read nor a program uses). The source read is
 confirmed with 35h instead of 30h, and its data always comes out behind

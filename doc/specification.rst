@@ -451,14 +451,17 @@ the context is still posted only after the regeneration has completed.
 MOVE gaps
 ---------
 
-A program or erase of a move's source LUN fetched after the MOVE waits only
-until the move's source read has gone to seq, not until its source data is
-decided. When the source page needs the retry ladder, an ERASE of its block
-posted behind the MOVE can reach the die between the source read and the
-ladder reads, and the move ends UNCORR on exactly the weak codewords, so the
-page is lost (``ord2_recovery_erase``, seed 986, on the known-failures list).
-Garbage collection that posts MOVEs and then the ERASE of their block must
-therefore wait for the MOVEs' completions until this is mended.
+A program or erase of a move's source LUN fetched after the MOVE waits
+until the move's source data is decided, that is until rr's final verdict
+after any ladder, soft or rebuild step of the source page, or until the
+move is given up at a failed read or a channel reset. An ERASE that garbage
+collection posts behind the MOVEs of its block therefore no longer reaches
+the die before their ladder reads (``ord2_recovery_erase``, seed 986,
+passes). The price is that a move does not use copy-back while the other
+relocation slot holds an older move of its source LUN that is still
+undecided. Its program would wait for that move, and the copy-back hold
+would keep the older move's ladder and soft reads off the LUN, so it goes
+with 00h-30h and 80h-10h instead.
 
 The source read of a move waits in sched's recovery entries for earlier
 programs of its page, but ``move_src_after_program`` (seed 511) passed also on

@@ -93,7 +93,14 @@ staging                          a program is staged only for a LUN with
                                  the previous ``std`` is back
 list order                       reads, writes (programs and erases) and other
                                  commands of a LUN are issued in fetch order
-                                 within their list
+                                 within their list. The one exception is a
+                                 read that passes an older read held after
+                                 it was fetched, because the read list moves
+                                 a held head to its tail. The check takes the
+                                 older read as held while a write of its
+                                 block and an earlier write are pending, or
+                                 an earlier write without a hazard entry, and
+                                 counts the passes
 read holds                       a read goes only after the final event of
                                  every earlier program of its row and earlier
                                  erase of its block on its LUN

@@ -639,6 +639,19 @@ or the member held in its slot is marked for a flush. A read or erase group
 open at seq is closed by seq's own abort, and the drop clears the LUN's
 group flag.
 
+The up to four LUN operations in a channel's queue to seq when the reset
+starts are not dropped. seq takes them once the reset is over, and the
+reads and erases among them go with ``LAST`` set whatever they were pushed
+with. A member pushed with ``LAST`` clear would otherwise reach seq after
+its next member had been dropped from the list, and seq would keep the LUN
+open for a member that never comes. For example, with the first member of
+a read group on rows 0x02202 and 0x02302 of LUN 96 in the queue and the
+second at the head of the read list, the reset drops the second, and the
+first goes to the die after the reset as a single-plane read. The bound
+checker's ``a_group_member_follows`` asserts that seq takes a read or erase
+with ``LAST`` clear only while a later member of its LUN is queued behind
+it or the LUN's group is still open in sched.
+
 ``ch_reset_done`` is raised from the second cycle of the request once no
 staging job of the channel is outstanding at buf, no event that sends a LUN
 operation or staging job of the channel is in the pipeline, no list head of
