@@ -1096,8 +1096,8 @@ stage 2. The reset ends once no list head, drop or token of the old epoch is
 left, and the model checks then that no command fetched before the reset is
 still queued, and at each drop that the command was queued and fetched
 before the reset. With the wait for the decided move in it, ``make model``
-explored 55,069,639 states in 401 s with eight threads and found no error
-(see `Runs`_). Its limit is 900 s a model, which a loaded machine may exceed.
+explored 55,069,639 states with eight threads and found no error (see
+`Runs`_). Its limit is 900 s a model, which a loaded machine may exceed.
 The staging slots, program groups and the suspend rules (minimum time,
 counts) were added to the RTL after the model was run and are not in it.
 The rotation of a held read head is in it. Each row counts its reads and
@@ -1161,21 +1161,28 @@ shared machine whose load changed the time between runs:
 ==================================== ========== ===========
 Model                                States     Time
 ==================================== ========== ===========
-LUN protocol                         4,546,691  19 s
-pipeline, two LUNs, three commands   55,069,639 401 s
+LUN protocol                         4,546,691  37 s
+pipeline, two LUNs, three commands   55,069,639 822 s
 pipeline, one LUN, four commands     3,647,378  77 s
-units                                64,220     2 s
+units                                64,220     4 s
 ==================================== ========== ===========
 
-The LUN protocol, two-LUN pipeline and units rows are one run of ``make
-model`` (7 min 33 s in all, no error in any model), with the copy-back hold
-in the LUN protocol model, and the move wait up to the decision, the
-recovery read of a move, the marks at fetch and the rotation of a held read
-head in the pipeline model. The LUN protocol model has no move wait, so the
-copy-back rule of `Writes after a move`_ is argued there and not model
-checked. ``make model`` runs
-rumur's default of eight threads. The pipeline model with two LUNs and four
-commands ran past five minutes and 25 million states, so it is not used. The
+The LUN protocol, two-LUN pipeline and units rows come from the last run,
+with the copy-back hold in the LUN protocol model, and the move wait up to
+the decision, the recovery read of a move, the marks at fetch and the
+rotation of a held read head in the pipeline model. On a machine loaded
+about twice over, ``make model`` stopped the pipeline model at its 900 s
+limit with 54.6 million states explored and no error, so that run failed.
+The pipeline binary it had built was then run alone without the limit and
+explored all 55,069,639 states in 822 s with no error, the same count as an
+earlier run of the same model that took 401 s, and the units model was
+built and run after it. The LUN protocol row is from the ``make model``
+run. No model reported an error. The LUN protocol model has no move wait,
+so the copy-back rule of `Writes after a move`_ is argued there and not
+model checked. Multi-plane groups and the queue to seq are in no model, so
+the ``LAST`` rule of `Channel soft reset`_ is covered only by the bound
+checker and the tests. ``make model`` runs rumur's default of eight
+threads. The pipeline model with two LUNs and four commands ran past five minutes and 25 million states, so it is not used. The
 run with one LUN and four commands is from before the move read was added to
 the model and was not repeated.
 
