@@ -481,6 +481,18 @@ copy-back program, because a held LUN with nothing in seq counts as idle for
 the barrier. Whether the die keeps its page register across such a command
 is not checked by any test.
 
+Group member at the head of the queue at a reset
+------------------------------------------------
+
+A read or erase group member that waits at the head of a channel's queue to
+seq, already refused by seq, when a reset of the channel starts goes to seq
+after the reset with ``LAST`` clear, while the reset drops the group's next
+member from its list. seq then keeps the LUN open for good, and a later
+MODE_SWITCH of the channel waits behind it. Members further back in the
+queue go with ``LAST`` set and are safe (``ver_reset_random``, seed 816).
+This case was found by reasoning and no test reaches it. The bound checker's
+``a_group_member_follows`` stops a run at the take of such a member.
+
 PROG_PARITY wait
 ----------------
 

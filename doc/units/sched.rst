@@ -647,10 +647,17 @@ its next member had been dropped from the list, and seq would keep the LUN
 open for a member that never comes. For example, with the first member of
 a read group on rows 0x02202 and 0x02302 of LUN 96 in the queue and the
 second at the head of the read list, the reset drops the second, and the
-first goes to the die after the reset as a single-plane read. The bound
-checker's ``a_group_member_follows`` asserts that seq takes a read or erase
-with ``LAST`` clear only while a later member of its LUN is queued behind
-it or the LUN's group is still open in sched.
+first goes to the die after the reset as a single-plane read.
+
+The head of the queue is the exception. If seq has already seen it and not
+taken it when the reset starts, it keeps its word until taken, because the
+stream to seq must hold (``a_lop_hold`` of the seq checker). Such a head
+with ``LAST`` clear still opens a group that never closes, which is listed
+in the specification's known issues. The bound checker's
+``a_group_member_follows`` asserts that seq takes a read or erase with
+``LAST`` clear only while a later member of its LUN is queued behind it or
+the LUN's group is still open in sched, so that case stops a test at the
+take instead of at its watchdog.
 
 ``ch_reset_done`` is raised from the second cycle of the request once no
 staging job of the channel is outstanding at buf, no event that sends a LUN

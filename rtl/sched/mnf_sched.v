@@ -425,10 +425,18 @@ module mnf_sched (
 
       // Queued reads and erases also go with LAST set. The reset drops the
       // next member of their group from its list, and seq would wait for it
-      // with the LUN open for good.
+      // with the LUN open for good. A head that seq has already seen and
+      // refused keeps its word, because the stream must hold until taken.
+      reg shown_reg;
       wire strip = (strip_reg != 3'd0);
       wire [3:0] head_op = lop_head[gc][`MNF_LOP_OP];
-      wire alone = strip && ((head_op == `MNF_LOPC_READ) || (head_op == `MNF_LOPC_ERASE));
+      wire alone = strip && !shown_reg && ((head_op == `MNF_LOPC_READ) || (head_op == `MNF_LOPC_ERASE));
+
+      always @(posedge clk) begin
+        if (!rst_n) shown_reg <= 1'b0;
+        else if (lop_valid[gc] && lop_ready[gc]) shown_reg <= 1'b0;
+        else if (lop_valid[gc] && !alone) shown_reg <= 1'b1;
+      end
 
       assign lop_data[gc*`MNF_LOP_W+:`MNF_LOP_W] = (lop_head[gc] & ~(strip ? copyback_mask : {`MNF_LOP_W{1'b0}})) |
                                                   (alone ? last_mask : {`MNF_LOP_W{1'b0}});

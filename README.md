@@ -230,6 +230,7 @@ under the same title.
 | global_reset runs in SDR | dies stay in NV-DDR3 across FFh, so `chan_global_reset_ddr` power cycles them for the NV-DDR3 variant |
 | REGEN_PARITY | a regeneration may be posted once its member programs are fetched, and new users of the context only after it completes |
 | MOVE gaps | copy-back covers one LUN and plane only and is not used behind an older undecided move of the same source LUN, and a barrier of another LUN may run between a copy-back read and its program |
+| Group member at the head of the queue at a reset | a refused read or erase member at the head of a channel's queue to seq keeps `LAST` clear through a reset that drops its next member, and the LUN stays open (found by reasoning, no test) |
 | PROG_PARITY wait | a parity page waiting for members holds its LUN and a stager slot |
 | Member count | a member cancelled by a channel reset leaves its context, and an empty context programs zeros |
 | Parity page aborted by a channel reset | firmware regenerates the parity, run by `rst_parity_regen` |
