@@ -453,14 +453,17 @@ the context is still posted only after the regeneration has completed.
 MOVE gaps
 ---------
 
-A program or erase of a move's source LUN fetched after the MOVE waits only
-until the move's source read has gone to seq, not until its source data is
-decided. When the source page needs the retry ladder, an ERASE of its block
-posted behind the MOVE can reach the die between the source read and the
-ladder reads, and the move ends UNCORR on exactly the weak codewords, so the
-page is lost (``ord2_recovery_erase``, seed 986, on the known-failures list).
-Garbage collection that posts MOVEs and then the ERASE of their block must
-therefore wait for the MOVEs' completions until this is mended.
+A program or erase of a move's source LUN fetched after the MOVE waits
+until the move's source data is decided, that is until rr's final verdict
+after any ladder, soft or rebuild step of the source page, or until the
+move is given up at a failed read or a channel reset. An ERASE that garbage
+collection posts behind the MOVEs of its block therefore no longer reaches
+the die before their ladder reads (``ord2_recovery_erase``, seed 986,
+passes). The price is that a move does not use copy-back while the other
+relocation slot holds an older move of its source LUN that is still
+undecided. Its program would wait for that move, and the copy-back hold
+would keep the older move's ladder and soft reads off the LUN, so it goes
+with 00h-30h and 80h-10h instead.
 
 The source read of a move waits in sched's recovery entries for earlier
 programs of its page, but ``move_src_after_program`` (seed 511) passed also on
@@ -479,6 +482,18 @@ channel MODE_SWITCH) can still run between the copy-back read and the
 copy-back program, because a held LUN with nothing in seq counts as idle for
 the barrier. Whether the die keeps its page register across such a command
 is not checked by any test.
+
+Group member at the head of the queue at a reset
+------------------------------------------------
+
+A read or erase group member that waits at the head of a channel's queue to
+seq, already refused by seq, when a reset of the channel starts goes to seq
+after the reset with ``LAST`` clear, while the reset drops the group's next
+member from its list. seq then keeps the LUN open for good, and a later
+MODE_SWITCH of the channel waits behind it. Members further back in the
+queue go with ``LAST`` set and are safe (``ver_reset_random``, seed 816).
+This case was found by reasoning and no test reaches it. The bound checker's
+``a_group_member_follows`` stops a run at the take of such a member.
 
 PROG_PARITY wait
 ----------------

@@ -198,7 +198,7 @@ empty, write head is a program, write head aged, other head is a barrier and
 its scope, claim wanted, pair wait, last operation sent was a plain host read (chain),
 cache read sequence open, last operation sent was a cache page, write list
 holds two or more, and read head may rotate. Three 12-bit counts per LUN serve the move wait: MOVEs
-fetched with the LUN as source, their source reads done, and the moves mark
+fetched with the LUN as source, those of them decided, and the moves mark
 of the write head. The suspend module keeps, per LUN, the suspend
 state, the suspend count of the running operation, its tag, a write running
 flag, a flag that the running write is a cache page, a flag that the final
@@ -639,6 +639,26 @@ or the member held in its slot is marked for a flush. A read or erase group
 open at seq is closed by seq's own abort, and the drop clears the LUN's
 group flag.
 
+The up to four LUN operations in a channel's queue to seq when the reset
+starts are not dropped. seq takes them once the reset is over, and the
+reads and erases among them go with ``LAST`` set whatever they were pushed
+with. A member pushed with ``LAST`` clear would otherwise reach seq after
+its next member had been dropped from the list, and seq would keep the LUN
+open for a member that never comes. For example, with the first member of
+a read group on rows 0x02202 and 0x02302 of LUN 96 in the queue and the
+second at the head of the read list, the reset drops the second, and the
+first goes to the die after the reset as a single-plane read.
+
+The head of the queue is the exception. If seq has already seen it and not
+taken it when the reset starts, it keeps its word until taken, because the
+stream to seq must hold (``a_lop_hold`` of the seq checker). Such a head
+with ``LAST`` clear still opens a group that never closes, which is listed
+in the specification's known issues. The bound checker's
+``a_group_member_follows`` asserts that seq takes a read or erase with
+``LAST`` clear only while a later member of its LUN is queued behind it or
+the LUN's group is still open in sched, so that case stops a test at the
+take instead of at its watchdog.
+
 ``ch_reset_done`` is raised from the second cycle of the request once no
 staging job of the channel is outstanding at buf, no event that sends a LUN
 operation or staging job of the channel is in the pipeline, no list head of
@@ -772,20 +792,29 @@ A MOVE reads its source page through the recovery table, not the read list,
 so the reads-first rule does not keep later writes of the source LUN behind
 it. Garbage collection posts the moves of a block's valid pages and then an
 ERASE of that block, and without a further rule the erase would reach the
-die before the source reads and the pages would be lost. So a program or
-erase fetched after a MOVE of its LUN waits until the move's source read has
-gone to seq, or has ended without going there because its move was aborted
-at a channel reset.
+die before the move has its data and the pages would be lost. So a program
+or erase fetched after a MOVE of its LUN waits until the move's source data
+is decided. That is the case once the source read has ended and rr's final
+verdict for the slot is in, which comes after every ladder, soft or rebuild
+step of the source codewords has ended. A move that is given up is decided
+too: its source read ended without ``DONE`` (so no verdict is awaited), it
+was cut before it left because the move was doomed at a channel reset, or
+it was dropped from the recovery table at a reset.
 
-We count per LUN the MOVEs fetched with it as source and the source reads
-that have gone or were cut. A write takes the fetched count as its moves
-mark, which travels with it in the link word and the write head fields like
-its other marks. The head waits while the done count is behind its mark
-(``lun_move_wait``). For this to name the right moves, the source reads of a
-LUN must end in fetch order. Slots are granted in fetch order, a slot whose
-two moves share a source LUN sends the older read first, and only one move
-source read of a LUN sits in the recovery table at a time, because the
-table keeps no order between entries. Drops at a channel reset do not wait.
+We count per LUN the MOVEs fetched with it as source and the moves whose
+source data is decided. A write takes the fetched count as its moves mark,
+which travels with it in the link word and the write head fields like its
+other marks. The head waits while the done count is behind its mark
+(``lun_move_wait``). For this to name the right moves, the counts of a LUN
+must come back in fetch order. ``mnf_sched_move`` decides per slot and
+gives a count back only when the other slot holds no older move of the same
+source LUN that still has its count, and slots are granted in fetch order,
+so every older move of the LUN has either given its count back or sits in
+the other slot. A move's own program goes only after its count is back. For
+example, with moves A and B of LUN 9 in the two slots, A fetched first, B
+decoding cleanly while A's codeword 1 goes through the ladder, B's count
+stays until A's final verdict and goes back in the cycle after A's. Drops at
+a channel reset do not wait.
 
 A write fetched after a move also never joins a multi-plane group started by
 a write fetched before it. sched compares the two moves marks and ends the
@@ -793,43 +822,50 @@ group where they differ.
 
 For example, MOVEs of rows 0x02200 and 0x02202 of LUN 84 are fetched, then an
 ERASE of block 0x022 of that LUN. The erase has mark 2. It waits at the head
-of the write list, holding its hazard entry, until both source reads have
-gone, and then goes once the second read's final event frees the LUN.
+of the write list, holding its hazard entry, until both moves are decided.
+If codeword 3 of row 0x02202 needs ladder level 2, the two offset reads of
+that row reach the die before the erase.
 
 The counts are 12 bits. A LUN has at most 34 moves outstanding, 32 waiting
 for a slot and two in the slots, so a mark is at most 34 ahead of the done
 count. A mark that the done count has passed counts as done. The compare
 only looks for marks up to the number of moves outstanding ahead, so it goes
-wrong only if more than 4,061 source reads of the LUN end while one write
+wrong only if more than 4,061 moves of the LUN are decided while one write
 stays listed.
 
 The bound checker ``mnf_sched_move_chk`` follows every move by tag from its
-fetch to the end of its source read. It asserts that a move gives its count
-back exactly once, when its read goes to seq, is cut before it left, or is
-dropped from the table at a reset (``a_move_count_once``), that no slot is
-freed while its move still holds a count (``a_move_count_released``), and
-that the open count of the LUN in stage 2 equals the number of its moves
-with the source read pending (``a_move_count_open``) and is at most 34
-(``a_move_count_bound``).
+fetch to its decision, with its own record of the source read, its final
+event, the verdicts on ``mvd``, the cut and the drop from the table. It
+asserts that a move gives its count back exactly once (``a_move_count_once``),
+only once decided (``a_move_release_decided``), after every older move of its
+source LUN (``a_move_release_order``) and at most three cycles after the
+oldest undecided move of the LUN is decided (``a_move_release_prompt``). It
+also asserts that no slot is freed while its move still holds a count
+(``a_move_count_released``), and that the open count of the LUN in stage 2
+equals the number of its undecided moves (``a_move_count_open``) and is at
+most 34 (``a_move_count_bound``).
 
 A write waits for the moves before it on top of the `Wait bound`_ of its
-list. The source read of a move M goes within
+list. A move M is decided within
 
-  T_move <= T_slot + T_wait(M) + T_disp
+  T_move <= T_slot + T_wait(M) + T_disp + T_src + T_rcv
 
-where T_slot is the time until M has a slot and T_wait(M) is the read bound
-above for a read fetched with M. T_slot covers the moves ahead of M in the
-slot queue, two at a time, each until its program has finished, and so
-includes their source reads, their decode and recovery, their staging and
-their tPROG.
+where T_slot is the time until M has a slot, T_wait(M) is the read bound
+above for a read fetched with M, T_src is the source read with its decode,
+and T_rcv is the recovery of its source codewords by rr (zero when all four
+pass the first decode). T_slot covers the moves ahead of M in the slot
+queue, two at a time, each until its program has finished, and so includes
+their source reads, their decode and recovery, their staging and their
+tPROG. T_rcv is bounded by rr's ladder, soft read and rebuild steps and by
+the reads of other rr contexts of the LUN, which rr picks ahead.
 
-The wait must not close a loop, and three rules keep it open:
+The wait must not close a loop, and four rules keep it open:
 
 * A source read takes its marks at the fetch of its MOVE. A MOVE token is
   taken only after a mark event on its source LUN has been through stage 2
   and copied that LUN's overflow-in and writes-fetched counts. Marks taken
   later, at the slot grant as before, count the writes fetched after the
-  move, which wait for the read, and the ERASE above would hold its own
+  move, which wait for the move, and the ERASE above would hold its own
   source read for good.
 * rr's reads of a LUN are picked ahead of a move source read of that LUN.
   A source read can be held by an earlier move program that waits for its
@@ -837,16 +873,30 @@ The wait must not close a loop, and three rules keep it open:
   A copy-back source read comes first all the same, because its program
   already heads the write list, so no write ahead of it is still queued.
 * A recovery read from rr is not held while the oldest pending write of its
-  LUN is a write head that waits for a move. Such a head waits for a source
-  read, the source read may wait for a slot, the slot for the verdict of an
-  older move, and that verdict for an rr context. rr runs one context per
-  LUN, and a context whose recovery read is held keeps it. A recovery read
-  of a move that holds a slot is not held at all, because its source read
-  went with no earlier write of its page pending.
+  LUN is a write head that waits for a move. Such a head waits for a move,
+  the move may wait for a slot, the slot for the verdict of an older move,
+  and that verdict for an rr context. rr runs one context per LUN, and a
+  context whose recovery read is held keeps it. A recovery read of a move
+  that holds a slot is not held at all, because its source read went with
+  no earlier write of its page pending.
+* A move does not use copy-back while the other slot holds an older move of
+  its source LUN that has not given its count back. Its program would wait
+  for that move, the copy-back hold would keep the LUN from everything but
+  the program, and the older move's ladder reads of that LUN would never
+  go. The move then reads with 00h-30h and programs with 80h-10h. Its own
+  count is no such wait, because the program needs its own verdict anyway,
+  and a first verdict with the fail bit set ends the hold.
 
-Note that a later write of the source LUN may still reach the die between
-the source read and a ladder or soft read that rr sends to recover one of
-its codewords. The wait ends at the source read.
+No write that waits for a move holds anything the move's decision needs.
+The decision needs the move's slot, its source read, an rr context, rr's
+regions and engines and, for the ladder and soft reads, a free source LUN.
+The waiting write is still listed, so it holds no slot, staging slot,
+channel unit or operation of the LUN in seq. Its hazard entry holds no rr
+read of the move, and the other rr reads of the LUN go as the third rule
+says. The copy-back hold is kept out by the fourth rule, and every other
+hold of the source LUN (an operation in seq, a group, a suspend, a cache
+read sequence, a barrier or the pair wait of the other LUN) ends without
+waiting for a move of that LUN.
 
 Recovery reads
 ==============
@@ -1023,7 +1073,7 @@ ahead of the reads fetched after it. Its write counts do not wrap, because it
 restarts from reset after every three or four commands, so the compares of
 the marks are proved on their own (see `Ordering`_). It leaves out staging,
 groups, barriers, claims competing with dispatches on other channels,
-recovery reads from rr and the round-robin order (the lowest ready LUN goes
+recovery reads from rr other than those of a move and the round-robin order (the lowest ready LUN goes
 first). A fourth command kind is the source read of a move. It is fetched in
 order like the others and takes its LUN's counts as marks in its stage 2.
 Slots are granted in fetch order in any later cycle, and the read then sits
@@ -1031,12 +1081,19 @@ in a one-entry recovery table of its LUN. A claim event looks up its hold,
 and it is picked ahead of the LUN's lists once looked up and not held, so
 the read-after-program check covers it. With the held flag of the table
 forced low the model finds a move read that passes an earlier program of
-its page. The model counts moves fetched and source reads sent or cut per
-LUN, and a write head waits while the count at its fetch is ahead of the
-reads. Every write dispatch checks that no move of its LUN fetched before it
-still has its source read queued. The constant ``MOVE_MARKS_AT_FETCH`` set
-to false makes the source read take its marks at the grant, as the design
-did before the move wait.
+its page. Once the source read has ended, rr may ask for one recovery read
+of the source page, which waits in a one-entry table of its LUN, goes ahead
+of the move source reads and is never held. The move is decided when that
+read ends, or at once when no recovery is needed, and a recovery read still
+waiting at a channel reset gives the move up. The model counts moves
+fetched and moves decided per LUN, the latter given back in fetch order,
+and a write head waits while the count at its fetch is ahead of the decided
+ones. Every write dispatch checks that no move of its LUN fetched before it
+is still undecided. The constant ``MOVE_MARKS_AT_FETCH`` set to false makes
+the source read take its marks at the grant, as the design did before the
+move wait, and ``RELEASE_AT_DECISION`` set to false gives the count back
+when the source read is sent, as the design did before the recovery reads
+were waited for.
 The channel reset is in the model as the epoch bits of the RTL. It may start
 once per run in any cycle in which a command is queued, and from then on the
 lowest LUN with a list head of the old epoch is picked for a drop, a write
@@ -1045,8 +1102,8 @@ in stage 0, runs through the same stages, and leaves its hazard entry in
 stage 2. The reset ends once no list head, drop or token of the old epoch is
 left, and the model checks then that no command fetched before the reset is
 still queued, and at each drop that the command was queued and fetched
-before the reset. With the move wait in it, ``make model`` explored
-30,806,803 states in 280 s with eight threads and found no error (see
+before the reset. With the wait for the decided move in it, ``make model``
+explored 55,069,639 states with eight threads and found no error (see
 `Runs`_). Its limit is 900 s a model, which a loaded machine may exceed.
 The staging slots, program groups and the suspend rules (minimum time,
 counts) were added to the RTL after the model was run and are not in it.
@@ -1111,18 +1168,28 @@ shared machine whose load changed the time between runs:
 ==================================== ========== ===========
 Model                                States     Time
 ==================================== ========== ===========
-LUN protocol                         4,546,691  19 s
-pipeline, two LUNs, three commands   30,817,123 238 s
+LUN protocol                         4,546,691  37 s
+pipeline, two LUNs, three commands   55,069,639 822 s
 pipeline, one LUN, four commands     3,647,378  77 s
-units                                64,220     2 s
+units                                64,220     4 s
 ==================================== ========== ===========
 
-The LUN protocol, two-LUN pipeline and units rows are one run of ``make
-model`` (4 min 49 s in all, no error in any model), with the copy-back hold
-in the LUN protocol model, and the move wait, the marks at fetch and the
-rotation of a held read head in the pipeline model. ``make model`` runs
-rumur's default of eight threads. The pipeline model with two LUNs and four
-commands ran past five minutes and 25 million states, so it is not used. The
+The LUN protocol, two-LUN pipeline and units rows come from the last run,
+with the copy-back hold in the LUN protocol model, and the move wait up to
+the decision, the recovery read of a move, the marks at fetch and the
+rotation of a held read head in the pipeline model. On a machine loaded
+about twice over, ``make model`` stopped the pipeline model at its 900 s
+limit with 54.6 million states explored and no error, so that run failed.
+The pipeline binary it had built was then run alone without the limit and
+explored all 55,069,639 states in 822 s with no error, the same count as an
+earlier run of the same model that took 401 s, and the units model was
+built and run after it. The LUN protocol row is from the ``make model``
+run. No model reported an error. The LUN protocol model has no move wait,
+so the copy-back rule of `Writes after a move`_ is argued there and not
+model checked. Multi-plane groups and the queue to seq are in no model, so
+the ``LAST`` rule of `Channel soft reset`_ is covered only by the bound
+checker and the tests. ``make model`` runs rumur's default of eight
+threads. The pipeline model with two LUNs and four commands ran past five minutes and 25 million states, so it is not used. The
 run with one LUN and four commands is from before the move read was added to
 the model and was not repeated.
 
