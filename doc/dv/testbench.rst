@@ -1371,14 +1371,14 @@ ver_cq_error            firmware taking entries up to ``CQ_TAIL``,       ``CQ_CT
 ``rst_parity_regen`` (854) and ``axi_read_limit`` (862) pass. In
 ``rst_move_remote_src`` the reset of the destination channel waited until the
 source read ended, 65,000 cycles later, which the interface allows.
-``rst_move_slot_twice`` (853) fails because the move that waited through two
-resets of its source channel reads its source and ends OK.
+``rst_move_slot_twice`` (853) failed because the move that waited through two
+resets of its source channel read its source and ended OK, and passes now.
 ``rst_staged_slice`` (855) passes, with 8 units of staged programs kept by
 buf at the reset. The reads that it used to report as never completed were
 only slow, because they run after the reset in SDR timing mode 0 (see the
-specification, Known issues). ``axi_write_limit`` (861) stops
-on 33 writes outstanding, because buf does not count the bursts that share a
-write ID. ``uc1_short`` (205) and ``random_mix`` (201) pass with the AXI
+specification, Known issues). ``axi_write_limit`` (861) stopped
+on 33 writes outstanding, because buf did not count the bursts that share a
+write ID, and passes now. ``uc1_short`` (205) and ``random_mix`` (201) pass with the AXI
 model's outstanding check.
 
 ``ver_pair_groups`` was written for the hang of use case 3 at 1:64:256
@@ -1439,9 +1439,7 @@ Ordering, descriptor, register and recovery-region tests
 These tests in ``tests_fix.svh``, ``tests_fix2.svh``, ``tests_ord.svh`` and
 ``tests_chk.svh`` each reach one fault that was found on the design or the
 checkers. The third column says how each failed before its fix. The fault of
-``fix_move_erase`` is not fixed in this revision, so that test and the
-``ord_`` tests, which reach the same fault, are listed as known failures.
-They run in NV-DDR3 apart from ``fix_pready_reset``.
+They all pass now, and they run in NV-DDR3 apart from ``fix_pready_reset``.
 
 ========================= ================================================ ================================================
 Test                      Drives                                           Checks, and the failure before the fix
@@ -1502,8 +1500,9 @@ ord2_same_lun             a MOVE to another block of its source LUN in the both 
                           slot holders go first (985, 987, 988)
 ord2_recovery_erase       RR_CTRL 1 with two ladder levels, RBER 1e-3, on  the source read before the erase, ERASE OK, every
                           three channels a MOVE of a page whose failing    MOVE OK with its page on the destination; it
-                          codewords the second ladder level fixes, and the fails (known failure): with the move wait all
-                          ERASE of its block on ring 2 (986)               three pages end UNCORR because the erase goes
+                          codewords the second ladder level fixes, and the passes since writes after a move wait for its
+                          ERASE of its block on ring 2 (986)               source data to be decided; before, all three
+                                                                           pages ended UNCORR because the erase went
                                                                            after the first of the two ladder reads
 fix_move_xor_low          a MOVE with XOR over a stripe that includes      the MOVE OK with four rebuilt codewords and the
                           one of dies 0 to 4, one source page dead         destination read back; before, INVALID
