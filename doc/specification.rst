@@ -465,6 +465,13 @@ undecided. Its program would wait for that move, and the copy-back hold
 would keep the older move's ladder and soft reads off the LUN, so it goes
 with 00h-30h and 80h-10h instead.
 
+A move given up is decided too, so an ERASE of its source block behind it
+goes ahead. When a reset of the destination channel aborts a move whose
+source read has ended, the page then exists only on the erased block, and
+it is lost unless firmware reads the MOVE's completion before it posts the
+erase (``gc_reset_random``, seed 1121, shows it and counts the page as lost
+to the reset). Failing such an erase instead is not built.
+
 The source read of a move waits in sched's recovery entries for earlier
 programs of its page, but ``move_src_after_program`` (seed 511) passed also on
 a revision without that hold, so it does not show the hazard at that seed (why

@@ -250,6 +250,7 @@ under the same title.
 | Mutants | no row waived or survived, six proofs taken from the table |
 | CI time | 96 minutes at 68fb4aa on a quiet machine, set by the 34,300 s of CPU time of the 220 top-level runs, so no run order or flag tried comes near half an hour (`doc/dv/ci.rst`) |
 | Timing of mnf_sched and mnf_rr at 400 MHz | mnf_sched -263.91 ps alone at 7056d1f (TNS -3.54 ns, 281,004 cells), from the move counts through the LUN table's read enable; mnf_rr +581.92 ps alone at 5c1f67c before placement |
+| Move aborted by a reset of its destination channel | its source data counts as decided, so an ERASE of its block posted behind it erases the only copy; firmware must read the MOVE's completion first (`gc_reset_random` 1121) |
 | Channel reset and queued commands | every queued command is dropped, the three move corner cases pass their tests |
 | Top-level tests reset_queued and ver_reset_random | both were test faults and pass |
 | Staged program and channel reset | a `std` of a channel in reset is taken at once and its member sent after the reset; `rst_staged_slice` and the `rst2_*` tests pass |
