@@ -1,10 +1,11 @@
 -- Channel units, multi-plane program groups, the lock on the other LUN of a
--- target, suspend and the next page of a cache-program chain: one channel,
--- LUNs 0 and 1 on one target, LUN 2 on another, four units, two units a page
+-- target, suspend and the next page or group of a cache-program chain: one
+-- channel, LUNs 0 and 1 on one target, LUN 2 on another, four units, two
+-- units a page
 
 const
   NLUN: 3;
-  NCMD: 10;
+  NCMD: 12;
   UNITS: 4;
   PAGE: 2;
   MAXGRP: 3;
@@ -28,6 +29,9 @@ const
   -- read queued for the LUN unless it has aged, never while the LUN is
   -- suspended, and is loaded ahead of reads
   CACHE_RULE: true;
+  -- the next page of a chain may open a multi-plane group, which seq loads
+  -- into the die's cache registers while the group before it is in the array
+  CHAIN_GROUP_RULE: true;
 
 type
   lun_t: 0..NLUN-1;
@@ -46,6 +50,9 @@ type
   -- seq context of one LUN
   dst_t: enum {D_IDLE, D_RCMD, D_RBUSY, D_RSTAT, D_RALLOC, D_ROUT, D_RDMA,
                D_PDATA, D_GROUP, D_PBUSY, D_PSTAT};
+  -- cache registers of the die behind a running program: empty, part of a
+  -- group loaded, the whole page or group loaded
+  creg_t: enum {CR_EMPTY, CR_PART, CR_FULL};
 
   cmd_rec: record
     st: cst_t;
@@ -61,7 +68,8 @@ var
   -- sched
   grp: array [lun_t] of boolean;
   gcnt: array [lun_t] of grp_t;
-  ops: array [lun_t] of 0..MAXGRP+1;
+  -- a chained group loads behind a running one, so a LUN can hold two groups
+  ops: array [lun_t] of 0..2*MAXGRP;
   wrun: array [lun_t] of boolean;
   pwait: array [lun_t] of boolean;
   fwait: array [lun_t] of boolean;
@@ -75,6 +83,8 @@ var
   dst: array [lun_t] of dst_t;
   lock: array [lun_t] of boolean;
   members: array [lun_t] of array [grp_t] of tagx_t;
+  creg: array [lun_t] of creg_t;
+  cached: array [lun_t] of array [grp_t] of tagx_t;
   -- unit allocator; turn gives the stager the next contested unit
   free: unit_t;
   turn: boolean;
@@ -226,7 +236,15 @@ end;
 -- The LUN's program or group is in its array time with nothing behind it
 function running_alone(l: lun_t): boolean;
 begin
-  return dst[l] = D_PBUSY & !pending(l) & !slot(l) & !grp[l];
+  return dst[l] = D_PBUSY & !pending(l) & !slot(l) & !grp[l] & creg[l] = CR_EMPTY;
+end;
+
+-- The die takes program data into its cache registers while the page or
+-- group before it is in the array
+function cache_load(l: lun_t): boolean;
+begin
+  return (dst[l] = D_PBUSY | dst[l] = D_PSTAT) & creg[l] != CR_FULL & opq_n[l] > 0
+         & cmd[opq[l][0]].kind = K_PROG;
 end;
 
 function lun_free(l: lun_t): boolean;
@@ -372,15 +390,24 @@ ruleset l: lun_t do
 
   -- An aged page stages whatever reads are queued, so both choices are open
   -- whenever a read is queued
+  -- The choice to stage or hold is made here, before the first plane. A
+  -- group started here takes its later members through "dispatch program"
+  -- whatever reads arrive, so it is always completed.
   rule "stage the next cache page"
     CACHE_RULE & head(l) != NCMD & cmd[head(l)].kind = K_PROG & running_alone(l) & !susp[l]
     & !blocked(l) & !waited(l) & !form_other(l)
   ==>
   var h: tag_t;
+  var n: tagx_t;
+  var more: boolean;
   begin
     h := head(l);
+    n := next_after(l, h);
+    more := CHAIN_GROUP_RULE & n != NCMD & cmd[n].kind = K_PROG & !(PAIR_RULE & pair_busy(l));
     cmd[h].st := C_STAGING;
-    cmd[h].more := false;
+    cmd[h].more := more;
+    grp[l] := more;
+    if more then gcnt[l] := 1; else gcnt[l] := 0; end;
   end;
 
   rule "dispatch program"
@@ -524,8 +551,10 @@ ruleset l: lun_t do
     end;
   end;
 
+  -- seq sees the end of the running program only once the page or group
+  -- behind it is loaded whole, and that one then goes into the array
   rule "program status"
-    dst[l] = D_PSTAT & bus_ok(l)
+    dst[l] = D_PSTAT & bus_ok(l) & creg[l] != CR_PART
   ==>
   begin
     for g: grp_t do
@@ -534,9 +563,51 @@ ruleset l: lun_t do
         members[l][g] := NCMD;
       end;
     end;
-    wrun[l] := write_queued(l);
     nsusp[l] := false;
-    dst[l] := D_IDLE;
+    if creg[l] = CR_FULL then
+      for g: grp_t do
+        members[l][g] := cached[l][g];
+        cached[l][g] := NCMD;
+      end;
+      creg[l] := CR_EMPTY;
+      dst[l] := D_PBUSY;
+    else
+      wrun[l] := write_queued(l);
+      dst[l] := D_IDLE;
+    end;
+  end;
+
+  -- One codeword of a chained page into the die's cache register
+  rule "cache data in"
+    CACHE_RULE & cache_load(l) & bus_ok(l) & cmd[opq[l][0]].units > 1
+  ==>
+  var t: tag_t;
+  begin
+    t := opq[l][0];
+    free := free + 1;
+    cmd[t].units := cmd[t].units - 1;
+  end;
+
+  rule "cache data in, last codeword"
+    CACHE_RULE & cache_load(l) & bus_ok(l) & cmd[opq[l][0]].units = 1
+  ==>
+  var t: tag_t;
+  var g: grp_t;
+  begin
+    t := opq[l][0];
+    free := free + 1;
+    cmd[t].units := 0;
+    g := 0;
+    while cached[l][g] != NCMD do g := g + 1; end;
+    cached[l][g] := t;
+    pop_opq(l);
+    if cmd[t].last then
+      lock[l] := false;
+      creg[l] := CR_FULL;
+    else
+      lock[l] := true;
+      creg[l] := CR_PART;
+    end;
   end;
 end;
 
@@ -619,10 +690,13 @@ begin
   cmd[5].kind := K_READ; cmd[5].lun := 2;
   cmd[6].kind := K_PROG; cmd[6].lun := 2;
   cmd[7].kind := K_PROG; cmd[7].lun := 2;
-  -- a fourth program of LUN 0 goes as the next cache page, and a read of
-  -- LUN 2 suspends that LUN's group
+  -- a fourth and fifth program of LUN 0 go as the next cache page or
+  -- group, a read of LUN 2 suspends that LUN's group, and a read of LUN 0
+  -- comes after the chain
   cmd[8].kind := K_PROG; cmd[8].lun := 0;
   cmd[9].kind := K_READ; cmd[9].lun := 2;
+  cmd[10].kind := K_PROG; cmd[10].lun := 0;
+  cmd[11].kind := K_READ; cmd[11].lun := 0;
   for l: lun_t do
     grp[l] := false;
     gcnt[l] := 0;
@@ -635,7 +709,8 @@ begin
     opq_n[l] := 0;
     dst[l] := D_IDLE;
     lock[l] := false;
-    for g: grp_t do members[l][g] := NCMD; end;
+    creg[l] := CR_EMPTY;
+    for g: grp_t do members[l][g] := NCMD; cached[l][g] := NCMD; end;
   end;
   fifo_n := 0;
   free := UNITS;
@@ -680,6 +755,12 @@ invariant "one LUN of a target waits at a time"
 
 invariant "a suspended LUN has no staged page"
   forall l: lun_t do susp[l] -> !slot(l) end;
+
+invariant "a suspended LUN has nothing in its cache registers"
+  forall l: lun_t do susp[l] -> creg[l] = CR_EMPTY end;
+
+invariant "a partly loaded group keeps the other LUN of its target off the bus"
+  forall l: lun_t do creg[l] = CR_PART -> lock[l] end;
 
 invariant "a suspended LUN takes only reads"
   forall l: lun_t do
