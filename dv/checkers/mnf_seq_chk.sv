@@ -205,6 +205,24 @@ module mnf_seq_chk (
   a_answer_owed :
   assert property (lev_take && lev_answer |-> answer_owed[lev_lun] != 8'd0);
 
+  // A multi-plane group that ends in 15h, and a group that starts behind one
+  logic [15:0] member_open;
+  logic [15:0] cache_open;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      member_open <= 16'h0;
+      cache_open  <= 16'h0;
+    end else if (lop_valid && lop_ready && lop_data[12:9] == 4'd1) begin
+      member_open[lop_lun] <= !lop_data[41];
+      if (lop_data[41]) cache_open[lop_lun] <= lop_data[42];
+    end
+  end
+  c_cache_group :
+  cover property (lop_valid && lop_ready && lop_data[12:9] == 4'd1 && lop_data[42] && member_open[lop_lun]);
+  c_group_behind_cache :
+  cover property (lop_valid && lop_ready && lop_data[12:9] == 4'd1 && !lop_data[41] && !member_open[lop_lun] &&
+                  cache_open[lop_lun] && final_owed[lop_lun] != 8'd0);
+
   // A LUN queue gives up one entry at a time
   a_one_pop :
   assert property ((head_pop & next_pop) == 16'h0);

@@ -208,6 +208,7 @@ module mnf_sched (
   wire [NLUN-1:0] lun_chain;
   wire [NLUN-1:0] lun_cache;
   wire [NLUN-1:0] lun_cprog;
+  wire [NLUN-1:0] lun_wfollow;
   wire [NLUN-1:0] lun_rot;
   wire conf_valid;
   wire [LUN_W-1:0] conf_lun;
@@ -335,6 +336,7 @@ module mnf_sched (
       .lun_chain        (lun_chain),
       .lun_cache        (lun_cache),
       .lun_cprog        (lun_cprog),
+      .lun_wfollow      (lun_wfollow),
       .lun_rot          (lun_rot),
       .lun_wmove        (lun_wmove),
       .lun_pair_wait    (lun_pair_wait),
@@ -1097,21 +1099,22 @@ module mnf_sched (
                                                 ((start || susp_read_ok[gl] || chain) && lun_rdy[gl*3])));
       assign elig_close[gl] = base && lun_cache[gl] && (lun_ops[gl*3+:3] <= 3'd1) &&
                               !(chain && lun_rdy[gl*3]);
-      // The next cache page is staged while the page before it is the
-      // LUN's only operation in seq, no read waits and the running page is
-      // within CACHE_LEAD of its expected end, unless the page has aged.
-      // A read posted before the lead point therefore finds the running page
-      // with an empty cache register, which can be suspended. The last
-      // program of a chain waits for the cache page before it to finish and
-      // then goes with 10h on an idle LUN. Behind a 15h it could not be
-      // suspended, because seq reports the page before it only when both
-      // have left the array.
+      // The next cache page or group is staged while the page or group
+      // before it is the LUN's only operation in seq, no read waits and the
+      // running one is within CACHE_LEAD of its expected end, unless the
+      // next one has aged. A read posted before the lead point therefore
+      // finds the running page with empty cache registers, which can be
+      // suspended. The last page or group of a chain waits for the one
+      // before it to finish and then goes with 10h on an idle LUN. Behind a
+      // 15h it could not be suspended, because seq reports the one before
+      // it only when both have left the array. We take the next group to be
+      // as large as the running one when we judge whether it is the last.
       // A held read does not count, but one that may still rotate might
       // uncover an issuable read behind it. An aged page takes the lead
       // point that suspensions do not move, and once it is due no new
       // suspension starts, so the reads fetched after it cannot keep it out.
       wire cache_chain = lun_cprog[gl] && !lun_grp[gl] && !lun_slot[gl] && !lun_cache[gl] && !in_scope[gl] &&
-                         !other_wait[gl] && lun_wprog[gl] && lun_wmore[gl];
+                         !other_wait[gl] && lun_wprog[gl] && lun_wmore[gl] && lun_wfollow[gl];
       wire cache_aged = cache_chain && lun_aged[gl] && lead_aged_ok[gl];
       wire cache_next = cache_chain && !susp_busy[gl] &&
                         (cache_aged || (lead_ok[gl] && !lun_rdy[gl*3] && !lun_rot[gl]));

@@ -92,6 +92,7 @@ module mnf_sched_pipe (
     output wire [  `MNF_NLUN-1:0] lun_chain,
     output wire [  `MNF_NLUN-1:0] lun_cache,
     output wire [  `MNF_NLUN-1:0] lun_cprog,
+    output wire [  `MNF_NLUN-1:0] lun_wfollow,
     output wire [  `MNF_NLUN-1:0] lun_rot,
     output wire [  `MNF_NLUN-1:0] lun_wmove,
     output wire [  `MNF_NLUN-1:0] lun_pair_wait,
@@ -183,7 +184,9 @@ module mnf_sched_pipe (
   localparam MARK_W = TAG_W + 2;
   localparam STAMP_W = 16;
   localparam MOVES_W = 12;
-  localparam FLIGHT_W = 3;
+  // A chained group can be dispatched behind a group still in seq, so up to
+  // eight writes of a LUN are in flight
+  localparam FLIGHT_W = 4;
   localparam RCNT_W = TAG_W + 1;
 
   // Hazard row
@@ -276,7 +279,7 @@ module mnf_sched_pipe (
   // ---------------------------------------------------------------------
   // Per-LUN flops
 
-  reg [2:0] ops_reg[0:NLUN-1];
+  reg [3:0] ops_reg[0:NLUN-1];
   reg [1:0] grp_cls_reg[0:NLUN-1];
   reg [2:0] rdy_reg[0:NLUN-1];
   reg [1:0] ne_reg[0:NLUN-1];
@@ -297,6 +300,9 @@ module mnf_sched_pipe (
   reg [NLUN-1:0] form_wait_reg;
   reg [NLUN-1:0] rcv_held_reg;
   reg [NLUN-1:0] cprog_last_reg;
+  reg [1:0] cprog_part_reg[0:NLUN-1];
+  reg [2:0] cprog_size_reg[0:NLUN-1];
+  reg [2:0] wqueued_reg[0:NLUN-1];
   reg [NLUN-1:0] rot_reg;
   reg [2:0] head_epoch_reg[0:NLUN-1];
   reg [MOVES_W-1:0] moves_fetched_reg[0:NLUN-1];
@@ -305,12 +311,19 @@ module mnf_sched_pipe (
 
   generate
     for (gc = 0; gc < NLUN; gc = gc + 1) begin : g_lun_out
-      assign lun_ops[gc*3+:3] = ops_reg[gc];
+      // two chained groups make eight, which reads as seven outside
+      assign lun_ops[gc*3+:3] = ops_reg[gc][3] ? 3'd7 : ops_reg[gc][2:0];
       assign lun_grp_cls[gc*2+:2] = grp_cls_reg[gc];
       assign lun_rdy[gc*3+:3] = rdy_reg[gc];
       assign lun_ne[gc*2+:2] = ne_reg[gc];
-      assign lun_chain[gc] = chain_reg[gc] && (ops_reg[gc] == 3'd1);
-      assign lun_cprog[gc] = cprog_last_reg[gc] && (ops_reg[gc] == 3'd1);
+      assign lun_chain[gc] = chain_reg[gc] && (ops_reg[gc] == 4'd1);
+      // The cache page or group is the LUN's only operation in seq, maybe
+      // with some of its members already reported
+      assign lun_cprog[gc] = cprog_last_reg[gc] && !open_reg[gc] && (ops_reg[gc] != 4'd0) &&
+                             (ops_reg[gc] <= {1'b0, cprog_size_reg[gc]});
+      // More writes are queued than the running page or group holds, so the
+      // next one of that size is not the last of the chain
+      assign lun_wfollow[gc] = wqueued_reg[gc] > cprog_size_reg[gc];
       assign lun_head_epoch[gc*3+:3] = head_epoch_reg[gc];
     end
   endgenerate
@@ -1256,7 +1269,7 @@ module mnf_sched_pipe (
   assign pair_defer = ev_disp && s2_mk_stg_reg && (s2_cls_reg == CLS_WRITE) && !opd[OP_ERASE] &&
                       cfg_mplane && !no_group[s2_lun_reg] && (cur_tail_write != s2_tag_reg) &&
                       same_block_group && program_joins && no_program_group[s2_lun_reg] &&
-                      !grp_reg[s2_lun_reg] && (ops_reg[s2_lun_reg] == 3'd0) &&
+                      !grp_reg[s2_lun_reg] && (ops_reg[s2_lun_reg] == 4'd0) &&
                       !pair_wait_reg[{s2_lun_reg[LUN_W-1:1], !s2_lun_reg[0]}];
   // A write fetched after a MOVE of this LUN never joins a group started by
   // a write fetched before it, because it must wait for the source read.
@@ -1286,16 +1299,17 @@ module mnf_sched_pipe (
       // behind a running read goes as a cache read. Members of an open group
       // go while the first ones are still in seq.
       if (s2_cls_reg == CLS_READ)
-        group_more = same_page && !next_read_held && (grp_reg[s2_lun_reg] || (ops_reg[s2_lun_reg] == 3'd0));
+        group_more = same_page && !next_read_held && (grp_reg[s2_lun_reg] || (ops_reg[s2_lun_reg] == 4'd0));
       else if (s2_cls_reg == CLS_WRITE && !same_moves)
         group_more = 1'b0;
       else if (s2_cls_reg == CLS_WRITE && opd[OP_ERASE])
         group_more = link2[LK_NERASE] && !link2[LK_NNOENT];
-      // A program behind a cache page in seq goes alone, because seq and the
-      // die take no multi-plane group behind a 15h.
+      // The next page of a cache chain may open a group, which seq loads
+      // into the cache registers behind the running page or group.
       else if (s2_cls_reg == CLS_WRITE)
         group_more = program_joins && (grp_reg[s2_lun_reg] ||
-                                       (!no_program_group[s2_lun_reg] && (ops_reg[s2_lun_reg] == 3'd0)));
+                                       (!no_program_group[s2_lun_reg] &&
+                                        ((ops_reg[s2_lun_reg] == 4'd0) || lun_cprog[s2_lun_reg])));
     end
     nxt = mid;
     nxt[LS_WAGED] = write_aged;
@@ -1304,6 +1318,18 @@ module mnf_sched_pipe (
       nxt[LS_GCNT+:2]  = group_more ? cur[LS_GCNT+:2] + 1'b1 : 2'd0;
     end
   end
+
+  // Writes queued on the LUN, up to seven. The registered counts are taken
+  // apart first, so the late dispatch decision only selects a step.
+  wire [MARK_W-1:0] wqueued_cur = cur_wfetch - cur_wdisp;
+  wire [3:0] wqueued_base = (wqueued_cur[MARK_W-1:4] != {(MARK_W - 4) {1'b0}}) ? 4'hf : wqueued_cur[3:0];
+  wire wqueued_tok = ev_tok && (s2_cls_reg == CLS_WRITE);
+  wire wqueued_pop = ev_disp_go && (s2_cls_reg == CLS_WRITE);
+  wire [3:0] wqueued_up = (wqueued_base == 4'hf) ? 4'hf : wqueued_base + 4'd1;
+  wire [3:0] wqueued_down = (wqueued_base == 4'h0 || wqueued_base == 4'hf) ? wqueued_base : wqueued_base - 4'd1;
+  wire [3:0] wqueued_step = (wqueued_tok && !wqueued_pop) ? wqueued_up :
+                            (wqueued_pop && !wqueued_tok) ? wqueued_down : wqueued_base;
+  wire [2:0] wqueued_next = (wqueued_step[3] || (wqueued_step[2:0] == 3'd7)) ? 3'd7 : wqueued_step[2:0];
 
   // Staged programs: a held member goes when the next member's job is back,
   // with LAST only if that job failed. The last member goes alone, or on a
@@ -1325,8 +1351,11 @@ module mnf_sched_pipe (
   wire cprog_partner = cfg_mplane && (head_write_row[ROW_W-1:HZ_GROUP_LO] == op_row[ROW_W-1:HZ_GROUP_LO]) &&
                        (head_write_row[HZ_PLANE_LO-1:0] == op_row[HZ_PLANE_LO-1:0]) &&
                        (head_write_row[HZ_PLANE_LO+:2] != op_row[HZ_PLANE_LO+:2]);
-  wire cprog_behind = cprog_last_reg[s2_lun_reg] && (ops_reg[s2_lun_reg] != 3'd0);
-  wire cprog_push = std_send_self && cfg_cache_prog && !open_reg[s2_lun_reg] &&
+  // The last plane of a group decides like a lone page. A page or group is
+  // behind a cache page when the LUN has more in seq than its own members.
+  wire cprog_behind = cprog_last_reg[s2_lun_reg] &&
+                      (ops_reg[s2_lun_reg] != {2'b00, cprog_part_reg[s2_lun_reg]});
+  wire cprog_push = staged_push && staged_last && cfg_cache_prog &&
                     ((mid_ne_write && !mid[LS_WERASE] && !mid_ne_read && !cprog_partner) || cprog_behind);
 
   // LAST of a pushed program or erase for the suspend table. It leaves out
@@ -1378,7 +1407,7 @@ module mnf_sched_pipe (
   // sequence. Stage 0 only picks it while exactly that one read is in seq;
   // if its final event overtakes the dispatch, the read goes plain.
   wire cache_push = ev_disp && !s2_abort_reg && (s2_cls_reg == CLS_READ) && !group_more && cfg_cache_read &&
-                    chain_reg[s2_lun_reg] && (ops_reg[s2_lun_reg] != 3'd0) && !no_group[s2_lun_reg];
+                    chain_reg[s2_lun_reg] && (ops_reg[s2_lun_reg] != 4'd0) && !no_group[s2_lun_reg];
 
   // Outputs of stage 2
   always @* begin
@@ -1626,7 +1655,10 @@ module mnf_sched_pipe (
   always @(posedge clk) begin
     if (!rst_n) begin
       for (i = 0; i < NLUN; i = i + 1) begin
-        ops_reg[i] <= 3'd0;
+        ops_reg[i] <= 4'd0;
+        cprog_part_reg[i] <= 2'd0;
+        cprog_size_reg[i] <= 3'd1;
+        wqueued_reg[i] <= 3'd0;
         grp_cls_reg[i] <= CLS_READ;
         rdy_reg[i] <= 3'b000;
         ne_reg[i] <= 2'b00;
@@ -1664,6 +1696,7 @@ module mnf_sched_pipe (
         ne_reg[s2_lun_reg] <= {mid_ne_write, mid_ne_read};
         wprog_reg[s2_lun_reg] <= mid_ne_write && !mid[LS_WERASE];
         wmore_reg[s2_lun_reg] <= mid_ne_write && (mid[LS_WHEAD+:TAG_W] != mid[LS_WTAIL+:TAG_W]);
+        wqueued_reg[s2_lun_reg] <= wqueued_next;
         wmove_reg[s2_lun_reg] <= mid_ne_write && mid[LS_WMOVE];
         bar_reg[s2_lun_reg] <= mid_ne_other && mid[LS_OBAR];
         barch_reg[s2_lun_reg] <= mid[LS_OBARCH];
@@ -1676,12 +1709,21 @@ module mnf_sched_pipe (
       if (ev_disp || ev_rot || ev_claim || ev_ctl) sel_reg[s2_lun_reg] <= 1'b0;
       // SUSPEND and RESUME get an answer, not a final event
       if (lop_push && !ev_ctl_only) ops_reg[s2_lun_reg] <= ops_reg[s2_lun_reg] + 1'b1;
-      if (ev_lev && ops_reg[s2_lun_reg] != 3'd0) ops_reg[s2_lun_reg] <= ops_reg[s2_lun_reg] - 1'b1;
+      if (ev_lev && ops_reg[s2_lun_reg] != 4'd0) ops_reg[s2_lun_reg] <= ops_reg[s2_lun_reg] - 1'b1;
       // seq confirms a copy-back program with 10h, so nothing is staged
       // behind it as behind a cache page. The reads of a suspension leave
       // the flag alone, so the chain goes on after the RESUME.
-      if (lop_push && !ev_ctl_only && !no_group[s2_lun_reg])
-        cprog_last_reg[s2_lun_reg] <= cprog_push && !lop_copyback;
+      // Members of a group count until its last one, which sets the flag
+      // for the whole group
+      if (lop_push && !ev_ctl_only && !no_group[s2_lun_reg]) begin
+        if (lop_push_data[`MNF_LOP_LAST]) begin
+          cprog_last_reg[s2_lun_reg] <= cprog_push && !lop_copyback;
+          cprog_part_reg[s2_lun_reg] <= 2'd0;
+          cprog_size_reg[s2_lun_reg] <= {1'b0, cprog_part_reg[s2_lun_reg]} + 3'd1;
+        end else begin
+          cprog_part_reg[s2_lun_reg] <= cprog_part_reg[s2_lun_reg] + 2'd1;
+        end
+      end
       if (ev_disp_go) begin
         grp_reg[s2_lun_reg] <= group_more;
         grp_cls_reg[s2_lun_reg] <= s2_cls_reg;

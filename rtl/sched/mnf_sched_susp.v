@@ -98,6 +98,9 @@ module mnf_sched_susp (
   reg [NLUN-1:0] confirm_wait_reg;
   reg [NLUN-1:0] cache_run_reg;
   reg [NLUN-1:0] behind_reg;
+  reg [3:0] wseq_reg[0:NLUN-1];
+  reg [1:0] wpart_reg[0:NLUN-1];
+  reg [2:0] owed_reg[0:NLUN-1];
   reg cache_load_reg;
   reg [LUN_W-1:0] cache_lun_reg;
   reg cache_value_reg;
@@ -107,6 +110,12 @@ module mnf_sched_susp (
   wire push_suspend = (push_op == `MNF_LOPC_SUSPEND);
   wire push_resume = (push_op == `MNF_LOPC_RESUME);
   integer i;
+
+  // Final events owed by the writes in seq before the page or group that
+  // the push completes
+  wire [3:0] owed_before = wseq_reg[push_lun] - {2'b00, wpart_reg[push_lun]};
+  wire wseq_up = push && push_write;
+  wire wseq_down = final_valid && final_write && (wseq_reg[final_lun] != 4'd0);
 
   // Deadlines
   //
@@ -191,6 +200,9 @@ module mnf_sched_susp (
         state_reg[i] <= ST_NONE;
         count_reg[i] <= 4'd0;
         reads_reg[i] <= 4'd0;
+        wseq_reg[i] <= 4'd0;
+        wpart_reg[i] <= 2'd0;
+        owed_reg[i] <= 3'd0;
       end
     end else begin
       time_reg <= time_reg + 1'b1;
@@ -242,13 +254,19 @@ module mnf_sched_susp (
 
       // operations sent
       //
-      // A page sent behind a cache page (15h) that is still in seq leaves one
-      // final event of the page before it to come, which must not end the
-      // new page. Until that event the LUN is not suspended, because the new
-      // page sits in the die's cache register.
+      // A page or group sent behind a cache page or group (15h) that is still
+      // in seq leaves the final events of the one before it to come, which
+      // must not end the new one. Until the last of them the LUN is not
+      // suspended, because the new page or group sits in the die's cache
+      // registers. We count the writes in seq and the members of the group
+      // being sent to know how many of those events are owed.
+      if (push && push_write) wpart_reg[push_lun] <= push_last ? 2'd0 : wpart_reg[push_lun] + 2'd1;
+      if (wseq_up && !(wseq_down && (final_lun == push_lun))) wseq_reg[push_lun] <= wseq_reg[push_lun] + 4'd1;
+      if (wseq_down && !(wseq_up && (final_lun == push_lun))) wseq_reg[final_lun] <= wseq_reg[final_lun] - 4'd1;
       if (push && push_write && push_last) begin
         run_reg[push_lun] <= 1'b1;
-        behind_reg[push_lun] <= run_reg[push_lun];
+        behind_reg[push_lun] <= (owed_before != 4'd0);
+        owed_reg[push_lun] <= owed_before[2:0];
         ripe_reg[push_lun] <= 1'b0;
         count_reg[push_lun] <= 4'd0;
         confirm_wait_reg[push_lun] <= 1'b1;
@@ -283,9 +301,13 @@ module mnf_sched_susp (
       // array with its cache register empty and keeps its minimum time. A
       // 10h page behind a cache page ends with the page before it, so that
       // event ends its minimum time too.
+      // The members of a group end together, so the first event of a group
+      // ends it and the others only count down.
+      if (final_valid && final_write && (owed_reg[final_lun] != 3'd0))
+        owed_reg[final_lun] <= owed_reg[final_lun] - 3'd1;
       if (final_valid && final_write) begin
-        if (behind_reg[final_lun]) behind_reg[final_lun] <= 1'b0;
-        else run_reg[final_lun] <= 1'b0;
+        if (owed_reg[final_lun] == 3'd1) behind_reg[final_lun] <= 1'b0;
+        else if (owed_reg[final_lun] == 3'd0) run_reg[final_lun] <= 1'b0;
         if (!behind_reg[final_lun] || !cache_run_reg[final_lun]) begin
           ripe_reg[final_lun] <= 1'b0;
           confirm_wait_reg[final_lun] <= 1'b0;

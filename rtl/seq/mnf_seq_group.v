@@ -55,7 +55,10 @@ module mnf_seq_group (
     // lookup for the report
     input  wire [1:0] member,
     output wire [8:0] member_tag,
-    output wire [3:0] member_mask
+    output wire [3:0] member_mask,
+
+    // the stored members of a program group that goes into the array as a cache group
+    output wire [26:0] program_tags
 );
 
   reg [ 35:0] tags_reg;
@@ -84,6 +87,7 @@ module mnf_seq_group (
   assign after_units  = after_stored ? units_reg[56*after_member+:56] : head_units;
 
   assign member_tag   = tags_reg[9*member+:9];
+  assign program_tags = tags_reg[26:0];
   assign member_mask  = masks_reg[4*member+:4];
 
   always @(posedge clk) begin

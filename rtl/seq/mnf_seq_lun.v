@@ -169,6 +169,8 @@ module mnf_seq_lun #(
   wire [1:0] cache_cmd;
   wire cprog_pend;
   wire [8:0] cprog_tag;
+  wire cprog_more;
+  wire [26:0] group_tags;
   wire [19:0] cprog_row;
   wire [31:0] cprog_left;
   wire cprog_finish;
@@ -558,7 +560,9 @@ module mnf_seq_lun #(
   wire close_repoll = (state_reg == L_CACHE_REQ) && close_blocked;
   wire close_granted = (state_reg == L_CACHE_REQ) && !close_blocked && grant;
   wire cache_confirmed = (state_reg == L_CACHE_INFL) && mine_done;
-  wire cprog_reported = (state_reg == L_CREP) && crep_done;
+  // A cache group is reported one plane at a time, its last plane at the end
+  wire crep_step = (state_reg == L_CREP) && crep_done;
+  wire cprog_reported = crep_step && !cprog_more;
   // Only a program may follow a cache page at once. Anything else waits
   // until the page has left the array.
   wire next_program = head_valid && (head_data[`MNF_LOP_OP] == `MNF_LOPC_PROGRAM) && !failed && !cprog_resumed &&
@@ -616,13 +620,17 @@ module mnf_seq_lun #(
       .op_tag          (op_tag),
       .op_row          (op_row),
       .t_prog          (ltim[`MNF_LTIM_TPROG]),
+      .group_count     (group_count_reg),
+      .group_tags      (group_tags),
+      .crep_step       (crep_step),
       .cache_head_reg  (cache_head),
       .cache_step_reg  (cache_step),
       .chain_next_reg  (chain_next),
       .close_poll_reg  (close_poll),
       .cache_cmd_reg   (cache_cmd),
       .cprog_pend_reg  (cprog_pend),
-      .cprog_tag_reg   (cprog_tag),
+      .cprog_tag       (cprog_tag),
+      .cprog_more      (cprog_more),
       .cprog_row_reg   (cprog_row),
       .cprog_left_reg  (cprog_left),
       .cprog_finish_reg(cprog_finish),
@@ -717,7 +725,8 @@ module mnf_seq_lun #(
       .head_preset  (move_op),
       .member       (rep_index_reg[1:0]),
       .member_tag   (member_tag),
-      .member_mask  (member_mask)
+      .member_mask  (member_mask),
+      .program_tags (group_tags)
   );
 
   always @(posedge clk) begin
@@ -989,13 +998,16 @@ module mnf_seq_lun #(
           if (crep_done) begin
             lev_sent_reg <= 1'b0;
             prt_sent_reg <= 1'b0;
-            state_reg    <= crep_next_reg;
+            if (!cprog_more) state_reg <= crep_next_reg;
           end
         end
 
+        // The planes of a cache group move to the cache program state, so
+        // the next group can take their places
         L_CPUSH: begin
-          timer_reg <= ltim[`MNF_LTIM_TPROG];
-          state_reg <= L_CPROG_WAIT;
+          group_count_reg <= 2'd0;
+          timer_reg       <= ltim[`MNF_LTIM_TPROG];
+          state_reg       <= L_CPROG_WAIT;
         end
 
         L_CPROG_WAIT: begin

@@ -9,7 +9,9 @@
 // is in its cache register move. A cache program page that RDY has taken off
 // the queue stays here with its tag, row and remaining array time until the
 // page behind it, or a final poll, gives its result. Its remaining time
-// stands still while the page is suspended.
+// stands still while the page is suspended. A cache group keeps the tags of
+// its earlier planes beside the last one, and all of them are reported with
+// the same result.
 module mnf_seq_lun_cache (
     input wire clk,
     input wire rst_n,
@@ -40,10 +42,15 @@ module mnf_seq_lun_cache (
     input wire       status_fail,
     input wire       status_failc,
 
-    // page going into the array
+    // page going into the array, with the earlier planes of its group
     input wire [ 8:0] op_tag,
     input wire [19:0] op_row,
     input wire [31:0] t_prog,
+    input wire [ 1:0] group_count,
+    input wire [26:0] group_tags,
+
+    // report of the page or group, one plane at a time
+    input wire        crep_step,
 
     // cache read
     output reg       cache_head_reg,
@@ -54,7 +61,8 @@ module mnf_seq_lun_cache (
 
     // cache program page in the array
     output reg        cprog_pend_reg,
-    output reg [ 8:0] cprog_tag_reg,
+    output wire [ 8:0] cprog_tag,
+    output wire        cprog_more,
     output reg [19:0] cprog_row_reg,
     output reg [31:0] cprog_left_reg,
     output reg        cprog_finish_reg,
@@ -65,6 +73,15 @@ module mnf_seq_lun_cache (
 
   wire [1:0] chain_cmd = next_sequential ? `MNF_CACHE_SEQUENTIAL : `MNF_CACHE_RANDOM;
 
+  reg [ 8:0] cprog_last_tag_reg;
+  reg [26:0] cprog_members_reg;
+  reg [ 1:0] cprog_count_reg;
+  reg [ 1:0] crep_index_reg;
+
+  // Earlier planes first, the last plane at the end
+  assign cprog_more = (crep_index_reg != cprog_count_reg);
+  assign cprog_tag = cprog_more ? cprog_members_reg[9*crep_index_reg+:9] : cprog_last_tag_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       cache_head_reg   <= 1'b0;
@@ -73,7 +90,10 @@ module mnf_seq_lun_cache (
       close_poll_reg   <= 1'b0;
       cache_cmd_reg    <= `MNF_CACHE_SEQUENTIAL;
       cprog_pend_reg   <= 1'b0;
-      cprog_tag_reg    <= 9'd0;
+      cprog_last_tag_reg <= 9'd0;
+      cprog_members_reg <= 27'd0;
+      cprog_count_reg  <= 2'd0;
+      crep_index_reg   <= 2'd0;
       cprog_row_reg    <= 20'd0;
       cprog_left_reg   <= 32'd0;
       cprog_finish_reg <= 1'b0;
@@ -109,12 +129,15 @@ module mnf_seq_lun_cache (
 
       // Cache program page
       if (cprog_push) begin
-        cprog_pend_reg <= 1'b1;
-        cprog_tag_reg  <= op_tag;
-        cprog_row_reg  <= op_row;
-        cprog_left_reg <= t_prog;
+        cprog_pend_reg     <= 1'b1;
+        cprog_last_tag_reg <= op_tag;
+        cprog_members_reg  <= group_tags;
+        cprog_count_reg    <= group_count;
+        cprog_row_reg      <= op_row;
+        cprog_left_reg     <= t_prog;
       end
 
+      if (crep_step) crep_index_reg <= cprog_more ? crep_index_reg + 2'd1 : 2'd0;
       if (cprog_reported) cprog_pend_reg <= 1'b0;
 
       // After a resume the die holds RDY low until the page has ended, and
