@@ -392,10 +392,12 @@ ruleset l: lun_t do
   -- whenever a read is queued
   -- The choice to stage or hold is made here, before the first plane. A
   -- group started here takes its later members through "dispatch program"
-  -- whatever reads arrive, so it is always completed.
+  -- whatever reads arrive, so it is always completed. A page that would
+  -- open a group while the other LUN of its target is busy waits for it,
+  -- as a program on an idle LUN does, rather than going alone.
   rule "stage the next cache page"
     CACHE_RULE & head(l) != NCMD & cmd[head(l)].kind = K_PROG & running_alone(l) & !susp[l]
-    & !blocked(l) & !waited(l) & !form_other(l)
+    & !blocked(l) & !waited(l) & !form_other(l) & !(pwait[l] & pair_busy(l))
   ==>
   var h: tag_t;
   var n: tagx_t;
@@ -403,11 +405,17 @@ ruleset l: lun_t do
   begin
     h := head(l);
     n := next_after(l, h);
-    more := CHAIN_GROUP_RULE & n != NCMD & cmd[n].kind = K_PROG & !(PAIR_RULE & pair_busy(l));
-    cmd[h].st := C_STAGING;
-    cmd[h].more := more;
-    grp[l] := more;
-    if more then gcnt[l] := 1; else gcnt[l] := 0; end;
+    more := CHAIN_GROUP_RULE & n != NCMD & cmd[n].kind = K_PROG;
+    if PAIR_RULE & WAIT_RULE & more & pair_busy(l) then
+      pwait[l] := true;
+    else
+      pwait[l] := false;
+      more := more & !(PAIR_RULE & pair_busy(l));
+      cmd[h].st := C_STAGING;
+      cmd[h].more := more;
+      grp[l] := more;
+      if more then gcnt[l] := 1; else gcnt[l] := 0; end;
+    end;
   end;
 
   rule "dispatch program"

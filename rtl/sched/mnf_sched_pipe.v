@@ -1269,7 +1269,7 @@ module mnf_sched_pipe (
   assign pair_defer = ev_disp && s2_mk_stg_reg && (s2_cls_reg == CLS_WRITE) && !opd[OP_ERASE] &&
                       cfg_mplane && !no_group[s2_lun_reg] && (cur_tail_write != s2_tag_reg) &&
                       same_block_group && program_joins && no_program_group[s2_lun_reg] &&
-                      !grp_reg[s2_lun_reg] && (ops_reg[s2_lun_reg] == 4'd0) &&
+                      !grp_reg[s2_lun_reg] && ((ops_reg[s2_lun_reg] == 4'd0) || lun_cprog[s2_lun_reg]) &&
                       !pair_wait_reg[{s2_lun_reg[LUN_W-1:1], !s2_lun_reg[0]}];
   // A write fetched after a MOVE of this LUN never joins a group started by
   // a write fetched before it, because it must wait for the source read.
