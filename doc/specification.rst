@@ -175,7 +175,12 @@ Cache program and suspend
 -------------------------
 
 A cache-program chain runs page by page, or group by group with multi-plane
-grouping. The next page of a chain starts staging no earlier than
+grouping. A lone page, or the last plane of a group, goes with 15h when
+another program of its LUN is queued behind it and no read is queued. The
+next page or group is staged behind it only while more programs are queued
+than the running page or group has planes, so the last page or group of a
+chain goes with 10h once the one before it has ended. The next page of a
+chain starts staging no earlier than
 ``CACHE_LEAD`` cycles before the running page's expected end (its 15h plus
 ``LTIM_TPROG``), and only while no issuable read is queued for the LUN. A read
 held by rule 6 or a barrier does not count. Both are checked again when a
@@ -222,7 +227,7 @@ Reads per suspend                 one RESUME and one ``Ts`` after the last of th
 Barrier on the LUN                the rest of the operation, because a barrier     yes
                                   resumes its LUNs and waits until they are idle
 Staged data in a unit             ``CACHE_LEAD``, until the page is loaded         yes
-Multi-plane group partly loaded   ``CACHE_LEAD``, until its last plane is loaded   no
+Multi-plane group partly loaded   ``CACHE_LEAD``, until its last plane is loaded   yes
 Page in the cache register        ``CACHE_LEAD`` past the running page's expected  yes
                                   end
 Cache page handed to seq          its load, four page transfers and commands for   yes
@@ -900,13 +905,72 @@ to 418), ``cache_read_seq`` (415), ``cache_read_random`` (416),
 (886), ``fix_cache_reselect`` (912 to 915), ``chan_feat_reselect`` (232),
 ``ptr_misaligned`` (980) and ``random_mix`` (201), one seed each.
 
+Chained groups
+~~~~~~~~~~~~~~
+
+The last plane of a group now goes with 15h like a lone page, and the next
+group of a chain is loaded behind it. ``make model`` passed with the group
+chain in the units model. The top-level testbench was built with a copy of
+``mnf_sched_chk.sv`` whose ``a_flight_group`` takes four bits and at most
+eight writes in flight (the only difference from the committed checker),
+and gave these results, one seed each:
+
+======================= ==== ========================================================
+Test                    Seed Result
+======================= ==== ========================================================
+bound_chain_staged      884  passes, next group loaded 25,568 cycles before the
+                             running group's end with a lead of 28,000, read
+                             35,878 cycles against 50,412
+bound_group_partial     889  passes, read of the LUN 34,222 cycles against 50,412,
+                             read of the other LUN 24,666 against 43,612
+susp_mp_other_lun       409  fails its own count, which takes only 10h groups: all
+                             four program groups reach the die with four planes,
+                             three of them with 15h
+======================= ==== ========================================================
+
+On the same build ``ver_group_random`` (821 to 823), ``cache_program``
+(417) and the first seed of each use case 3 mix passed. An earlier build,
+on which a chained group whose other LUN was busy went plane by plane
+instead of waiting, also passed every test of the single-page table above
+with the same figures, and ``bound_aged_program`` (881),
+``bound_aged_erase`` (882), ``bound_max_count`` (886),
+``susp_program_read`` (401), ``susp_cache_last`` (418),
+``fail_susp_cache_last`` (524), ``holes_susp_cache_cw`` (706),
+``holes_susp_late`` (707), ``uc3_late_suspend`` (341),
+``fix_cache_reselect`` (912) and ``random_mix`` (201). ``make unit-tb_sched``
+passed 41 of 41 on the committed checker. The other ``susp_*`` tests,
+``fix_cache_reselect_id``, ``_feat`` and ``_param`` and ``random_mix`` 202
+and 203 were not run on either build.
+
+Use case 3 sends no 15h at all, because its firmware keeps one program
+group per LUN queued, so no chain forms. Its figures on the ``make uc3``
+command lines at the first seed of each mix did not move (1:64:512 ran on
+the earlier build):
+
+======== ==== ================= ================
+Mix      Seed p99 read latency Write throughput
+======== ==== ================= ================
+1:64:64  331  190.8 us          7.98 GB/s
+1:64:256 332  227.8 us          6.18 GB/s
+1:64:512 333  393.4 us          4.76 GB/s
+======== ==== ================= ================
+
 These limits remain:
 
-* Multi-plane groups are not chained. A program behind a cache page never
-  opens a group, so a group goes with 10h, and ``bound_chain_staged`` (seed
-  884) and ``bound_group_partial`` (seed 889) do not reach their case. Their
-  rules (a group whose first plane is loaded is completed, and the read
-  condition on the first plane only) are not built.
+* A chained four-plane group puts eight writes of its LUN in flight. The
+  checker ``a_flight_group`` in ``dv/checkers/mnf_sched_chk.sv`` still takes
+  a three-bit count and at most four in flight, so it stops every run that
+  chains a group behind a four-plane group, ``bound_chain_staged`` (seed
+  884) and ``bound_group_partial`` (seed 889) among them. This follows from
+  the checker's text and was not run. With a copy of the checker that takes
+  four bits and at most eight, both tests pass (see below).
+* The next group is taken to have as many planes as the running one when
+  sched judges whether it is the last of the chain, because only the head
+  of the write list is read. A chain of groups of different sizes can end
+  with a group behind a 15h, or send a group that could have been chained
+  with 10h after the one before it.
+* The last plane of a page or group goes with 10h when any read of its LUN
+  is queued, held or not, because the hold is not looked up on that path.
 * The later planes of a group have no priority for channel units, because
   units are granted in ``mnf_buf``, so the load of a group can run past
   ``CACHE_LEAD`` (design review row 37, reasoned).

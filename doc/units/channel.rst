@@ -279,16 +279,28 @@ and the cache register is free again. The page is not reported yet. The
 context takes it off the queue, keeps its tag and row, and starts a count of
 ``LTIM_TPROG`` for its array time.
 
-While the page is in the array only a PROGRAM may start on the LUN. The
-next page goes out at once with 15h or 10h. Behind a page in the array, RDY
-comes back only when that page has ended, so the context polls after the
-rest of the count, or at a rising R/B_n. At that RDY the earlier page has
-left the array, and status bit 1 (FAILC) is its result, so it is reported
-first with ``DONE``, or ``FAIL`` and a ``PROG_FAIL`` part. A 10h page waits
-for RDY and ARDY and reports the earlier page from FAILC and itself from
-bit 0. When anything other than a program reaches the head, or nothing at
-all before the count runs out, the context polls the page in the array with
-78h until ARDY and reports it from bit 0.
+A multi-plane group is a cache group when its last plane has ``CACHE`` set.
+Its earlier planes go out with 11h and are stored as members, as in any
+program group, and its last plane ends in 15h. At the RDY after that 15h
+the context moves the tags of the earlier planes to the cache program state
+beside the last one, so the group's member store is free for the next
+group. Everything below applies to a cache group as to a single cache page,
+and every plane of the group is reported with the same result, the earlier
+planes first and the last plane at the end.
+
+While the page or group is in the array only a PROGRAM may start on the
+LUN. The next page goes out at once with 15h or 10h, or the next group with
+11h for its earlier planes and 15h or 10h for its last one. Each 11h is
+polled until RDY alone, because ARDY stays low while the array is busy.
+Behind a page in the array, RDY after the last confirm comes back only when
+that page has ended, so the context polls after the rest of the count, or
+at a rising R/B_n. At that RDY the earlier page or group has left the array,
+and status bit 1 (FAILC) is its result, so it is reported first with
+``DONE``, or ``FAIL`` and a ``PROG_FAIL`` part. A 10h page waits for RDY and
+ARDY and reports the earlier page from FAILC and itself from bit 0. When
+anything other than a program reaches the head, or nothing at all before
+the count runs out, the context polls the page in the array with 78h until
+ARDY and reports it from bit 0.
 
 This follows the ONFI status bits. FAILC is the result of the command
 before the last one, which at the RDY after the next 15h is the page that
@@ -298,12 +310,19 @@ that has just gone into the array, and is valid only once ARDY is set.
 For example, three programs of rows 0x07b00 to 0x07b02 queued together go
 out as 15h, 15h and 10h. The first page is reported at the RDY after the
 second 15h, and the other two after the 10h, when RDY and ARDY are set.
+With three four-plane groups of rows 0x0c000 to 0x0c302, the first group
+goes out as 11h, 11h, 11h and 15h, the second follows the same way while
+the first is in the array, and its 15h is polled until the first group has
+ended. The four planes of the first group are then reported, 0x0c000 first
+and 0x0c300 last, and the third group goes out with 10h once the second one
+has been reported.
 
-A cache page in the array can be suspended once its cache register is
-empty. sched sends the SUSPEND only after the page before it has been
-reported and before the next page is handed over, so the SUSPEND reaches the
-head while the context waits on the page's array time. The context sends
-``SUSPEND_OPCODE`` with the page's row, waits tWB, polls with 78h until RDY
+A cache page or group in the array can be suspended once its cache
+registers are empty. sched sends the SUSPEND only after the page before it
+has been reported and before the next page is handed over, so the SUSPEND
+reaches the head while the context waits on the page's array time. The
+context sends ``SUSPEND_OPCODE`` with the page's row, waits tWB, polls with
+78h until RDY
 and ARDY are both set, and answers with ``SUSPENDED``. We wait for ARDY
 because RDY alone only says that the cache register is free. No FAILC is
 owed at this point, because the page before was reported at the RDY after
@@ -421,9 +440,10 @@ than waited for, so the command does not starve behind an endless chain:
 * A chain that is open sends 3Fh at its next step instead of 31h, even when
   the next cache read is already queued. That read later runs as a plain
   read with 30h, and the chain starts again behind it.
-* A cache program chain takes no further page. The context polls the page
-  in the array until ARDY, as when anything other than a program reaches
-  the head.
+* A cache program chain takes no further page or group. A group whose
+  first plane has gone out is completed first. The context then polls the
+  page in the array until ARDY, as when anything other than a program
+  reaches the head.
 * A new operation that reaches the head is held at its first command until
   the target-wide command has been granted.
 
@@ -470,9 +490,9 @@ read with a cache read queued   the poll that finds RDY, with no 31h
 open cache read chain           the read-out of the page in the cache
                                 register, then 3Fh and the read-out of the
                                 page behind it, at most two pages and one tR
-cache program chain             the page being loaded, if its 80h has gone
-                                out, and the end of the pages in the array,
-                                at most two tPROG
+cache program chain             the page or group being loaded, if its
+                                first 80h has gone out, and the end of the
+                                pages in the array, at most two tPROG
 suspended program or erase      the reads that sched runs in its suspends
                                 (at most ``SUSP_MAX_COUNT`` suspends of
                                 ``SUSP_READS`` reads each), its resumes and

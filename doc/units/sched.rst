@@ -127,7 +127,7 @@ reset the LUN table is cleared in 128 cycles, during which no event is taken.
 Per-LUN state
 =============
 
-LUN table row (128 rows of 625 bits). The field names are the ``LS_``
+LUN table row (128 rows of 626 bits). The field names are the ``LS_``
 localparams of ``mnf_sched_pipe``, and the link fields are its ``LK_``
 localparams.
 
@@ -149,7 +149,7 @@ read head marks     22    overflow in and writes fetched, both taken when the
 writes fetched      11    every write token, modulo 2,048
 writes dispatched   11    every write sent to seq or buf
 write base          11    number of the first write in flight
-writes in flight    3     dispatched and not yet finished or dropped
+writes in flight    4     dispatched and not yet finished or dropped
 group planes        4     planes already sent in the open group
 group count         2     members already sent in the open group
 hazard row          384   eight entries, below
@@ -191,13 +191,14 @@ instead. Operation word (512 x 83 bits): the
 LUN operation code, row, codeword mask, feature address and data, staging
 source, ``XEN``, ``NOCRC``, ``NORCV``, XOR context, class and barrier bits.
 
-Per-LUN flags in flops (128 each): operations outstanding in seq (0 to 4),
+Per-LUN flags in flops (128 each): operations outstanding in seq (0 to 8),
 group being formed and its class, group open at seq (last operation sent had
 ``LAST`` clear), staging outstanding, picked, ready per class, list not
 empty, write head is a program, write head aged, other head is a barrier and
 its scope, claim wanted, pair wait, last operation sent was a plain host read (chain),
-cache read sequence open, last operation sent was a cache page, write list
-holds two or more, and read head may rotate. Three 12-bit counts per LUN serve the move wait: MOVEs
+cache read sequence open, last operation sent was a cache page, members sent
+of the open group and planes of the last page or group sent, writes queued
+(up to seven), write list holds two or more, and read head may rotate. Three 12-bit counts per LUN serve the move wait: MOVEs
 fetched with the LUN as source, their source reads done, and the moves mark
 of the write head. The suspend module keeps, per LUN, the suspend
 state, the suspend count of the running operation, its tag, a write running
@@ -353,12 +354,14 @@ last read's final event, because the sequence must be closed with 3Fh first.
 Cache program
 -------------
 
-With ``CACHE_PROG`` set, a lone program goes to seq as a cache page (15h)
-when another program of its LUN is queued behind it and no read waits. The
-next page of the chain is staged behind it when all of these hold:
+With ``CACHE_PROG`` set, a lone program, or the last plane of a multi-plane
+group, goes to seq with 15h when another program of its LUN is queued
+behind it and no read waits. A cache page and a cache group follow the same
+rules, so "page" below stands for either. The next page of the chain is
+staged behind it when all of these hold:
 
-* the cache page is the LUN's only operation in seq and at least one more
-  program waits behind the next page,
+* the cache page is the LUN's only operation in seq, and more programs are
+  queued than the cache page has planes,
 * the running page is within ``CACHE_LEAD`` of its expected end,
 * no issuable read of the LUN is queued, unless the next page is aged,
 * the LUN is not suspended and has no SUSPEND or RESUME outstanding.
@@ -372,14 +375,42 @@ the fixed one described below, and once that is due the LUN gets no new
 SUSPEND, so a stream of reads cannot keep it out by suspending the running
 page again and again.
 
-A page staged behind a cache page that is still in seq goes with 15h even
-when a read has arrived meanwhile, because with 10h it would end together
-with the page before it and could not be suspended. A cache page goes with
-10h instead when the program behind it is another plane of the same page,
-because those planes would rather wait for it and go as one group. A program
-that follows a cache page in seq never opens a multi-plane group, because
-seq and the die take no group behind a 15h. Multi-plane groups are therefore
-not chained, and each group goes with 10h.
+The next page may open a multi-plane group by the usual group rule, which
+seq loads into the cache registers of its planes while the page before it
+is in the array. When the other LUN of its target is busy, it waits with the
+pair wait like a program on an idle LUN, because going alone would cost one
+array time per plane. The choice between staging and holding is made once,
+before the first plane. After that the members follow one by one as in any
+group and ahead of reads, so a group whose first plane has been staged is
+always completed, and no read or SUSPEND of the LUN or the other LUN of
+its target goes in the middle of it. A page staged behind a cache page that
+is still in seq goes with 15h even when a read has arrived meanwhile,
+because with 10h it would end together with the page before it and could
+not be suspended. A cache page goes with 10h instead when the program behind
+it is another plane of the same page, because those planes would rather
+wait for it and go as one group.
+
+The planes of the next group are not known when it is staged, because only
+the head of the write list is read. We take the next group to have as many
+planes as the running one, which is why the first condition counts the
+queued programs against the planes of the running page. With single pages
+that is the old rule of two queued programs. For example, with three
+four-plane groups queued on an idle LUN, the first goes with 15h, the
+second is staged at the lead point because eight programs are queued, and
+the third, with four programs queued behind a four-plane group, waits for
+the second one's final events and goes with 10h. A chain of groups of
+different sizes can therefore end with a group loaded behind a 15h, which
+then ends with a final poll like any cache page with nothing behind it, or
+leave one that could have followed at the lead point to go with 10h.
+
+A LUN can hold two groups in seq, the one in the array and the one in the
+cache registers, so it counts up to eight operations in seq and eight
+writes in flight. The suspend module counts the writes in seq and the
+members sent of the group being sent. When the last member of a group goes
+behind a cache page, the final events still owed by the writes before it
+are stored, and the LUN is not suspended until the last of them. The first
+final event of a group ends it, and the other members' events only count
+down.
 
 The expected end is the confirm of the running page (its ``BUSY`` event) plus
 ``LTIM_TPROG``. ``mnf_sched_susp`` takes the confirm cycle for the minimum
@@ -403,14 +434,14 @@ staged behind the resumed page at the moved lead point. seq then holds it
 until the resumed page has left the array, because the die takes no 80h for
 the next page before then (see the channel document).
 
-The last program of a chain waits for the final event of the cache page
-before it and then goes with 10h on an idle LUN. Behind a 15h it would be
-confirmed early, but seq reports the page before it only when both have left
-the array, so it could never be suspended. For example, programs of rows
-0x07c00 to 0x07c02 queued together give 0x07c00 and 0x07c01 with 15h, and
-0x07c02 with 10h after 0x07c01 has left the array. The cost is the page
-transfer of the last page, which no longer overlaps the array time of the
-page before it.
+The last page or group of a chain waits for the final events of the cache
+page before it and then goes with 10h on an idle LUN. Behind a 15h it
+would be confirmed early, but seq reports the page before it only when both
+have left the array, so it could never be suspended. For example, programs
+of rows 0x07c00 to 0x07c02 queued together give 0x07c00 and 0x07c01 with
+15h, and 0x07c02 with 10h after 0x07c01 has left the array. The cost is the
+page transfer of the last page, which no longer overlaps the array time of
+the page before it.
 
 Held read head
 --------------
@@ -466,9 +497,10 @@ times, the LUN has no staging slot, and no barrier covers it. A write that
 went out aged is suspended like any other, so its delay is bounded by the
 maximum count and the reads per suspend. A cache page
 (15h) is suspended like any other program while its cache register is empty.
-A page handed to seq behind a running cache page fills that register, so the
-LUN is not suspended from that push until the final event of the page
-before, which seq sends once the new page is in the array. The new page then
+A page or group handed to seq behind a running cache page fills those
+registers, so the LUN is not suspended from that push until the last final
+event of the page or group before, which seq sends once the new one is in
+the array. The new page then
 keeps the minimum time counted from its own confirm. A 10h page behind a
 cache page ends with the page before it and is never suspended, which is
 why the last page of a chain waits for the page before it (see `Cache
@@ -1102,6 +1134,26 @@ would release them, and that a suspended LUN has no staged page and takes
 only reads. Probe invariants confirmed that both a suspended LUN waiting for
 a unit and a staged cache page holding units during a program are reached.
 
+The constant ``CHAIN_GROUP_RULE`` lets the next page of a chain open a
+group. seq then takes the members' data into the die's cache registers
+while the running program is in the array, with the group lock on the other
+LUN between the planes. seq sees the end of the running program only once
+the chained group is loaded whole, and the chained group then goes into the
+array. The workload gains a fifth program and a read on LUN 0, so that LUN 0
+can run a group of three and chain a group of two behind it. A next page
+that would open a group while the other LUN is busy takes the pair wait, as
+in ``dispatch program``. The model
+checks in addition that a suspended LUN has nothing in its cache registers
+and that a partly loaded group keeps the lock. Its first run found that a
+LUN then holds five operations in seq, past the range of its count, which
+is the reason for the wider operation and flight counts in the RTL. Probe
+invariants, run before the pair wait was added, confirmed that a chained
+group of two is loaded and that LUN 0 is suspended after it has gone into
+the array. They were not run again with the pair wait. With the empty cache
+register taken out of the suspend condition the model finds a suspend with
+a loaded cache register, and with the status of the running program taken
+before the chained group is whole it finds the lock dropped mid-group.
+
 Runs
 ----
 
@@ -1111,16 +1163,17 @@ shared machine whose load changed the time between runs:
 ==================================== ========== ===========
 Model                                States     Time
 ==================================== ========== ===========
-LUN protocol                         4,546,691  19 s
-pipeline, two LUNs, three commands   30,817,123 238 s
+LUN protocol                         4,546,691  43 s
+pipeline, two LUNs, three commands   30,817,123 434 s
 pipeline, one LUN, four commands     3,647,378  77 s
-units                                64,220     2 s
+units                                275,431    22 s
 ==================================== ========== ===========
 
 The LUN protocol, two-LUN pipeline and units rows are one run of ``make
-model`` (4 min 49 s in all, no error in any model), with the copy-back hold
-in the LUN protocol model, and the move wait, the marks at fetch and the
-rotation of a held read head in the pipeline model. ``make model`` runs
+model`` (8 min 45 s in all, no error in any model), with the copy-back hold
+in the LUN protocol model, the move wait, the marks at fetch and the
+rotation of a held read head in the pipeline model, and chained groups in
+the units model. ``make model`` runs
 rumur's default of eight threads. The pipeline model with two LUNs and four
 commands ran past five minutes and 25 million states, so it is not used. The
 run with one LUN and four commands is from before the move read was added to

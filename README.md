@@ -254,7 +254,7 @@ under the same title.
 | Wait bounds of sched and rr | `wait_tight` lowers `LTIM_TIMEOUT` so that every bound with nothing queued ahead fits its budget; a command behind ten or more and a recovery context still meet the watchdog first |
 | Suspend polling | no tSUS register, so a suspending die is polled at `LTIM_POLL` |
 | Use case 3 bus-time figure | counted on the pins per read, cache reads and some others left out |
-| Cache-program suspend rules | built for single pages, multi-plane groups are not chained |
+| Cache-program suspend rules | multi-plane groups chain with 15h; `bound_chain_staged` (884) and `bound_group_partial` (889) pass only with the writes-in-flight checker raised to eight, and `susp_mp_other_lun` (409) counts only 10h groups |
 | Murphi pipeline model time | `make model` passed in 351 s, an earlier run on a loaded machine hit the 900 s limit |
 | Layout of mnf_q | a miss after two runs, best -313 ps setup at global route, the part-count path since registered |
 | Layout of mnf_xor and mnf_rr | mnf_xor routed at 20a63ef, unrouted nets not counted; mnf_rr a miss after two runs, +0.37 ps at global route and detailed route out of memory |
