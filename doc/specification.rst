@@ -929,7 +929,10 @@ susp_mp_other_lun       409  fails its own count, which takes only 10h groups: a
 ======================= ==== ========================================================
 
 On the same build ``ver_group_random`` (821 to 823), ``cache_program``
-(417) and the first seed of each use case 3 mix passed. An earlier build,
+(417), ``random_mix`` (201), ``bound_chain_units`` (888),
+``bound_chain_reads`` (887), ``bound_cache_handed`` (885),
+``fail_susp_cache_last`` (524) and use case 3 at 1:64:64 and 1:64:256
+passed. An earlier build,
 on which a chained group whose other LUN was busy went plane by plane
 instead of waiting, also passed every test of the single-page table above
 with the same figures, and ``bound_aged_program`` (881),
