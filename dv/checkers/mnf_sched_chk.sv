@@ -429,7 +429,7 @@ module mnf_sched_pipe_chk #(
     input logic              row_valid,
     input logic              write_dispatch,
     input logic              write_leave,
-    input logic [       2:0] write_flight,
+    input logic [       3:0] write_flight,
     input logic              claim,
     input logic [MARK_W-1:0] overflow_in,
     input logic [MARK_W-1:0] overflow_out,
@@ -445,11 +445,12 @@ module mnf_sched_pipe_chk #(
 
   default disable iff (!rst_n);
 
-  // Writes in flight never wrap, a group has at most four
+  // Writes in flight never wrap. A group has at most four, and a chained
+  // group can be loaded behind one that is still in seq.
   a_flight_leave :
-  assert property (write_leave |-> write_flight != 3'd0);
+  assert property (write_leave |-> write_flight != 4'd0);
   a_flight_group :
-  assert property (write_dispatch |-> write_flight < 3'd4);
+  assert property (write_dispatch |-> write_flight < 4'd8);
 
   // A claim takes an overflowed write, and no more than 512 wait
   a_claim_overflowed :

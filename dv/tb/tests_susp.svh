@@ -754,7 +754,9 @@
       entry = sb.kept_trace[i];
       if (!susp_on_lun(entry, ch, tgt, 0)) continue;
       if (entry.kind == mnf_nand_pkg::TR_PROGRAM_MP || entry.kind == mnf_nand_pkg::TR_ERASE_MP) members++;
-      if (entry.kind == mnf_nand_pkg::TR_PROGRAM && entry.plane_mask == 4'hf) full_programs++;
+      if ((entry.kind == mnf_nand_pkg::TR_PROGRAM || entry.kind == mnf_nand_pkg::TR_CACHE_PROGRAM) &&
+          entry.plane_mask == 4'hf)
+        full_programs++;
       if (entry.kind == mnf_nand_pkg::TR_ERASE && entry.plane_mask == 4'hf) full_erases++;
     end
     $display("SUSP multi-plane: %0d four-plane programs, %0d four-plane erases, %0d queued members",
