@@ -48,6 +48,7 @@ module mnf_seq_chk (
     input logic [ 15:0] phase_grant,
     input logic [ 15:0] phase_req,
     input logic [ 15:0] phase_lock,
+    input logic [2687:0] phase_params,
     input logic [ 15:0] head_pop,
     input logic [ 15:0] next_pop,
     input logic         rd_valid,
@@ -205,6 +206,62 @@ module mnf_seq_chk (
   a_answer_owed :
   assert property (lev_take && lev_answer |-> answer_owed[lev_lun] != 8'd0);
 
+  // Read offset left on a LUN
+  //
+  // An offset read moves the LUN's read level with D5h and puts FDEF back
+  // with a second D5h before its final event. When the final event comes
+  // first (ABORTED or TIMEOUT), the LUN may get nothing but its target's
+  // Reset and 70h polls, the mode Set Features and the restore itself until
+  // that restore has gone out. FADDR and FDEF are taken from the offset
+  // reads sched hands over, not from the sequencer.
+  logic [ 7:0] offset_faddr[16];
+  logic [31:0] offset_fdef[16];
+  logic [15:0] offset_open;
+  logic [15:0] offset_ended;
+  wire lop_offset = lop_data[12:9] == 4'd0 && lop_data[48:45] != 4'd0;
+
+  generate
+    for (genvar lun = 0; lun < 16; lun++) begin : g_offset
+      wire [167:0] params = phase_params[168*lun+:168];
+      wire granted = phase_grant[lun];
+      wire lun_feature = params[3:0] == 4'd10 && params[14:7] == 8'hd5 &&
+                         params[104:97] == offset_faddr[lun];
+      wire offset_set = granted && lun_feature && params[136:105] != offset_fdef[lun];
+      wire restore = lun_feature && params[136:105] == offset_fdef[lun];
+      wire reset_step = (params[3:0] == 4'd5 && params[14:7] == 8'hff) || params[3:0] == 4'd3 ||
+                        params[3:0] == 4'd4 || params[3:0] == 4'd13 ||
+                        (params[3:0] == 4'd10 && params[14:7] == 8'hef);
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          offset_faddr[lun] <= 8'h0;
+          offset_fdef[lun]  <= 32'h0;
+          offset_open[lun]  <= 1'b0;
+          offset_ended[lun] <= 1'b0;
+        end else begin
+          if (lop_take && lop_offset && lop_lun == 4'(lun)) begin
+            offset_faddr[lun] <= lop_data[112:105];
+            offset_fdef[lun]  <= lop_data[94:63];
+          end
+          if (offset_set) begin
+            offset_open[lun]  <= 1'b1;
+            offset_ended[lun] <= 1'b0;
+          end else if (granted && restore) begin
+            offset_open[lun]  <= 1'b0;
+            offset_ended[lun] <= 1'b0;
+          end else if (lev_valid && lev_final && lev_lun == 4'(lun) && offset_open[lun]) begin
+            offset_ended[lun] <= 1'b1;
+          end
+        end
+      end
+
+      a_offset_restore_first :
+      assert property (granted && offset_open[lun] && offset_ended[lun] |-> restore || reset_step);
+      c_offset_restore_late :
+      cover property (granted && offset_open[lun] && offset_ended[lun] && restore);
+    end
+  endgenerate
+
   // A LUN queue gives up one entry at a time
   a_one_pop :
   assert property ((head_pop & next_pop) == 16'h0);
@@ -283,6 +340,7 @@ bind mnf_chan mnf_seq_chk u_seq_chk (
     .phase_grant  (u_seq.ph_grant),
     .phase_req    (u_seq.ph_req),
     .phase_lock   (u_seq.ph_lock),
+    .phase_params (u_seq.ph_params),
     .head_pop     (u_seq.op_pop),
     .next_pop     (u_seq.next_pop),
     .rd_valid     (u_if.rd_valid),

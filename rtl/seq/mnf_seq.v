@@ -81,16 +81,18 @@ module mnf_seq #(
   localparam N = `MNF_NLUN_CH;
   localparam OP_W = 148;
 
-  localparam [2:0] CR_IDLE = 3'd0;
-  localparam [2:0] CR_DRAIN = 3'd1;
-  localparam [2:0] CR_ABORT = 3'd2;
-  localparam [2:0] CR_RESET = 3'd3;
-  localparam [2:0] CR_WAIT = 3'd4;
-  localparam [2:0] CR_SDR = 3'd5;
-  localparam [2:0] CR_SDR_WAIT = 3'd6;
-  localparam [2:0] CR_DONE = 3'd7;
+  localparam [3:0] CR_IDLE = 4'd0;
+  localparam [3:0] CR_DRAIN = 4'd1;
+  localparam [3:0] CR_ABORT = 4'd2;
+  localparam [3:0] CR_RESET = 4'd3;
+  localparam [3:0] CR_WAIT = 4'd4;
+  localparam [3:0] CR_SDR = 4'd5;
+  localparam [3:0] CR_SDR_WAIT = 4'd6;
+  localparam [3:0] CR_DONE = 4'd7;
+  localparam [3:0] CR_RESTORE = 4'd8;
+  localparam [3:0] CR_RESTORE_WAIT = 4'd9;
 
-  reg  [              2:0] reset_state_reg;
+  reg  [              3:0] reset_state_reg;
 
   wire [   `MNF_TIM_W-1:0] tim = if_ddr ? cfg_tim_ddr : cfg_tim_sdr;
 
@@ -115,6 +117,10 @@ module mnf_seq #(
   wire                     accepting = (reset_state_reg == CR_IDLE) && !ch_reset_req;
 
   assign lop_ready = accepting && queue_ready[lop_lun];
+
+  // A LUN left at a read offset gets its default back when no reset is
+  // running, or in the reset's own restore step after the FFh
+  wire                     restore_go = accepting || (reset_state_reg == CR_RESTORE);
 
   // Context signals
   wire [           N-1:0] ph_req;
@@ -300,6 +306,7 @@ module mnf_seq #(
           .abort         (abort),
           .internal_reset(internal_reset[lun]),
           .internal_sdr  (internal_sdr[lun]),
+          .restore_go    (restore_go),
           .busy          (ctx_busy[lun]),
           .mode_open     (mode_open[lun]),
           .tim           (tim),
@@ -663,7 +670,9 @@ module mnf_seq #(
   // Channel soft reset
   // FFh keeps a die in NV-DDR3, so the Reset goes out in the channel's
   // current mode, and the way back to SDR is a timing-mode Set Features to
-  // every target, run by LUN 0's context like a mode switch.
+  // every target, run by LUN 0's context like a mode switch. FFh keeps the
+  // read offset feature as well, so a LUN whose offset read was cut short
+  // gets its default back in SDR before the reset is done.
   always @(posedge clk) begin
     if (!rst_n) begin
       reset_state_reg <= CR_IDLE;
@@ -674,10 +683,12 @@ module mnf_seq #(
         if (phase_idle && if_idle && land_idle && !mode_running) reset_state_reg <= CR_ABORT;
         CR_ABORT: if (ctx_busy == {N{1'b0}}) reset_state_reg <= CR_RESET;
         CR_RESET: reset_state_reg <= CR_WAIT;
-        CR_WAIT: if (ctx_busy == {N{1'b0}}) reset_state_reg <= if_ddr ? CR_SDR : CR_DONE;
+        CR_WAIT: if (ctx_busy == {N{1'b0}}) reset_state_reg <= if_ddr ? CR_SDR : CR_RESTORE;
         CR_SDR: reset_state_reg <= CR_SDR_WAIT;
         CR_SDR_WAIT:
-        if ((ctx_busy == {N{1'b0}}) && phase_idle && if_idle) reset_state_reg <= CR_DONE;
+        if ((ctx_busy == {N{1'b0}}) && phase_idle && if_idle) reset_state_reg <= CR_RESTORE;
+        CR_RESTORE: reset_state_reg <= CR_RESTORE_WAIT;
+        CR_RESTORE_WAIT: if (ctx_busy == {N{1'b0}}) reset_state_reg <= CR_DONE;
         default: if (!ch_reset_req) reset_state_reg <= CR_IDLE;
       endcase
     end

@@ -78,6 +78,7 @@ module mnf_seq_lun #(
     input  wire                    abort,
     input  wire                    internal_reset,
     input  wire                    internal_sdr,
+    input  wire                    restore_go,
     output wire                    busy,
     output wire                    mode_open,
     // configuration
@@ -156,6 +157,9 @@ module mnf_seq_lun #(
   reg reselect_reg;
   reg out_change_reg;
   reg [1:0] offset_step_reg;
+  reg restore_pend_reg;
+  reg [7:0] restore_faddr_reg;
+  reg [31:0] restore_fdef_reg;
   reg conf_pend_reg;
   reg rep_close_reg;
   reg group_read_reg;
@@ -435,6 +439,8 @@ module mnf_seq_lun #(
       .copyback_read   (copyback_read),
       .copyback_prog   (copyback_prog),
       .offset_restore  (offset_step_reg == `MNF_OFFSET_RESTORE),
+      .restore_faddr   (restore_faddr_reg),
+      .restore_fdef    (restore_fdef_reg),
       .out_plain       (out_plain),
       .out_stored      (out_stored),
       .out_row         (out_row),
@@ -524,7 +530,16 @@ module mnf_seq_lun #(
   wire waiting = (state_reg == L_IDLE) || (state_reg == L_GROUP);
   wire take_internal = (state_reg == L_IDLE) && (internal_reset || internal_sdr);
   wire group_abort = (state_reg == L_GROUP) && abort;
-  wire head_free = waiting && !take_internal && !group_abort;
+
+  // Offset restore owed
+  // The die keeps its read offset across FFh, so a LUN whose offset Set
+  // Features went out without the matching restore gets the restore before
+  // anything else of its own. A failed LUN waits for the Reset that clears
+  // it, and a cache page in the array is left to finish first.
+  wire restoring = internal_reg && (offset_step_reg == `MNF_OFFSET_RESTORE);
+  wire take_restore = (state_reg == L_IDLE) && restore_pend_reg && restore_go && !failed && !cprog_pend &&
+                      !take_internal;
+  wire head_free = waiting && !take_internal && !group_abort && !take_restore;
   wire release_suspended = head_free && suspended && abort && !next_valid;
   wire take_resume = head_free && !release_suspended && op_valid && (suspended || cache_on) && !abort &&
                      (op_code == `MNF_LOPC_RESUME);
@@ -584,7 +599,7 @@ module mnf_seq_lun #(
 
   // L_CPUSH pops the head, so the abort waits a cycle for L_CPROG_WAIT
   wire abort_now = abort && (state_reg != L_IDLE) && (state_reg != L_REPORT) && (state_reg != L_CREP) &&
-                   (state_reg != L_CPUSH) && !internal_reg;
+                   (state_reg != L_CPUSH) && (!internal_reg || restoring);
 
   mnf_seq_lun_cache u_cache (
       .clk             (clk),
@@ -752,6 +767,9 @@ module mnf_seq_lun #(
       reselect_reg     <= 1'b0;
       out_change_reg   <= 1'b0;
       offset_step_reg  <= `MNF_OFFSET_NONE;
+      restore_pend_reg <= 1'b0;
+      restore_faddr_reg <= 8'd0;
+      restore_fdef_reg <= 32'd0;
       conf_pend_reg    <= 1'b0;
       rep_close_reg    <= 1'b0;
       group_read_reg   <= 1'b0;
@@ -781,6 +799,14 @@ module mnf_seq_lun #(
       if (mine_data) data_reg[32*data_index+:32] <= land_data;
       if (mine_data && data_last) data_got_reg <= 1'b1;
 
+      // Offset set on the die until its restore is polled ready
+      if (grant && (state_reg == L_CMD_REQ) && (offset_step_reg == `MNF_OFFSET_SET)) begin
+        restore_pend_reg  <= 1'b1;
+        restore_faddr_reg <= op_data[`MNF_LOP_FADDR];
+        restore_fdef_reg  <= op_data[`MNF_LOP_FDEF];
+      end
+      if (stat_ready && (offset_step_reg == `MNF_OFFSET_RESTORE)) restore_pend_reg <= 1'b0;
+
       case (state_reg)
         L_IDLE, L_GROUP: begin
           rep_index_reg <= 3'd0;
@@ -792,6 +818,12 @@ module mnf_seq_lun #(
             target_count_reg <= 3'd0;
             rep_head_reg     <= 1'b0;
             state_reg        <= L_CMD_REQ;
+          end else if (take_restore) begin
+            internal_reg    <= 1'b1;
+            to_sdr_reg      <= 1'b0;
+            offset_step_reg <= `MNF_OFFSET_RESTORE;
+            rep_head_reg    <= 1'b0;
+            state_reg       <= L_CMD_REQ;
           end else if (group_abort) begin
             rep_close_reg <= 1'b0;
             rep_event_reg <= `MNF_EVT_ABORTED;
@@ -924,7 +956,7 @@ module mnf_seq_lun #(
             rep_code_reg  <= `MNF_ST_TIMEOUT;
             rep_part_reg  <= !no_part_op;
             rep_count_reg <= is_read ? head_left : 3'd1;
-            rep_head_reg  <= !cprog_finish;
+            rep_head_reg  <= !cprog_finish && !internal_reg;
             crep_next_reg <= crep_after;
             state_reg     <= cprog_pend ? L_CREP : L_REPORT;
             // the unit taken before ECh goes back to buf
@@ -1180,7 +1212,7 @@ module mnf_seq_lun #(
         rep_part_reg    <= start_part;
         rep_count_reg   <= is_read ? head_left : 3'd1;
         offset_step_reg <= `MNF_OFFSET_NONE;
-        rep_head_reg    <= op_valid;
+        rep_head_reg    <= op_valid && !internal_reg;
         rep_index_reg   <= 3'd0;
         lev_sent_reg    <= 1'b0;
         prt_sent_reg    <= 1'b0;

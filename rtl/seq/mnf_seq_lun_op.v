@@ -93,8 +93,10 @@ module mnf_seq_lun_op (
   assign copyback_prog = (op_data[`MNF_LOP_OP] == `MNF_LOPC_PROGRAM) && op_data[`MNF_LOP_COPYBACK];
 
   wire offset_feat = (offset_step == `MNF_OFFSET_SET) || (offset_step == `MNF_OFFSET_RESTORE);
-  assign op_code = internal ? (to_sdr ? `MNF_LOPC_MODE_SW : `MNF_LOPC_RESET) :
-                   offset_feat ? `MNF_LOPC_LSET_FEAT : op_data[`MNF_LOP_OP];
+  // The restore that a context owes after a cut-short offset read runs as
+  // an internal step with the offset step set
+  assign op_code = offset_feat ? `MNF_LOPC_LSET_FEAT :
+                   internal ? (to_sdr ? `MNF_LOPC_MODE_SW : `MNF_LOPC_RESET) : op_data[`MNF_LOP_OP];
   assign op_row = op_data[`MNF_LOP_ROW];
   assign op_mask = op_data[`MNF_LOP_CWMASK];
   assign op_last = op_data[`MNF_LOP_LAST];

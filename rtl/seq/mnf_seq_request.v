@@ -18,6 +18,8 @@ module mnf_seq_request #(
     input  wire                 copyback_read,
     input  wire                 copyback_prog,
     input  wire                 offset_restore,
+    input  wire [          7:0] restore_faddr,
+    input  wire [         31:0] restore_fdef,
     // data output
     input  wire                 out_plain,
     input  wire                 out_stored,
@@ -71,8 +73,8 @@ module mnf_seq_request #(
     params[`MNF_PH_UNITS] = unit_addr;
     params[`MNF_PH_CW] = next_cw;
     params[`MNF_PH_NCW] = chain_count;
-    params[`MNF_PH_FADDR] = op_data[`MNF_LOP_FADDR];
-    params[`MNF_PH_FDATA] = offset_restore ? op_data[`MNF_LOP_FDEF] : op_data[`MNF_LOP_FDATA];
+    params[`MNF_PH_FADDR] = offset_restore ? restore_faddr : op_data[`MNF_LOP_FADDR];
+    params[`MNF_PH_FDATA] = offset_restore ? restore_fdef : op_data[`MNF_LOP_FDATA];
     if (out_stored) begin
       params[`MNF_PH_ROW]     = out_row;
       params[`MNF_PH_TAG]     = out_tag;
