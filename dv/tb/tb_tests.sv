@@ -134,6 +134,7 @@
   `include "tests_tw.svh"
   `include "tests_wait.svh"
   `include "tests_gc.svh"
+  `include "tests_rstoff.svh"
 
   // Cycle budget and bus mode of each test, overridden by +max_cycles, +ddr and +scale
   function automatic void test_defaults();
@@ -181,6 +182,7 @@
     if (tw_defaults(test_name)) return;
     if (wait_defaults(test_name)) return;
     if (gc_defaults(test_name)) return;
+    if (rstoff_defaults(test_name)) return;
   endfunction
 
   task automatic run_test();
@@ -264,6 +266,8 @@
     wait_run(test_name, found);
     if (found) return;
     gc_run(test_name, found);
+    if (found) return;
+    rstoff_run(test_name, found);
     if (found) return;
     $display("TEST %s FAIL: unknown test", test_name);
     $fatal(1, "unknown test %s", test_name);
