@@ -28,6 +28,11 @@ In the first cycle after ``rst_n`` rises the APB port accepts a transfer, and
 the registers hold their reset values. No command is fetched until
 ``CTRL.ENABLE`` and a ring's ``SQ_CTRL.ENABLE`` are set.
 
+The reset also forgets which LUNs a recovery read had left at a read
+offset. Dies that are not power cycled with the block keep such an offset,
+and firmware must send LUN_SET_FEAT of ``RR_FEAT_ADDR`` with ``RR_DEFAULT``
+to every LUN before it reads from them.
+
 A channel soft reset (``CH_CTRL.RESET``) is the second reset. It is described
 under `Channel soft reset`_.
 
@@ -765,7 +770,9 @@ once, when the last part has been dropped. Outstanding AXI reads of the
 channel are drained. The channel's buffer units are then freed, a Reset
 (FFh) goes to each of its targets in the channel's current mode, and a
 channel in NV-DDR3 then returns every target and itself to SDR timing mode 0
-with the timing-mode Set Features. ``CH_CTRL.RESET`` reads 1 until all of
+with the timing-mode Set Features. A LUN whose recovery read was stopped
+after its offset Set Features then gets the restore of ``FDEF``, because
+FFh leaves feature values as they are. ``CH_CTRL.RESET`` reads 1 until all of
 this is done, and ``IRQ_STATUS.CH_RESET`` is set when it is. The other seven
 channels keep running throughout.
 
@@ -886,7 +893,11 @@ LUN operation:
 3. LUN Set Features of ``FADDR`` with P1 to P4 from ``FDEF``, polled to ready.
 
 The final event goes out after step 3, so no other operation reaches the LUN
-while its offset differs from the default. ``FDEF`` shares bits with ``CW1``
+while its offset differs from the default. When the read ends with
+``TIMEOUT`` or ``ABORTED`` after step 1 has gone out, seq still sends step 3
+with the same ``FADDR`` and ``FDEF`` before any later operation of that LUN.
+It does so once the LUN is no longer failed, and within a channel reset after
+the FFh and the return to SDR. ``FDEF`` shares bits with ``CW1``
 to ``CW3``, which only programs use. seq sends no completion part for an
 offset read, also when it ends with ``TIMEOUT`` or ``ABORTED``.
 

@@ -788,7 +788,9 @@ NV-DDR2 fall back to SDR), so the FFh and its polls go out with the timing
 set of the channel's current mode. From NV-DDR3 the context of LUN 0 then
 runs the MODE_SW sequence with P1 to P4 of zero (SDR, timing mode 0) to
 targets 0 to 7, waits tWB and ``LTIM_TITC``, and changes the channel to the
-SDR set. ``ch_reset_done`` then goes high until the request drops. Firmware
+SDR set. Every LUN that still owes a read offset restore then gets it (see
+`Read offset after a cut-short recovery read`_), and ``ch_reset_done`` goes
+high once those have ended and stays high until the request drops. Firmware
 brings the channel back with MODE_SWITCH and TRAIN. The trained taps are
 still in force, so the TRAIN only confirms them.
 
@@ -802,6 +804,57 @@ sent nothing yet is aborted like any other operation.
 ``make top-one-chan_reset_mode_switch:241`` resets a channel after one of
 the eight Set Features and checks that every target ends in SDR and that
 the channel comes back to NV-DDR3 and carries traffic.
+
+Read offset after a cut-short recovery read
+-------------------------------------------
+
+An offset read of recovery moves the LUN's read level with LUN Set Features
+and puts ``FDEF`` back with a second one before its final event. The die
+keeps feature values across FFh, so a channel reset or a timeout between the
+two would leave every later read of that LUN at the wrong level. We
+therefore mark the LUN in its context when the grant of the offset Set
+Features goes out, and keep that operation's ``FADDR`` and ``FDEF`` beside
+the mark. The mark clears only when a restore with those values has been
+polled ready (RDY and ARDY).
+
+A marked context runs the restore as an internal step before it takes
+anything else from its queue: D5h, the LUN address, ``FADDR``, P1 to P4 from
+the kept ``FDEF``, tWB, ``LTIM_TFEAT`` and 78h polls. It sends no event and
+no part. In a channel reset the restore has its own step after the FFh and,
+from NV-DDR3, after the return to SDR, so it goes out in SDR. A LUN left
+failed by a ``TIMEOUT`` keeps its mark until a RESET of either LUN of its
+target or a channel reset clears the failed bit, and gets the restore then.
+A restore that times out leaves the mark set and the LUN failed, so the
+next Reset brings it round again. A channel reset that meets a running
+restore aborts it like any other step, and the reset's own restore step
+sends it again.
+
+For example, ``rstoff_ladder_reset`` (seed 1300) reads one weak codeword of
+target 5, LUN 1 on channel 3 and resets the channel at cycle 10,000, 1,513
+cycles after the Set Features of ladder level 0 (P1 of +8). The die sees the
+FFh at 10,197, the restore after the switch to SDR at 13,831 and the next
+page read of the LUN at 18,624. After MODE_SWITCH and TRAIN, four clean pages
+of the LUN read back with the ITER that the model gives at the default
+offset. Before this step the LUN stayed at +8, where a clean page has about
+eight times its errors. ``a_offset_restore_first`` in ``mnf_seq_chk`` checks
+every channel in every test. Once an offset read of a LUN has had its final
+event with the offset still set, the LUN may get only the FFh, 70h polls and
+status reads, the mode Set Features and the restore, until the restore goes
+out. The checker takes ``FADDR`` and ``FDEF`` from the operations that sched
+hands over.
+
+A global reset clears every mark with the rest of the context. The testbench
+power cycles the dies with the block, and they come back at their default
+features. Dies that keep their supply across a global reset would keep any
+offset that was set when it came, so firmware must power cycle them or send
+LUN_SET_FEAT of ``RR_FEAT_ADDR`` with ``RR_DEFAULT`` to every LUN before
+the first read.
+
+One case is left open. A marked LUN with a cache program page in the array
+waits for the page to end before its restore, and a PROGRAM that reaches the
+head meanwhile goes first. It takes a ``TIMEOUT`` of an offset read during
+the page's suspend and a Reset of the other LUN before the page ends, and no
+test reaches it.
 
 Not built
 =========

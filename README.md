@@ -255,6 +255,7 @@ under the same title.
 | Suspend polling | no tSUS register, so a suspending die is polled at `LTIM_POLL` |
 | Use case 3 bus-time figure | counted on the pins per read, cache reads and some others left out |
 | Cache-program suspend rules | built for single pages, multi-plane groups are not chained |
+| Read offset restore behind a cache page | a LUN that owes its read offset restore while a cache program page is in the array lets a PROGRAM go before the restore, found by reasoning and reached by no test |
 | Murphi pipeline model time | `make model` passed in 351 s, an earlier run on a loaded machine hit the 900 s limit |
 | Layout of mnf_q | a miss after two runs, best -313 ps setup at global route, the part-count path since registered |
 | Layout of mnf_xor and mnf_rr | mnf_xor routed at 20a63ef, unrouted nets not counted; mnf_rr a miss after two runs, +0.37 ps at global route and detailed route out of memory |
