@@ -135,6 +135,7 @@
   `include "tests_wait.svh"
   `include "tests_gc.svh"
   `include "tests_cp.svh"
+  `include "tests_rstoff.svh"
 
   // Cycle budget and bus mode of each test, overridden by +max_cycles, +ddr and +scale
   function automatic void test_defaults();
@@ -183,6 +184,7 @@
     if (wait_defaults(test_name)) return;
     if (gc_defaults(test_name)) return;
     if (cp_defaults(test_name)) return;
+    if (rstoff_defaults(test_name)) return;
   endfunction
 
   task automatic run_test();
@@ -268,6 +270,8 @@
     gc_run(test_name, found);
     if (found) return;
     cp_run(test_name, found);
+    if (found) return;
+    rstoff_run(test_name, found);
     if (found) return;
     $display("TEST %s FAIL: unknown test", test_name);
     $fatal(1, "unknown test %s", test_name);

@@ -258,7 +258,8 @@ under the same title.
 | Wait bounds of sched and rr | `wait_tight` lowers `LTIM_TIMEOUT` so that every bound with nothing queued ahead fits its budget; a command behind ten or more and a recovery context still meet the watchdog first |
 | Suspend polling | no tSUS register, so a suspending die is polled at `LTIM_POLL` |
 | Use case 3 bus-time figure | counted on the pins per read, cache reads and some others left out |
-| Cache-program suspend rules | multi-plane groups chain with 15h; `bound_chain_staged` (884) and `bound_group_partial` (889) pass only with the writes-in-flight checker raised to eight, and `susp_mp_other_lun` (409) counts only 10h groups |
+| Cache-program suspend rules | multi-plane groups chain with 15h and `bound_chain_staged` (884), `bound_group_partial` (889) and five `cp_` tests pass; `cp_read_before_lead` (1202) hangs with two chained groups never completed, `cp_chain_reset` (1207) stops on the group flight check after a channel reset, and in `cp_group_fail` (1206) plane 0 of a group goes alone and is programmed where its group was to fail |
+| Read offset restore behind a cache page | a LUN that owes its read offset restore while a cache program page is in the array lets a PROGRAM go before the restore, found by reasoning and reached by no test |
 | Murphi pipeline model time | `make model` passed in 351 s, an earlier run on a loaded machine hit the 900 s limit |
 | Layout of mnf_q | a miss, best -313 ps setup at global route; a third run at 7056d1f stopped in clock tree synthesis on hold repair |
 | Layout of mnf_xor and mnf_rr | mnf_xor routed at 20a63ef, unrouted nets not counted; mnf_rr a miss, +5.39 ps at global route at 55c8b02, and its detailed route needs more than the 21.7 GB this machine could give it |
