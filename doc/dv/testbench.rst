@@ -1740,11 +1740,10 @@ Test                     Drives                                          Checks
 gc_soft_erase            on three channels a clean page and a page that  every move OK with its destination, the erases
                          needs the soft read, moved to other channels,   OK and after the source reads
                          then the ERASE of their block on ring 2
-gc_copyback_behind       a MOVE of a ladder page to another channel,     both moves OK, the copy-back read on the die
-                         then a MOVE within the same LUN and plane, then before the first ladder step of the first move
-                         the ERASE of the second page's block, all on    (otherwise the case was not reached), the
-                         ring 2                                          second move programmed with 85h and nothing
-                                                                         else on the LUN between the 35h and the 85h
+gc_copyback_behind       a MOVE of a ladder page to another channel,     both moves OK, the first move takes a ladder
+                         then a MOVE within the same LUN and plane, then step (otherwise the case was not reached), and
+                         the ERASE of the second page's block, all on    the second move, behind the undecided first
+                         ring 2                                          one, uses no 35h and no 85h
 gc_dest_source_lun       on three channels a MOVE to the source LUN:     every move OK with its destination, the
                          a ladder page to another plane, a ladder page   programs OK and read back, the source reads
                          to its own plane, a clean page to another       before the programs and the erase, no 85h for

@@ -849,10 +849,10 @@
   endtask
 
   // A MOVE whose source needs the ladder, then a MOVE within the same LUN
-  // and plane, which uses copy-back because its program heads the LUN's
-  // write list, then the ERASE of the second move's block. The copy-back
-  // read arrives while the first move is still undecided, and its hold must
-  // keep the ladder reads of the first move off the LUN until the 85h.
+  // and plane whose program heads the LUN's write list, then the ERASE of the
+  // second move's block. The second move arrives while the first is still
+  // undecided, so it must not use copy-back, because its hold would keep the
+  // first move's ladder reads off the LUN. It goes with 00h-30h and 80h-10h.
   task automatic test_gc_copyback_behind();
     move_lun_t lun;
     gc_block weak_victim;
@@ -891,14 +891,12 @@
       end
       $display("gc: ch%0d copy-back read at %0d, first ladder Set Features of the LUN at %0d", move.ch, copy_read,
                first_level);
-      sb.check(copy_read >= 0 && first_level > copy_read,
-               $sformatf("ch%0d: copy-back read at %0d and first ladder step at %0d, so the case was not reached",
-                         move.ch, copy_read, first_level));
-      sb.check(cb_count(mnf_nand_pkg::TR_COPYBACK_PROGRAM, move_lun(move.dch, move.dtgt, move.dlunsel), move.drow) == 1,
-               $sformatf("%s: the same-plane move at the head of its write list was not programmed with 85h",
-                         move.describe()));
-      sb.check(cb_intruders(ord2_source(move), move.row, move.drow) == 0,
-               $sformatf("%s: the LUN saw other commands between the 35h and the 85h", move.describe()));
+      sb.check(first_level >= 0, $sformatf("ch%0d: the first move took no ladder step, so the case was not reached",
+                                           move.ch));
+      sb.check(copy_read < 0, $sformatf("%s: copy-back read at %0d behind an undecided move of its LUN",
+                                        move.describe(), copy_read));
+      sb.check(cb_count(mnf_nand_pkg::TR_COPYBACK_PROGRAM, move_lun(move.dch, move.dtgt, move.dlunsel), move.drow) == 0,
+               $sformatf("%s: programmed with 85h behind an undecided move of its LUN", move.describe()));
     end
     sb.check(mnf_nand_pkg::error_count("copyback") == 0 && mnf_nand_pkg::error_count("copyback_plane") == 0,
              "the die refused a copy-back program");
