@@ -612,6 +612,20 @@ Move tests
 ``move_src_after_program`` does not show the hazard it was written for (see
 MOVE gaps). ``make uc5`` has not been run on c4ebdbf.
 
+Read offset restore behind a cache page
+---------------------------------------
+
+A LUN whose recovery read was cut after its offset Set Features owes a
+restore of ``RR_DEFAULT``, which seq sends before any other operation of
+that LUN, and in a channel reset after the Reset. While a cache program page
+of that LUN is in the array the restore waits for the page, and a PROGRAM
+that reaches the head meanwhile goes before it. This needs an offset read to
+time out during the page's suspend and then a Reset of the other LUN before
+the page ends. It was found by reasoning, and no test reaches it.
+
+A move given up at a reset of its destination channel is covered under MOVE
+gaps.
+
 Rebuild limits
 --------------
 
