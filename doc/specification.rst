@@ -623,9 +623,6 @@ that reaches the head meanwhile goes before it. This needs an offset read to
 time out during the page's suspend and then a Reset of the other LUN before
 the page ends. It was found by reasoning, and no test reaches it.
 
-A move given up at a reset of its destination channel is covered under MOVE
-gaps.
-
 Rebuild limits
 --------------
 
