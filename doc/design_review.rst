@@ -143,7 +143,7 @@ row whose test does not exist yet says so.
      - Plane 0 of the next chain group is loaded when a read arrives, and the held planes leave an open group
      - blocker
      - the load-or-hold choice is made before the first plane, and a group whose first plane is loaded is completed
-     - top-level ``bound_chain_staged`` (seed 884): the read goes out when plane 0 of the next four-plane group is on the die, and must complete within the bound of case 33. It fails before the case, because multi-plane groups are not chained and the first group goes with 10h
+     - top-level ``bound_chain_staged`` (seed 884): the read goes out when plane 0 of the next four-plane group is on the die, and must complete within the bound of case 33. It passes since groups are chained with 15h: the next group was loaded 25,568 cycles before the running group's end with a lead of 28,000, and the read took 35,878 cycles against a bound of 50,412
    * - 26
      - A held read, or a steady stream of reads, keeps the next chain page out for ever
      - serious
@@ -177,8 +177,8 @@ row whose test does not exist yet says so.
    * - 32
      - A group's four planes are four staging jobs and a channel has eight units, so planes 1 to 3 stage after plane 0 is loaded. A per-plane read condition, or a return-unloaded request for a later plane, leaves the group open
      - blocker if the condition is per plane
-     - proposed, not built: multi-plane groups are not chained yet
-     - ``bound_chain_staged`` (seed 884) posts its read after plane 0 is loaded. It fails before its case, because multi-plane groups are not chained
+     - the load-or-hold choice is made once, before plane 0, for the whole group, and a loaded group is completed
+     - ``bound_chain_staged`` (seed 884) posts its read after plane 0 is loaded. It passes
    * - 33
      - The specification bounds the wait by the larger of SUSP_MIN_TIME and CACHE_LEAD, one RESUME and Ts. A read that arrives as the next page starts staging waits the lead, then the poll that shows the running page ended, and then SUSP_MIN_TIME again, because the next page's minimum time counts from its own 15h near the end of the lead
      - moderate
@@ -202,8 +202,8 @@ row whose test does not exist yet says so.
    * - 37
      - A read arrives after plane 1 of the next four-plane group has gone to the die with 11h. Planes 2 and 3 still need units, and reads of other LUNs of the channel can take them first, so the group's load can run past ``CACHE_LEAD`` and the other LUN of the target gets no operation until the group's last confirm
      - moderate
-     - proposed, not built: units are granted in mnf_buf, and multi-plane groups are not chained yet
-     - top-level ``bound_group_partial`` (seed 889). A read of the LUN and one of the other LUN of the target are posted after plane 1's 11h. The group must go with all four planes, neither read may reach the die inside it, and the read of the LUN must meet the chain bound of a four-plane group. It fails before its case, because the first group goes with 10h
+     - a later plane of an open group gets the next unit of its channel ahead of new staging jobs in mnf_buf. It still waits for a part set opened before it, so the load can run past ``CACHE_LEAD`` (reasoned, not measured)
+     - top-level ``bound_group_partial`` (seed 889). A read of the LUN and one of the other LUN of the target are posted after plane 1's 11h. The group must go with all four planes, neither read may reach the die inside it, and the read of the LUN must meet the chain bound of a four-plane group. It passes, the read of the LUN in 34,222 cycles against 50,412 and the other LUN's read in 24,666 against 43,612
    * - 38
      - A read of the chain's last page is held by rule 6, and a read of another block is posted behind it while the chain runs. sched holds the reads behind a held head (scheduler document, read-after-program hold), so the read behind it is not sent and not counted as issuable. The specification counts it as issuable, because rule 6 does not hold it, so it waits for the chain's last page where the bound allows a suspend
      - serious

@@ -568,9 +568,11 @@ read completion is 190.8 us at 1:64:64 (seed 331), 227.8 us at 1:64:256
 same to 0.1 us as on 6c440bb before those changes. Write throughput is 7.98,
 6.18 and 4.76 GB/s, which is 112 %, 87 % and 66.8 % of use case 2's
 7.13 GB/s, so 1:64:512 also misses its 70 %. The writes of use case 3 are
-four-plane groups, which are not chained with 15h (see Cache-program suspend
-rules), so they run as plain programs and the cache-program rules do not
-reach them. The runs have the aged writes suspendable and the mixed-traffic
+four-plane groups. Groups are now chained with 15h (see Cache-program suspend
+rules), and the same three seeds run on that design gave the same p99
+figures, because the firmware of use case 3 keeps one program group per LUN
+queued, so no chain forms. Its slowest reads wait on the reads-per-suspend
+limit and on a SUSPEND or RESUME in flight. The runs have the aged writes suspendable and the mixed-traffic
 firmware settings (``SUSP_MAX_COUNT`` 15, ``SUSP_MIN_TIME`` 2,000 cycles,
 ``SUSP_READS`` 8). The other three seeds of ``make uc3`` were not run. The
 perf monitor's count of false suspend conditions for the slowest reads was
