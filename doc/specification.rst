@@ -1037,12 +1037,12 @@ These limits remain:
 Murphi pipeline model time
 --------------------------
 
-``make model`` passed on this revision in 351 s of wall time on the shared
-machine. The pipeline model, now with the rotation of a held read head,
-explored 35,088,949 states in 312 s, the LUN protocol model 1,046,523 states
-in 5 s and the units model 64,220 states in 3 s. An earlier run on a more
-loaded machine stopped the pipeline model at its 900 s limit, so the limit
-leaves little room.
+``make model`` passed at e15fcc7 on the shared machine. The pipeline model,
+with the move decision, explored 55,069,639 states in 697 s, the LUN
+protocol model 4,546,691 states in 26 s and the units model, with chained
+groups, 275,431 states in 16 s. A run on a machine loaded about twice over
+stopped the pipeline model at its 900 s limit, so the limit leaves little
+room.
 
 Layout of mnf_q
 ---------------

@@ -1220,22 +1220,21 @@ shared machine whose load changed the time between runs:
 ==================================== ========== ===========
 Model                                States     Time
 ==================================== ========== ===========
-LUN protocol                         4,546,691  37 s
-pipeline, two LUNs, three commands   55,069,639 822 s
+LUN protocol                         4,546,691  26 s
+pipeline, two LUNs, three commands   55,069,639 697 s
 pipeline, one LUN, four commands     3,647,378  77 s
-units                                275,431    22 s
+units                                275,431    16 s
 ==================================== ========== ===========
 
-The LUN protocol and two-LUN pipeline rows come from a run with the
-copy-back hold in the LUN protocol model, and the move wait up to the
-decision, the recovery read of a move, the marks at fetch and the rotation
-of a held read head in the pipeline model. On a machine loaded about twice
-over, ``make model`` stopped the pipeline model at its 900 s limit with 54.6
-million states explored and no error, so that run failed. The pipeline
-binary it had built was then run alone without the limit and explored all
-55,069,639 states in 822 s with no error. The units row, with chained
-groups, is from a separate ``make model`` run on the chained-group rules
-before the move decision was merged. No model reported an error. The LUN
+The LUN protocol, two-LUN pipeline and units rows are one ``make model`` run
+on the tree that holds both the move decision and the chained groups
+(e15fcc7), with no error in any model. It has the copy-back hold in the LUN
+protocol model, the move wait up to the decision, the recovery read of a
+move, the marks at fetch and the rotation of a held read head in the
+pipeline model, and chained groups in the units model. The pipeline model
+took 697 s of its 900 s limit on a machine that was also building
+testbenches, and an earlier run on a machine loaded about twice over
+stopped at that limit with 54.6 million states and no error. The LUN
 protocol model has no move wait, so the copy-back rule of `Writes after a
 move`_ is argued there and not model checked. The queue to seq is in no
 model, so the ``LAST`` rule of `Channel soft reset`_ is covered only by the

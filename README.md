@@ -260,7 +260,7 @@ under the same title.
 | Use case 3 bus-time figure | counted on the pins per read, cache reads and some others left out |
 | Cache-program suspend rules | multi-plane groups chain with 15h and `bound_chain_staged` (884), `bound_group_partial` (889) and five `cp_` tests pass; `cp_read_before_lead` (1202) hangs with two chained groups never completed, `cp_chain_reset` (1207) stops on the group flight check after a channel reset, and in `cp_group_fail` (1206) plane 0 of a group goes alone and is programmed where its group was to fail |
 | Read offset restore behind a cache page | a LUN that owes its read offset restore while a cache program page is in the array lets a PROGRAM go before the restore, found by reasoning and reached by no test |
-| Murphi pipeline model time | `make model` passed in 351 s, an earlier run on a loaded machine hit the 900 s limit |
+| Murphi pipeline model time | `make model` passed at e15fcc7, the pipeline model in 697 s of its 900 s limit; a run on a more loaded machine hit the limit |
 | Layout of mnf_q | a miss, best -313 ps setup at global route; a third run at 7056d1f stopped in clock tree synthesis on hold repair |
 | Layout of mnf_xor and mnf_rr | mnf_xor routed at 20a63ef, unrouted nets not counted; mnf_rr a miss, +5.39 ps at global route at 55c8b02, and its detailed route needs more than the 21.7 GB this machine could give it |
 | Blocks without a layout | six of nine blocks, nearly all of the cells, have no finished layout; mnf_enc at `CIRC 32` and mnf_bf at `CIRC 32` stopped in detailed route for memory, mnf_bf a miss after two runs at +190.02 ps after global route |
