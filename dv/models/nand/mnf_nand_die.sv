@@ -1694,10 +1694,11 @@ package mnf_nand_die_pkg;
       void'(log_cmd(TR_RESET, -1, 8'hff));
     endfunction
 
-    // Power cycle: the target comes back in SDR timing mode 0, with its pages kept
+    // Power cycle: the target comes back in SDR timing mode 0 with every feature
+    // at its default, and with its pages kept
     function void power_cycle(longint t);
       target_reset(t);
-      foreach (luns[l]) luns[l].features[cfg.mode_faddr] = 32'h0;
+      foreach (luns[l]) luns[l].features.delete();
       ddr = 0;
       mode_next = 0;
       itc_until = -1;
