@@ -695,14 +695,15 @@ module mnf_sched_move_chk #(
 
   // Moves left holding a count, for a run that ends in a hang, and at the
   // cycle given by +move_dump_at
-  longint cycles = 0;
+  longint cycles;
   longint dump_at = -1;
 
   initial void'($value$plusargs("move_dump_at=%d", dump_at));
 
   always @(posedge clk) begin
-    cycles <= cycles + 1;
-    if (cycles == dump_at) show_moves();
+    if (!rst_n) cycles <= 0;
+    else cycles <= cycles + 1;
+    if (rst_n && cycles == dump_at) show_moves();
   end
 
   final show_moves();
