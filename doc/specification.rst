@@ -614,6 +614,33 @@ Move tests
 ``move_src_after_program`` does not show the hazard it was written for (see
 MOVE gaps). ``make uc5`` has not been run on c4ebdbf.
 
+Reach of channel_reset at seed 222
+----------------------------------
+
+``channel_reset`` stalls the AXI write channel and the XOR and decoder
+result paths so that every stage of the reset channel holds work when the
+reset comes, and it checks that it got there. On d275f7b, at seed 222, the
+decoders and the recovery contexts hold no channel 0 work in the 800,000
+cycles the test waits, so its two reach checks fail. It passed at 68fb4aa.
+Which change of the rr result stage, the move decision, the chained groups
+or the offset restore moved it was not traced. Every command still completes
+or aborts as the model allows, and seeds 221 and 223 reach every stage.
+
+Channel stop behind chained groups
+----------------------------------
+
+A random test over every feature with channel and global resets, run once
+and not yet in the suite, stopped channel 2. A chain of four four-plane
+groups on ch2 t5 l0 was queued behind a chain of three two-plane groups of
+the same LUN, with two reads of that LUN in between. The first two groups
+completed, then a staging job of the third group (tag 354) never ended, and
+nothing on the channel completed after it, a read of another target
+included. ``mnf_wait_chk`` fired its staging bound at cycle 839,069. The
+channel's units look exhausted. This is not traced further. A fault found
+since in seq, where the final poll of a resumed cache group could take the
+next group's first plane off the queue without programming it and so keep
+its units, fits the picture but is not shown to be the cause.
+
 Read offset restore behind a cache page
 ---------------------------------------
 

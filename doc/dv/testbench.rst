@@ -2024,8 +2024,9 @@ Status
 
 ``make test-top`` runs the whole list, and ``.ci/run`` judges it against
 the known-failures list, which ``reset_queued`` and ``ver_reset_random``
-have left. ``channel_reset`` passes on seeds 221 to 223 and
-``random_mix`` on seeds 201 to 206. The
+have left. ``channel_reset`` passes on seeds 221 and 223, while at seed 222
+its stall no longer reaches the decoders and recovery at d275f7b (not
+traced), and ``random_mix`` passes on seeds 201 to 206. The
 six ECC seeds decode every codeword
 through the decoder model (seed 312, for example, had 83 codewords of which
 18 fail) and match the design in every pass or fail, corrected byte and

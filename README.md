@@ -258,7 +258,9 @@ under the same title.
 | Wait bounds of sched and rr | `wait_tight` lowers `LTIM_TIMEOUT` so that every bound with nothing queued ahead fits its budget; a command behind ten or more and a recovery context still meet the watchdog first |
 | Suspend polling | no tSUS register, so a suspending die is polled at `LTIM_POLL` |
 | Use case 3 bus-time figure | counted on the pins per read, cache reads and some others left out |
-| Cache-program suspend rules | multi-plane groups chain with 15h and `bound_chain_staged` (884), `bound_group_partial` (889) and five `cp_` tests pass; `cp_read_before_lead` (1202) hangs with two chained groups never completed, `cp_chain_reset` (1207) stops on the group flight check after a channel reset, and in `cp_group_fail` (1206) plane 0 of a group goes alone and is programmed where its group was to fail |
+| Cache-program suspend rules | multi-plane groups chain with 15h and `bound_chain_staged` (884), `bound_group_partial` (889) and five `cp_` tests pass; `cp_read_before_lead` (1202) hangs because the final poll of a resumed group takes the next group's first plane off seq's queue unprogrammed, `cp_chain_reset` (1207) stops on the group flight check, which counts a drop at a reset as a dispatch, and in `cp_group_fail` (1206) a plane dispatched before its group's next plane is fetched goes alone and is programmed where its group was to fail |
+| channel_reset seed 222 | at d275f7b the test's stall no longer puts channel 0 work in the decoders and in recovery at the reset, so two reach checks fail (cause not traced); seeds 221 and 223 reach it |
+| Channel stop behind chained groups | a random run with resets stopped channel 2 when a chain of four-plane groups was queued behind another chain on one LUN: a staging job never ended, and the wait checker fired at cycle 839,069; the test is not yet in the suite and the cause is not traced |
 | Read offset restore behind a cache page | a LUN that owes its read offset restore while a cache program page is in the array lets a PROGRAM go before the restore, found by reasoning and reached by no test |
 | Murphi pipeline model time | `make model` passed at e15fcc7, the pipeline model in 697 s of its 900 s limit; a run on a more loaded machine hit the limit |
 | Layout of mnf_q | a miss, best -313 ps setup at global route; a third run at 7056d1f stopped in clock tree synthesis on hold repair |
