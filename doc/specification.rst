@@ -749,8 +749,11 @@ run order. The target of about half an hour is missed by a factor of three.
 A profile puts over 80 % of a run in the design itself and under 3 % in the
 testbench, and coverage adds about 30 % to every run, so the aim needs
 shorter or fewer top-level runs, or coverage on fewer of them
-(doc/dv/ci.rst). The two Verilator lint passes check different things (a
-bound checker hides an unused RTL signal from the warning), so both stay.
+(doc/dv/ci.rst). The ``.ci/run`` of d275f7b, with 238 top-level runs and
+other builds and simulations on the machine for part of the run, took
+7,337 s, of which ``make test`` took 7,315 s. The two Verilator lint passes
+check different things (a bound checker hides an unused RTL signal from the
+warning), so both stay.
 
 Timing of mnf_sched and mnf_rr at 400 MHz
 -----------------------------------------

@@ -248,7 +248,7 @@ under the same title.
 | Allocator free in the free_all cycle | the allocator's proof assumes no free in a `free_all` cycle, which mnf_buf guarantees |
 | Timing of the whole top at 400 MHz | -356.7 ps before placement at c4ebdbf, LUN timing paths now registered per channel, top not timed again |
 | Mutants | no row waived or survived, six proofs taken from the table |
-| CI time | 96 minutes at 68fb4aa on a quiet machine, set by the 34,300 s of CPU time of the 220 top-level runs, so no run order or flag tried comes near half an hour (`doc/dv/ci.rst`) |
+| CI time | 96 minutes at 68fb4aa on a quiet machine and 122 minutes at d275f7b with 238 top-level runs and other work beside it for part of the run, set by the CPU time of the top-level runs, so no run order or flag tried comes near half an hour (`doc/dv/ci.rst`) |
 | Timing of mnf_sched and mnf_rr at 400 MHz | mnf_sched -263.91 ps alone at 7056d1f (TNS -3.54 ns, 281,004 cells), from the move counts through the LUN table's read enable; mnf_rr +581.92 ps alone at 5c1f67c before placement |
 | Move aborted by a reset of its destination channel | its source data counts as decided, so an ERASE of its block posted behind it erases the only copy; firmware must read the MOVE's completion first (`gc_reset_random` 1121) |
 | Channel reset and queued commands | every queued command is dropped, the three move corner cases pass their tests |
